@@ -1,0 +1,151 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and who
+received only the requirements and the architecture. They worked concrete cases through it
+(operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed
+its budgets. A second reading of the plan against the requirements added the cases R-1 to R-3.
+Each row below gives the failing case, its severity, the fix in the design and the test that
+covers it. A row whose test does not exist yet says so, and the test is listed in the known
+issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - DR-1
+     - Two member streams with different stream handles share one FRER recovery entry. Sequence
+       number 7 arrives on two ports a few cycles apart, the second read of the entry comes before
+       the first commit, and a hazard check on the stream handle lets 7 pass twice. Two streams on
+       one meter lose a token deduction the same way, and two learning frames in one bucket lose
+       an update.
+     - critical
+     - Hazard checks compare the table index (recovery entry, meter, learning set) over the
+       whole read-to-commit window, including the lag of the second FRER copy.
+     - Learning set: ``unit-fwd`` (same-set learning 2, 4 and 6 cycles apart). FRER and meters:
+       not written yet, because FRER and policing are not built.
+   * - DR-2
+     - Recovery records sequence number 100 from port 1, then admission drops the frame on a
+       full queue. The copy from port 2 arrives later and is eliminated, so 100 is lost although
+       a member delivered it.
+     - critical
+     - Admission with reservation comes before recovery. A frame with no admitted copy never
+       touches the recovery state, and a discarded frame returns its reservation.
+     - Not written yet (FRER not built). The admission and reservation order is in place.
+   * - DR-3
+     - With as many copy descriptors as cells and admission on cells only, 64-byte broadcast
+       into closed gates runs the descriptor pool dry with most cells free, and the next enqueue
+       overwrites a live descriptor.
+     - critical
+     - 16,384 copy descriptors with their own SECDED free FIFO. Admission also checks free
+       descriptors.
+     - ``unit-bufmgr`` (descriptor exhaustion against the model). Top-level broadcast into
+       closed gates waits for the gate engine.
+   * - DR-4
+     - A 2,000-byte frame takes 16 cells but the pending cell list holds 12, so four cells leak
+       per frame, and an endless frame takes every cell.
+     - critical
+     - The receive MAC cuts a frame at 1,536 bytes with an error status and discards the rest up
+       to the next start. The cut counts toward babbling-port isolation.
+     - ``unit-mac`` and ``top-bad_frames`` (oversize and endless frames on a 10G and a 1G port,
+       free cell count back to capacity).
+   * - DR-5
+     - A core reset alone clears the RX FIFO read pointer while the write pointer stays, so the
+       core pops stale beats after reset and forwards an old frame with a valid FCS. A receive
+       reset alone does the same the other way.
+     - critical
+     - A reset on either side of a crossing resets both sides, and the crossing stays empty and
+       not ready until both are released. The core discards a source's cells until a frame start.
+     - ``unit-common`` (one-sided resets of the crossing), ``top-reset_rx``, ``top-reset_tx`` and
+       ``top-reset_core``.
+   * - DR-6
+     - A preemptable frame is preempted within its first cell and an express frame's SFD queues a
+       second timestamp. The express frame takes the preemptable frame's timestamp. A frame
+       dropped in the port domain shifts every later timestamp by one.
+     - major
+     - Timestamp events carry the stream and a 4-bit frame tag that also rides on the first
+       cell. One capture FIFO per port and stream, matched by tag.
+     - ``unit-csr`` (tag match with a dropped frame's event left over). The top-level test with
+       preemption waits for the MAC merge sublayer.
+   * - DR-7
+     - One wire estimate per port ignores preemption, so an express frame waits for the
+       estimated end of a 1,522-byte preemptable frame.
+     - major
+     - One wire estimate per MAC. The express estimate ends a preemptable frame at its next
+       fragment boundary, and interleaved express frames push the preemptable estimate back.
+     - Not written yet (preemption not built).
+   * - DR-8
+     - The read path from selection to the TX FIFO varies by up to about 190 ns. With gates
+       enforced at selection, an idle port sends before its gate opens or a frame crosses the
+       close.
+     - major
+     - Gates are enforced at the MAC with synchronized gate states and a start permit per frame.
+       The gate engine runs ahead by the fixed crossing latency.
+     - Not written yet (gate engine not built). Start permits are in place and exercised by
+       ``unit-mac`` and ``unit-egress``.
+   * - DR-9
+     - With 8-beat 10G TX FIFOs, a common gate open with eight 10G ports and host load makes the
+       last context wait longer than its slack, and its frame underruns.
+     - critical
+     - 16-beat TX FIFOs on 10G ports, start at two cells or the whole frame, read slots to the
+       context closest to underrun with express first and the host last, paced to the editor.
+     - ``top-all_ports_uniform`` and ``top-all_ports_hotspot`` read the underrun counters. The
+       common gate open waits for the gate engine.
+   * - DR-10
+     - A list swap with its base time in the past needs 50 to 70 cycles per list, and many lists
+       swapping together can finish after the boundary, so a long frame crosses a gate that the
+       new list closes.
+     - major
+     - The change time is the first boundary at least a fixed lookahead from now. Guard bands
+       and hold look across the change time into the admin list.
+     - Not written yet (gate engine not built).
+   * - DR-11
+     - The new FCS of an edited frame computed over the shifter output lets an upset in the
+       shifter leave as a frame with a valid FCS.
+     - major
+     - The new FCS is computed from the unshifted buffered bytes with the inserted bytes fed in
+       at their position.
+     - ``unit-egress`` (upset forced into the shift register during a tag insertion).
+   * - DR-12
+     - With every other port loaded, round-robin ingress and read arbitration take a 64-byte
+       express frame to 410 to 440 ns.
+     - minor
+     - Express sources ahead of preemptable ones and the host last, in the ingress arbiter and in
+       the read-slot arbiter.
+     - ``top-latency`` (idle and with background load on every other line port). Host load waits
+       for the host port adapter.
+   * - R-1
+     - A frame whose gate closes before it starts waits at the head of its TX FIFO without a
+       permit, and nothing can pass it, so every other class of that MAC loses its window. A held
+       preemptable remainder blocks the other preemptable classes the same way, for good if a
+       list swap leaves its gate closed.
+     - major
+     - Not built yet. The rule for the gate engine: a copy keeps its cells until it has been sent
+       completely. An unstarted frame whose window has closed is withdrawn from its TX FIFO and
+       its copy returns to the head of its queue, and a preempted remainder whose gate stays
+       closed beyond its window is abandoned and resent whole.
+     - Not written yet. Test plan: gate closes on a waiting frame of class 6 while class 7
+       opens; list swap that keeps the class of a held remainder closed.
+   * - R-2
+     - A recovered stream goes to ports 1 and 2. Sequence number 100 is admitted only to port 1,
+       recovery records 100, and the copy of member B for port 2 is discarded later as a
+       duplicate, so port 2 never sends 100.
+     - major
+     - Not built yet. The rule for recovery: the history is kept per stream and egress port, a
+       number is recorded only for the ports that admitted the frame, and a later member's frame
+       supplies the ports that still lack it.
+     - Not written yet. Test plan: port 2 above its queue limit for member A's frame and below it
+       for member B's frame.
+   * - R-3
+     - A 64-byte frame with a VLAN tag and an R-TAG leaves with 54 bytes when both are removed (60
+       with the VLAN tag alone), and the next receiver discards it.
+     - major
+     - An edited frame shorter than 64 bytes is padded with zero bytes before its FCS to 64
+       bytes, the padding is covered by the new FCS, and wire time uses the padded length.
+     - ``unit-egress`` (tag removal from a 64-byte frame). R-TAG removal at the top level waits
+       for the FRER egress rules.
