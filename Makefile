@@ -24,7 +24,7 @@ lint: $(addprefix lint-,$(CONFIGS))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module tsn_switch_top
-	slang -q --Werror -f rtl/$*.f --top tsn_switch_top
+	slang -q -Werror -f rtl/$*.f --top tsn_switch_top
 
 # elaboration checks
 elab: $(addprefix elab-,$(CONFIGS))
@@ -37,6 +37,7 @@ elab-%:
 unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
+	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
 		--top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
 		(tail -30 $(BUILD)/unit-$*.build.log; echo "FAIL  unit-$* (build)"; exit 1)

@@ -1,0 +1,144 @@
+module tsn_ram_1r1w #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    parameter bit Ecc = 1'b1,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input  logic             rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic             we,
+    input  logic [AddrW-1:0] waddr,
+    input  logic [Width-1:0] wdata,
+    input  logic [      1:0] inject,
+    input  logic             re,
+    input  logic [AddrW-1:0] raddr,
+    output logic             rd_valid,
+    output logic [Width-1:0] rdata,
+    output logic             err_single,
+    output logic             err_double
+);
+
+  // codeword layout
+  localparam int unsigned WordDataW = 64;
+  localparam int unsigned NumWords = Ecc ? (Width + WordDataW - 1) / WordDataW : 1;
+
+  function automatic int unsigned word_data_w(input int unsigned word);
+    return (word + 1 < NumWords) ? WordDataW : Width - word * WordDataW;
+  endfunction
+
+  function automatic int unsigned word_check_w(input int unsigned word);
+    int unsigned data_w;
+    data_w = word_data_w(word);
+    return Ecc ? ((data_w < 3) ? data_w + 2 : $clog2(data_w + $clog2(data_w) + 1) + 1) : 0;
+  endfunction
+
+  function automatic int unsigned word_offset(input int unsigned word);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned i = 0; i < word; i++) begin
+      offset += word_data_w(i) + word_check_w(i);
+    end
+    return offset;
+  endfunction
+
+  localparam int unsigned StoreW = word_offset(NumWords);
+
+  logic [StoreW-1:0] store_wdata;
+  logic [StoreW-1:0] store_rdata;
+  logic [StoreW-1:0] inject_mask;
+  logic [Width-1:0] read_data;
+  logic [NumWords-1:0] word_single;
+  logic [NumWords-1:0] word_double;
+
+  // encode and decode
+  if (Ecc) begin : g_ecc
+    for (genvar w = 0; w < NumWords; w++) begin : g_word
+      localparam int unsigned DataW = word_data_w(w);
+      localparam int unsigned CodeW = DataW + word_check_w(w);
+      localparam int unsigned Offset = word_offset(w);
+
+      tsn_secded_enc #(
+          .DataW(DataW)
+      ) u_enc (
+          .data(wdata[w*WordDataW+:DataW]),
+          .code(store_wdata[Offset+:CodeW])
+      );
+
+      tsn_secded_dec #(
+          .DataW(DataW)
+      ) u_dec (
+          .code      (store_rdata[Offset+:CodeW]),
+          .data      (read_data[w*WordDataW+:DataW]),
+          .single_err(word_single[w]),
+          .double_err(word_double[w])
+      );
+    end
+
+    // injection flips data bits 0 and 1 of the first codeword
+    assign inject_mask = StoreW'({inject[1], |inject});
+  end else begin : g_plain
+    assign store_wdata = wdata;
+    assign read_data   = store_rdata;
+    assign word_single = '0;
+    assign word_double = '0;
+    assign inject_mask = '0;
+  end
+
+  // array and read register; a read of the address being written returns the old word
+  logic [StoreW-1:0] mem_q[Depth];
+  logic [StoreW-1:0] raw_q;
+  logic read_q;
+
+  always_ff @(posedge clk) begin
+    if (we) begin
+      mem_q[waddr] <= store_wdata ^ inject_mask;
+    end
+    if (re) begin
+      raw_q <= mem_q[raddr];
+    end
+  end
+
+  assign store_rdata = raw_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= re;
+    end
+  end
+
+  // decode register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid   <= 1'b0;
+      err_single <= 1'b0;
+      err_double <= 1'b0;
+    end else begin
+      rd_valid   <= read_q;
+      err_single <= read_q & (|word_single);
+      err_double <= read_q & (|word_double);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      rdata <= read_data;
+    end
+  end
+
+  // assertions, kept from the synthesis front end because it rejects them
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({we, re}));
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> !$isunknown({waddr, inject}));
+  assert property (@(posedge clk) disable iff (!rst_n) re |-> !$isunknown(raddr));
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> 32'(waddr) < Depth);
+  assert property (@(posedge clk) disable iff (!rst_n) re |-> 32'(raddr) < Depth);
+  assert property (@(posedge clk) disable iff (!rst_n) re |=> ##1 rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) err_single || err_double |-> rd_valid);
+`endif
+
+endmodule

@@ -1,0 +1,27 @@
+module tsn_sync #(
+    parameter int unsigned Width  = 1,
+    parameter int unsigned Stages = 2
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [Width-1:0] d,
+    output logic [Width-1:0] q
+);
+
+  logic [Stages-1:0][Width-1:0] stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[Stages-2:0], d};
+    end
+  end
+
+  assign q = stage_q[Stages-1];
+
+  if (Stages < 2) begin : g_bad_stages
+    $error("tsn_sync needs at least two stages");
+  end
+
+endmodule
