@@ -1,0 +1,19 @@
+rtl/pkg/tsn_pkg.sv
++incdir+rtl/common
+rtl/common/tsn_rst_sync.sv
+rtl/common/tsn_sync.sv
+rtl/common/tsn_pulse_sync.sv
+rtl/common/tsn_cdc_fifo.sv
+rtl/common/tsn_crc32.sv
+rtl/common/tsn_crc32_64.sv
+rtl/port/tsn_xgmii_rx.sv
+rtl/port/tsn_gmii_rx.sv
+rtl/port/tsn_mm_rx.sv
+rtl/port/tsn_rx_mac.sv
+rtl/port/tsn_tx_mac.sv
+rtl/port/tsn_mm_tx.sv
+rtl/port/tsn_xgmii_tx.sv
+rtl/port/tsn_gmii_tx.sv
+rtl/port/tsn_port_xg.sv
+rtl/port/tsn_port_g.sv
+dv/unit/mac/tb_mac.sv

@@ -1,0 +1,1341 @@
+`timescale 1ps / 1ps
+
+module tb_mac;
+  import tsn_pkg::*;
+
+  localparam int NumPorts = 2;
+  localparam int PortXg = 0;
+  localparam int PortG = 1;
+  localparam time CoreHalf = 938;
+  localparam time XgRxHalf = 3200;
+  localparam time XgTxHalf = 3201;
+  localparam time GRxHalf = 4000;
+  localparam time GTxHalf = 4002;
+  localparam time Watchdog = 64'd3_000_000_000;
+  localparam bit [31:0] Poly = 32'hEDB8_8320;
+  localparam bit [31:0] Residue = 32'hDEBB_20E3;
+
+  // frame kinds on the receive side
+  localparam int KindGood = 0;
+  localparam int KindFcs = 1;
+  localparam int KindErr = 2;
+  localparam int KindRunt = 3;
+  localparam int KindOver = 4;
+  localparam int KindEndless = 5;
+  localparam int KindSmd = 6;
+
+  // frame kinds on the transmit side
+  localparam int TxNormal = 0;
+  localparam int TxErrFirst = 1;
+  localparam int TxErrMid = 2;
+  localparam int TxUnderrun = 3;
+
+  // clocks and resets
+  logic clk_core = 1'b0;
+  logic [NumPorts-1:0] clk_rx = '0;
+  logic [NumPorts-1:0] clk_tx = '0;
+  // resets start high and fall at 1 ps so every asynchronous reset sees an edge
+  logic rst_core_n = 1'b1;
+  logic [NumPorts-1:0] rst_rx_n = '1;
+  logic [NumPorts-1:0] rst_tx_n = '1;
+
+  always #(CoreHalf) clk_core = ~clk_core;
+  always #(XgRxHalf) clk_rx[PortXg] = ~clk_rx[PortXg];
+  always #(XgTxHalf) clk_tx[PortXg] = ~clk_tx[PortXg];
+  always #(GRxHalf) clk_rx[PortG] = ~clk_rx[PortG];
+  always #(GTxHalf) clk_tx[PortG] = ~clk_tx[PortG];
+
+  // core side
+  logic [NumPorts-1:0] rx_cell_valid;
+  logic [NumPorts-1:0] rx_cell_ready = '0;
+  rx_cell_t rx_cell[NumPorts];
+  logic [NumPorts-1:0] rx_ts_valid;
+  logic [NumPorts-1:0] rx_ts_ready = '0;
+  ts_event_t rx_ts_event[NumPorts];
+  logic [NumPorts-1:0] rx_cut;
+  logic [NumPorts-1:0] rx_in_reset;
+  logic [1:0] tx_valid[NumPorts];
+  logic [1:0] tx_ready[NumPorts];
+  tx_beat_t tx_beat[NumPorts];
+  logic [1:0][4:0] tx_space[NumPorts];
+  logic [1:0] tx_permit[NumPorts];
+  logic [1:0] tx_started[NumPorts];
+  logic [NumPorts-1:0] tx_sfd_valid;
+  ts_event_t tx_sfd_event[NumPorts];
+  logic [NumPorts-1:0] tx_underrun;
+  logic [NumPorts-1:0] tx_in_reset;
+
+  // phy side
+  logic [63:0] xgmii_rxd = {8{8'h07}};
+  logic [7:0] xgmii_rxc = '1;
+  logic [63:0] xgmii_txd;
+  logic [7:0] xgmii_txc;
+  logic [7:0] gmii_rxd = '0;
+  logic gmii_rx_dv = 1'b0;
+  logic gmii_rx_er = 1'b0;
+  logic [7:0] gmii_txd;
+  logic gmii_tx_en;
+  logic gmii_tx_er;
+
+  initial begin
+    for (int p = 0; p < NumPorts; p++) begin
+      tx_valid[p]  = '0;
+      tx_permit[p] = '0;
+      tx_beat[p]   = '0;
+    end
+  end
+
+  tsn_port_xg u_xg (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .rx_cell_valid (rx_cell_valid[PortXg]),
+      .rx_cell_ready (rx_cell_ready[PortXg]),
+      .rx_cell       (rx_cell[PortXg]),
+      .rx_ts_valid   (rx_ts_valid[PortXg]),
+      .rx_ts_ready   (rx_ts_ready[PortXg]),
+      .rx_ts_event   (rx_ts_event[PortXg]),
+      .rx_cut        (rx_cut[PortXg]),
+      .rx_in_reset   (rx_in_reset[PortXg]),
+      .tx_valid      (tx_valid[PortXg]),
+      .tx_ready      (tx_ready[PortXg]),
+      .tx_beat       (tx_beat[PortXg]),
+      .tx_space      (tx_space[PortXg]),
+      .tx_permit     (tx_permit[PortXg]),
+      .tx_started    (tx_started[PortXg]),
+      .tx_sfd_valid  (tx_sfd_valid[PortXg]),
+      .tx_sfd_event  (tx_sfd_event[PortXg]),
+      .tx_underrun   (tx_underrun[PortXg]),
+      .tx_in_reset   (tx_in_reset[PortXg]),
+      .gate_open     ('1),
+      .hold          (1'b0),
+      .preempt_enable(1'b0),
+      .clk_rx        (clk_rx[PortXg]),
+      .rst_rx_n      (rst_rx_n[PortXg]),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .clk_tx        (clk_tx[PortXg]),
+      .rst_tx_n      (rst_tx_n[PortXg]),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc)
+  );
+
+  tsn_port_g u_g (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .rx_cell_valid (rx_cell_valid[PortG]),
+      .rx_cell_ready (rx_cell_ready[PortG]),
+      .rx_cell       (rx_cell[PortG]),
+      .rx_ts_valid   (rx_ts_valid[PortG]),
+      .rx_ts_ready   (rx_ts_ready[PortG]),
+      .rx_ts_event   (rx_ts_event[PortG]),
+      .rx_cut        (rx_cut[PortG]),
+      .rx_in_reset   (rx_in_reset[PortG]),
+      .tx_valid      (tx_valid[PortG]),
+      .tx_ready      (tx_ready[PortG]),
+      .tx_beat       (tx_beat[PortG]),
+      .tx_space      (tx_space[PortG]),
+      .tx_permit     (tx_permit[PortG]),
+      .tx_started    (tx_started[PortG]),
+      .tx_sfd_valid  (tx_sfd_valid[PortG]),
+      .tx_sfd_event  (tx_sfd_event[PortG]),
+      .tx_underrun   (tx_underrun[PortG]),
+      .tx_in_reset   (tx_in_reset[PortG]),
+      .gate_open     ('1),
+      .hold          (1'b0),
+      .preempt_enable(1'b0),
+      .clk_rx        (clk_rx[PortG]),
+      .rst_rx_n      (rst_rx_n[PortG]),
+      .gmii_rxd      (gmii_rxd),
+      .gmii_rx_dv    (gmii_rx_dv),
+      .gmii_rx_er    (gmii_rx_er),
+      .clk_tx        (clk_tx[PortG]),
+      .rst_tx_n      (rst_tx_n[PortG]),
+      .gmii_txd      (gmii_txd),
+      .gmii_tx_en    (gmii_tx_en),
+      .gmii_tx_er    (gmii_tx_er)
+  );
+
+  // reference crc, bit serial
+  function automatic bit [31:0] crc_byte(bit [31:0] crc, byte unsigned value);
+    crc ^= 32'(value);
+    for (int i = 0; i < 8; i++) begin
+      crc = crc[0] ? (crc >> 1) ^ Poly : crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  typedef byte unsigned bytes_t[$];
+
+  function automatic bit [31:0] crc_of(const ref bytes_t data, input int count);
+    bit [31:0] crc = '1;
+    for (int i = 0; i < count; i++) begin
+      crc = crc_byte(crc, data[i]);
+    end
+    return crc;
+  endfunction
+
+  function automatic void append_fcs(ref bytes_t data);
+    bit [31:0] fcs = ~crc_of(data, data.size());
+    for (int i = 0; i < 4; i++) begin
+      data.push_back(fcs[8*i+:8]);
+    end
+  endfunction
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    $display("FAIL %0t %s", $time, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "FAIL too many errors");
+  endfunction
+
+  // ---------------------------------------------------------------- receive side
+  class rx_frame;
+    bytes_t data;
+    int kind;
+    int seq;
+    bit optional;
+    int lane;
+    time sfd_time;
+    time end_time;
+    int extra_idle;
+    int err_pos;
+  endclass
+
+  rx_frame rx_send_q[NumPorts][$];
+  rx_frame rx_exp_q[NumPorts][$];
+  int rx_seq[NumPorts] = '{default: 0};
+  bit rx_window[NumPorts] = '{default: 0};
+  bit rx_release_at_start[NumPorts] = '{default: 0};
+  int rx_expected_cuts[NumPorts] = '{default: 0};
+
+  function automatic rx_frame make_rx(int port, int kind, int length);
+    rx_frame f = new();
+    f.kind = kind;
+    f.err_pos = -1;
+    f.optional = 0;
+    f.sfd_time = 0;
+    f.end_time = 0;
+    f.extra_idle = 0;
+    for (int i = 0; i < length - 4; i++) f.data.push_back(8'($urandom));
+    append_fcs(f.data);
+    if (kind == KindFcs) f.data[f.data.size()-1-$urandom_range(3)] ^= 8'(1 << $urandom_range(7));
+    if (kind == KindErr) f.err_pos = $urandom_range(f.data.size() - 1);
+    if (kind == KindOver || kind == KindEndless) rx_expected_cuts[port]++;
+    return f;
+  endfunction
+
+  function automatic void queue_rx(int port, rx_frame f);
+    rx_send_q[port].push_back(f);
+    rx_exp_q[port].push_back(f);
+  endfunction
+
+  function automatic int random_rx_kind();
+    int r = $urandom_range(99);
+    if (r < 70) return KindGood;
+    if (r < 78) return KindFcs;
+    if (r < 86) return KindErr;
+    if (r < 90) return KindRunt;
+    if (r < 92) return KindSmd;
+    if (r < 96) return KindOver;
+    return KindEndless;
+  endfunction
+
+  function automatic int rx_length(int kind);
+    if (kind == KindRunt) return $urandom_range(63, 12);
+    if (kind == KindOver) return 2000;
+    if (kind == KindEndless) return 5000;
+    return $urandom_range(1522, 64);
+  endfunction
+
+  // 10G driver: lanes with deficit idle count, starts on lanes 0 and 4
+  bit [8:0] xg_lanes[$];
+  rx_frame xg_marks[$];
+  int xg_mark_kind[$];
+  int xg_gap = 100;
+  int xg_dic = 0;
+
+  function automatic void xg_push(bit ctrl, byte unsigned value, rx_frame mark, int mark_kind);
+    xg_lanes.push_back({ctrl, value});
+    xg_marks.push_back(mark);
+    xg_mark_kind.push_back(mark_kind);
+  endfunction
+
+  function automatic void xg_append(rx_frame f);
+    int g;
+    while (!((xg_lanes.size() % 4 == 0) && xg_gap >= 9 + xg_dic + f.extra_idle)) begin
+      xg_push(1'b1, 8'h07, null, 0);
+      xg_gap++;
+    end
+    g = xg_gap;
+    xg_dic = xg_dic + 12 - g > 0 ? xg_dic + 12 - g : 0;
+    f.lane = (xg_lanes.size() % 8 == 0) ? 7 : 3;
+    if (f.kind == KindSmd) begin
+      f.seq = -1;
+    end else begin
+      f.seq = rx_seq[PortXg];
+      rx_seq[PortXg]++;
+    end
+    if (rx_window[PortXg]) f.optional = 1;
+    xg_push(1'b1, 8'hFB, null, 0);
+    for (int i = 0; i < 6; i++) xg_push(1'b0, 8'h55, null, 0);
+    xg_push(1'b0, f.kind == KindSmd ? 8'hE6 : 8'hD5, f, 1);
+    foreach (f.data[i]) begin
+      if (i == f.err_pos) xg_push(1'b1, 8'hFE, null, 0);
+      else xg_push(1'b0, f.data[i], null, 0);
+    end
+    if (f.kind == KindEndless) begin
+      xg_push(1'b1, 8'h07, f, 2);
+      xg_gap = 100;
+    end else begin
+      xg_push(1'b1, 8'hFD, f, 2);
+      xg_gap = 1;
+    end
+  endfunction
+
+  always @(negedge clk_rx[PortXg]) begin
+    bit [8:0] lane;
+    automatic bit has_start = 0;
+    if (xg_lanes.size() < 8 && rx_send_q[PortXg].size() != 0)
+      xg_append(rx_send_q[PortXg].pop_front());
+    while (xg_lanes.size() < 8) begin
+      xg_push(1'b1, 8'h07, null, 0);
+      xg_gap++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      lane = xg_lanes.pop_front();
+      xgmii_rxd[8*i+:8] <= lane[7:0];
+      xgmii_rxc[i] <= lane[8];
+      if (lane[8] && lane[7:0] == 8'hFB) has_start = 1;
+      if (xg_mark_kind[0] == 1) begin
+        xg_marks[0].sfd_time = $time + XgRxHalf;
+        if (rx_window[PortXg]) xg_marks[0].optional = 1;
+      end
+      if (xg_mark_kind[0] == 2) begin
+        xg_marks[0].end_time = $time + XgRxHalf;
+        if (rx_window[PortXg]) xg_marks[0].optional = 1;
+      end
+      void'(xg_marks.pop_front());
+      void'(xg_mark_kind.pop_front());
+    end
+    if (has_start && rx_release_at_start[PortXg]) begin
+      rx_release_at_start[PortXg] = 0;
+      rst_rx_n[PortXg] = 1'b1;
+    end
+  end
+
+  // 1G driver
+  bit [9:0] g_bytes[$];
+  rx_frame g_marks[$];
+  int g_mark_kind[$];
+
+  function automatic void g_push(bit dv, bit er, byte unsigned value, rx_frame mark, int mark_kind);
+    g_bytes.push_back({dv, er, value});
+    g_marks.push_back(mark);
+    g_mark_kind.push_back(mark_kind);
+  endfunction
+
+  function automatic void g_append(rx_frame f);
+    for (int i = 0; i < 12 + f.extra_idle; i++) g_push(1'b0, 1'b0, 8'h00, null, 0);
+    f.lane = 0;
+    if (f.kind == KindSmd) begin
+      f.seq = -1;
+    end else begin
+      f.seq = rx_seq[PortG];
+      rx_seq[PortG]++;
+    end
+    if (rx_window[PortG]) f.optional = 1;
+    for (int i = 0; i < 7; i++) g_push(1'b1, 1'b0, 8'h55, null, 0);
+    g_push(1'b1, 1'b0, f.kind == KindSmd ? 8'hE6 : 8'hD5, f, 1);
+    foreach (f.data[i]) g_push(1'b1, i == f.err_pos, f.data[i], null, 0);
+    g_push(1'b0, 1'b0, 8'h00, f, 2);
+  endfunction
+
+  always @(negedge clk_rx[PortG]) begin
+    bit [9:0] item;
+    if (g_bytes.size() == 0 && rx_send_q[PortG].size() != 0) g_append(rx_send_q[PortG].pop_front());
+    if (g_bytes.size() == 0) g_push(1'b0, 1'b0, 8'h00, null, 0);
+    item = g_bytes.pop_front();
+    gmii_rx_dv <= item[9];
+    gmii_rx_er <= item[8];
+    gmii_rxd   <= item[7:0];
+    if (g_mark_kind[0] == 1) begin
+      g_marks[0].sfd_time = $time + GRxHalf;
+      if (rx_window[PortG]) g_marks[0].optional = 1;
+      if (rx_release_at_start[PortG]) begin
+        rx_release_at_start[PortG] = 0;
+        rst_rx_n[PortG] = 1'b1;
+      end
+    end
+    if (g_mark_kind[0] == 2) begin
+      g_marks[0].end_time = $time + GRxHalf;
+      if (rx_window[PortG]) g_marks[0].optional = 1;
+    end
+    void'(g_marks.pop_front());
+    void'(g_mark_kind.pop_front());
+  end
+
+  // core model, receive: pops cells and events, reassembles frames
+  int rx_ready_mode[NumPorts] = '{default: 0};
+  bytes_t rx_partial[NumPorts];
+  bit rx_in_frame[NumPorts] = '{default: 0};
+  int rx_partial_tag[NumPorts] = '{default: 0};
+  ts_event_t rx_events[NumPorts][$];
+  time rx_event_time[NumPorts][$];
+  int rx_tag_offset[NumPorts] = '{default: 0};
+  bit rx_tag_known[NumPorts] = '{default: 0};
+  int rx_delivered[NumPorts] = '{default: 0};
+  int rx_lost[NumPorts] = '{default: 0};
+  int rx_aborted[NumPorts] = '{default: 0};
+  int rx_smd[NumPorts] = '{default: 0};
+  int rx_cuts[NumPorts] = '{default: 0};
+  int rx_status_count[NumPorts][4] = '{default: 0};
+  time rx_ts_min[NumPorts] = '{default: 0};
+  time rx_ts_max[NumPorts] = '{default: 0};
+  int rx_ts_checked[NumPorts] = '{default: 0};
+
+  function automatic bit bytes_equal(const ref bytes_t a, const ref bytes_t b, input int count);
+    if (a.size() < count || b.size() < count) return 0;
+    for (int i = 0; i < count; i++) if (a[i] != b[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic void rx_deliver(int port, rx_status_e status, int tag);
+    rx_frame head;
+    bit matched;
+    bytes_t got = rx_partial[port];
+    rx_status_count[port][status]++;
+    forever begin
+      if (rx_exp_q[port].size() == 0) begin
+        fail($sformatf(
+             "port %0d: unexpected frame, %0d bytes, status %s", port, got.size(), status.name()));
+        return;
+      end
+      head = rx_exp_q[port][0];
+      matched = 0;
+      case (head.kind)
+        KindOver, KindEndless:
+        matched = status == RxCut && got.size() == CutBytes &&
+            bytes_equal(got, head.data, CutBytes);
+        KindErr, KindSmd: matched = status == RxPhyErr && got.size() == head.data.size();
+        KindFcs:
+        matched = status == RxFcsErr && got.size() == head.data.size() &&
+            bytes_equal(got, head.data, got.size());
+        default:
+        matched = status == RxOk && got.size() == head.data.size() &&
+            bytes_equal(got, head.data, got.size());
+      endcase
+      // an aborted frame shows its cells before the abort cell
+      if (!matched && head.optional && status == RxPhyErr && head.kind != KindErr && head.kind != KindSmd &&
+          got.size() >= CellBytes && bytes_equal(
+              got, head.data, got.size() - CellBytes
+          )) begin
+        rx_aborted[port]++;
+        matched = 1;
+      end
+      if (matched) break;
+      if (!head.optional) begin
+        fail($sformatf(
+             "port %0d: frame seq %0d kind %0d len %0d mismatch: got %0d bytes status %s",
+             port,
+             head.seq,
+             head.kind,
+             head.data.size(),
+             got.size(),
+             status.name()
+             ));
+        void'(rx_exp_q[port].pop_front());
+        return;
+      end
+      rx_lost[port]++;
+      void'(rx_exp_q[port].pop_front());
+    end
+    void'(rx_exp_q[port].pop_front());
+    rx_delivered[port]++;
+    // frame tag and its timestamp event
+    if (head.seq < 0) begin
+      rx_smd[port]++;
+      return;
+    end
+    if (!rx_tag_known[port] && !head.optional) begin
+      rx_tag_offset[port] = tag - head.seq;
+      rx_tag_known[port]  = 1;
+    end
+    if (head.optional) begin
+    end else if (4'(head.seq + rx_tag_offset[port]) != 4'(tag)) begin
+      if (!head.optional)
+        fail($sformatf(
+             "port %0d: frame seq %0d tag %0d, expected %0d",
+             port,
+             head.seq,
+             tag,
+             4'(head.seq + rx_tag_offset[port])
+             ));
+    end else begin
+      while (rx_events[port].size() != 0 && rx_events[port][0].tag != 4'(tag)) begin
+        void'(rx_events[port].pop_front());
+        void'(rx_event_time[port].pop_front());
+      end
+      if (rx_events[port].size() == 0) begin
+        if (!head.optional) fail($sformatf("port %0d: no timestamp event for tag %0d", port, tag));
+      end else begin
+        time delay = rx_event_time[port][0] - head.sfd_time;
+        if (rx_events[port][0].lane != 3'(head.lane) || rx_events[port][0].preempt)
+          fail($sformatf(
+               "port %0d: event lane %0d, expected %0d", port, rx_events[port][0].lane, head.lane));
+        if (!head.optional) begin
+          if (rx_ts_checked[port] == 0 || delay < rx_ts_min[port]) rx_ts_min[port] = delay;
+          if (rx_ts_checked[port] == 0 || delay > rx_ts_max[port]) rx_ts_max[port] = delay;
+          rx_ts_checked[port]++;
+        end
+        void'(rx_events[port].pop_front());
+        void'(rx_event_time[port].pop_front());
+      end
+    end
+  endfunction
+
+  always @(negedge clk_core) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!rst_core_n) begin
+        rx_in_frame[p] = 0;
+        rx_events[p].delete();
+        rx_event_time[p].delete();
+        rx_cell_ready[p] = 1'b0;
+        rx_ts_ready[p]   = 1'b0;
+        continue;
+      end
+      if (rx_in_reset[p]) rx_in_frame[p] = 0;
+      case (rx_ready_mode[p])
+        0: rx_cell_ready[p] = 1'b1;
+        1: rx_cell_ready[p] = 1'b0;
+        default: rx_cell_ready[p] = 1'($urandom_range(3) != 0);
+      endcase
+      rx_ts_ready[p] = 1'b1;
+      if (rx_ts_valid[p]) begin
+        rx_events[p].push_back(rx_ts_event[p]);
+        rx_event_time[p].push_back($time + CoreHalf);
+      end
+      if (rx_cut[p]) rx_cuts[p]++;
+      if (rx_cell_valid[p] && rx_cell_ready[p]) begin
+        automatic rx_cell_t c = rx_cell[p];
+        if (c.preempt) fail($sformatf("port %0d: preemptable cell", p));
+        if (!c.eof && c.last_byte != 7'h7F) fail($sformatf("port %0d: short middle cell", p));
+        if (c.sof) begin
+          if (rx_in_frame[p]) fail($sformatf("port %0d: frame without end", p));
+          rx_partial[p].delete();
+          rx_in_frame[p] = 1;
+          rx_partial_tag[p] = int'(c.tag);
+        end
+        // the port never sends the rest of a frame whose start the core did not get
+        if (!rx_in_frame[p]) fail($sformatf("port %0d: cell outside a frame", p));
+        if (rx_in_frame[p]) begin
+          for (int i = 0; i <= int'(c.last_byte); i++) rx_partial[p].push_back(c.data[8*i+:8]);
+          if (c.eof) begin
+            rx_in_frame[p] = 0;
+            rx_deliver(p, c.status, rx_partial_tag[p]);
+          end
+        end
+      end
+    end
+  end
+
+  // marks frames whose bytes were near or inside a reset window as allowed to be lost
+  function automatic void rx_mark_window(int port, time margin);
+    foreach (rx_exp_q[port][i]) begin
+      if (rx_exp_q[port][i].end_time == 0 || rx_exp_q[port][i].end_time + margin > $time)
+        rx_exp_q[port][i].optional = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- transmit side
+  class tx_frame;
+    bytes_t data;
+    int cls;
+    int kind;
+    int err_beat;
+    int stall_beat;
+    int stall_cycles;
+    int permit_hold;
+    longint permit_due;
+    time permit_time;
+    bit stale;
+  endclass
+
+  tx_frame tx_todo[NumPorts][$];
+  tx_frame tx_exp[NumPorts][2][$];
+  tx_frame tx_cur[NumPorts];
+  int tx_beat_idx[NumPorts] = '{default: 0};
+  int tx_stall[NumPorts] = '{default: 0};
+  bit tx_stalled[NumPorts] = '{default: 0};
+  // permits are issued in frame order per FIFO, a held one holds back those behind it
+  tx_frame tx_permit_q[NumPorts][2][$];
+  longint core_cycle = 0;
+  int tx_since_permit[NumPorts][2] = '{default: 0};
+  int tx_taken[NumPorts][2] = '{default: 0};
+  int tx_started_count[NumPorts][2] = '{default: 0};
+  int tx_underruns[NumPorts] = '{default: 0};
+  ts_event_t tx_events[NumPorts][$];
+  time tx_event_time[NumPorts][$];
+  int tx_tag_next[NumPorts][2] = '{default: 0};
+  bit tx_tag_known[NumPorts][2] = '{default: 0};
+  bit tx_window[NumPorts] = '{default: 0};
+  bit tx_hold_valid[NumPorts] = '{default: 0};
+
+  function automatic tx_frame make_tx(int cls, int kind, int length);
+    tx_frame f = new();
+    f.cls = cls;
+    f.kind = kind;
+    f.err_beat = -1;
+    f.stall_beat = -1;
+    f.stall_cycles = 0;
+    f.permit_hold = 0;
+    f.permit_time = 0;
+    f.stale = 0;
+    for (int i = 0; i < length - 4; i++) f.data.push_back(8'($urandom));
+    append_fcs(f.data);
+    if (kind == TxErrFirst) f.err_beat = 0;
+    if (kind == TxErrMid) f.err_beat = $urandom_range((length - 1) / BeatBytes, 1);
+    return f;
+  endfunction
+
+  function automatic tx_beat_t beat_of(tx_frame f, int b);
+    tx_beat_t beat = '0;
+    int base = b * BeatBytes;
+    int remaining = f.data.size() - base;
+    for (int i = 0; i < BeatBytes && i < remaining; i++) beat.data[8*i+:8] = f.data[base+i];
+    beat.sof = b == 0;
+    beat.eof = remaining <= BeatBytes;
+    beat.last_byte = beat.eof ? 5'(remaining - 1) : 5'd31;
+    beat.err = b == f.err_beat;
+    beat.ts_req = 1'($urandom_range(1));
+    return beat;
+  endfunction
+
+  always @(negedge clk_core) begin
+    core_cycle++;
+    for (int p = 0; p < NumPorts; p++) begin
+      tx_permit[p] = '0;
+      if (!rst_core_n) begin
+        tx_valid[p] = '0;
+        tx_hold_valid[p] = 0;
+        tx_cur[p] = null;
+        tx_permit_q[p][0].delete();
+        tx_permit_q[p][1].delete();
+        continue;
+      end
+      // no write is taken while either side is in reset
+      if (tx_in_reset[p] && tx_ready[p] != '0) fail($sformatf("port %0d: tx_ready in reset", p));
+      if (!rst_tx_n[p] && tx_ready[p] != '0) fail($sformatf("port %0d: tx_ready in tx reset", p));
+      // permits, spaced so the toggle crossing sees each one
+      for (int c = 0; c < 2; c++) begin
+        tx_since_permit[p][c]++;
+        if (tx_permit_q[p][c].size() != 0 && tx_since_permit[p][c] >= 16 && !tx_in_reset[p] &&
+            tx_permit_q[p][c][0].permit_due <= core_cycle) begin
+          automatic tx_frame permitted = tx_permit_q[p][c].pop_front();
+          permitted.permit_time = $time;
+          tx_permit[p][c] = 1'b1;
+          tx_since_permit[p][c] = 0;
+        end
+      end
+      // beats
+      if (!tx_hold_valid[p]) begin
+        tx_valid[p] = '0;
+        if (tx_cur[p] == null && tx_todo[p].size() != 0) begin
+          tx_cur[p] = tx_todo[p].pop_front();
+          tx_beat_idx[p] = 0;
+          tx_stalled[p] = 0;
+          tx_cur[p].permit_due = core_cycle + longint'(tx_cur[p].permit_hold);
+          tx_permit_q[p][tx_cur[p].cls].push_back(tx_cur[p]);
+          tx_taken[p][tx_cur[p].cls]++;
+          tx_exp[p][tx_cur[p].cls].push_back(tx_cur[p]);
+        end
+        if (tx_cur[p] != null && tx_cur[p].stall_beat == tx_beat_idx[p] && !tx_stalled[p]) begin
+          tx_stalled[p] = 1;
+          tx_stall[p]   = tx_cur[p].stall_cycles;
+        end
+        if (tx_stall[p] > 0) begin
+          tx_stall[p]--;
+        end else if (tx_cur[p] != null) begin
+          tx_beat[p] = beat_of(tx_cur[p], tx_beat_idx[p]);
+          tx_valid[p][tx_cur[p].cls] = 1'b1;
+          tx_hold_valid[p] = 1;
+        end
+      end
+      if (tx_hold_valid[p] && (tx_valid[p] & tx_ready[p]) != '0) begin
+        tx_hold_valid[p] = 0;
+        if (tx_beat[p].eof) tx_cur[p] = null;
+        else tx_beat_idx[p]++;
+      end
+      for (int c = 0; c < 2; c++) if (tx_started[p][c]) tx_started_count[p][c]++;
+      if (tx_underrun[p]) tx_underruns[p]++;
+      if (tx_sfd_valid[p]) begin
+        tx_events[p].push_back(tx_sfd_event[p]);
+        tx_event_time[p].push_back($time + CoreHalf);
+      end
+    end
+  end
+
+  // transmit monitors
+  int tx_frames[NumPorts] = '{default: 0};
+  int tx_aborts[NumPorts] = '{default: 0};
+  int tx_discards[NumPorts] = '{default: 0};
+  int tx_stale_seen[NumPorts] = '{default: 0};
+  int tx_held_starts[NumPorts] = '{default: 0};
+  longint gap_sum[NumPorts] = '{default: 0};
+  int gap_count[NumPorts] = '{default: 0};
+  int gap_min[NumPorts] = '{default: 0};
+  int gap_max[NumPorts] = '{default: 0};
+  bit gap_measure[NumPorts] = '{default: 0};
+  bit gap_skip[NumPorts] = '{default: 0};
+  bit tx_in_frame[NumPorts] = '{default: 0};
+  time tx_sfd_time[NumPorts] = '{default: 0};
+  time tx_ts_min[NumPorts] = '{default: 0};
+  time tx_ts_max[NumPorts] = '{default: 0};
+  int tx_ts_checked[NumPorts] = '{default: 0};
+  longint tx_wire_bytes[NumPorts] = '{default: 0};
+  time tx_first_start[NumPorts] = '{default: 0};
+  time tx_last_end[NumPorts] = '{default: 0};
+
+  function automatic void tx_check(int port, bytes_t got, bit aborted, int sfd_lane);
+    int cls = -1;
+    bit stale = 0;
+    for (int c = 0; c < 2; c++) begin
+      while (tx_exp[port][c].size() != 0 && (tx_exp[port][c][0].kind == TxErrFirst ||
+                                              (!aborted && tx_exp[port][c][0].stale))) begin
+        if (!tx_exp[port][c][0].stale) tx_discards[port]++;
+        void'(tx_exp[port][c].pop_front());
+      end
+    end
+    for (int c = 0; c < 2 && cls < 0; c++) begin
+      tx_frame e;
+      if (tx_exp[port][c].size() == 0) continue;
+      e = tx_exp[port][c][0];
+      if (!aborted) begin
+        if (e.kind == TxNormal && got.size() == e.data.size() && bytes_equal(
+                got, e.data, got.size()
+            )) begin
+          if (crc_of(got, got.size()) != Residue) fail($sformatf("port %0d: bad fcs", port));
+          cls   = c;
+          stale = e.stale;
+        end
+      end else if (got.size() >= 4) begin
+        int n = got.size() - 4;
+        bit [31:0] crc = crc_of(got, n);
+        bit ok = bytes_equal(got, e.data, n);
+        for (int i = 0; i < 4; i++) ok &= got[n+i] == crc[8*i+:8];
+        if (e.kind == TxErrMid) ok &= n == e.err_beat * BeatBytes;
+        else if (e.kind == TxUnderrun) ok &= n % BeatBytes == 0 && n < e.data.size();
+        else ok &= e.stale;
+        if (ok) begin
+          cls   = c;
+          stale = e.stale;
+        end
+      end
+    end
+    if (cls < 0) begin
+      fail($sformatf(
+           "port %0d: transmitted frame of %0d bytes (aborted %0d) matches no queued frame",
+           port,
+           got.size(),
+           aborted
+           ));
+      return;
+    end
+    if (stale && !aborted) fail($sformatf("port %0d: frame from before a reset sent", port));
+    if (!stale && (tx_exp[port][cls][0].permit_time == 0 ||
+        tx_sfd_time[port] < tx_exp[port][cls][0].permit_time))
+      fail($sformatf("port %0d: frame started before its permit", port));
+    if (tx_exp[port][cls][0].permit_hold > 0) tx_held_starts[port]++;
+    if (stale) tx_stale_seen[port]++;
+    void'(tx_exp[port][cls].pop_front());
+    if (aborted) tx_aborts[port]++;
+    else tx_frames[port]++;
+    tx_wire_bytes[port] += got.size() + 20;
+    // egress sfd event of this frame
+    if (tx_events[port].size() == 0) begin
+      if (!stale) fail($sformatf("port %0d: no egress sfd event", port));
+    end else begin
+      ts_event_t ev = tx_events[port].pop_front();
+      time at = tx_event_time[port].pop_front();
+      if (!tx_tag_known[port][cls]) begin
+        tx_tag_next[port][cls]  = int'(ev.tag);
+        tx_tag_known[port][cls] = 1;
+      end
+      if (!stale) begin
+        if (ev.preempt != 1'(cls) || ev.lane != 3'(sfd_lane) || int'(ev.tag) != tx_tag_next[port][cls])
+          fail($sformatf(
+               "port %0d: egress event preempt %0d lane %0d tag %0d, expected %0d %0d %0d",
+               port,
+               ev.preempt,
+               ev.lane,
+               ev.tag,
+               cls,
+               sfd_lane,
+               tx_tag_next[port][cls]
+               ));
+        if (tx_ts_checked[port] == 0 || at - tx_sfd_time[port] < tx_ts_min[port])
+          tx_ts_min[port] = at - tx_sfd_time[port];
+        if (tx_ts_checked[port] == 0 || at - tx_sfd_time[port] > tx_ts_max[port])
+          tx_ts_max[port] = at - tx_sfd_time[port];
+        tx_ts_checked[port]++;
+      end
+      tx_tag_next[port][cls] = (int'(ev.tag) + 1) % 16;
+    end
+  endfunction
+
+  // 10G monitor
+  int xm_state = 0;
+  int xm_pre = 0;
+  int xm_gap = 0;
+  bit xm_gap_valid = 0;
+  int xm_lane = 0;
+  bytes_t xm_bytes;
+
+  always @(negedge clk_tx[PortXg]) begin
+    for (int i = 0; i < 8 && rst_tx_n[PortXg]; i++) begin
+      automatic bit ctrl = xgmii_txc[i];
+      automatic byte unsigned value = xgmii_txd[8*i+:8];
+      case (xm_state)
+        0: begin
+          if (ctrl && value == 8'hFB) begin
+            if (i != 0 && i != 4) fail($sformatf("start in lane %0d", i));
+            if (xm_gap_valid && gap_measure[PortXg] && gap_skip[PortXg]) begin
+              gap_skip[PortXg] = 0;
+            end else if (xm_gap_valid && gap_measure[PortXg]) begin
+              gap_sum[PortXg] += xm_gap;
+              gap_count[PortXg]++;
+              if (gap_count[PortXg] == 1 || xm_gap < gap_min[PortXg]) gap_min[PortXg] = xm_gap;
+              if (gap_count[PortXg] == 1 || xm_gap > gap_max[PortXg]) gap_max[PortXg] = xm_gap;
+            end
+            if (xm_gap_valid && xm_gap < 9) fail($sformatf("10G gap of %0d bytes", xm_gap));
+            xm_state = 1;
+            xm_pre   = 0;
+            xm_lane  = i;
+            xm_bytes.delete();
+            tx_in_frame[PortXg] = 1;
+            if (tx_first_start[PortXg] == 0) tx_first_start[PortXg] = $time;
+          end else if (ctrl && value == 8'h07) begin
+            xm_gap++;
+          end else if (!tx_window[PortXg]) begin
+            fail($sformatf("10G character %h ctrl %0d between frames", value, ctrl));
+          end
+        end
+        1: begin
+          if (xm_pre < 6 && (ctrl || value != 8'h55)) fail("10G preamble");
+          if (xm_pre == 6) begin
+            if (ctrl || value != 8'hD5) fail("10G sfd");
+            tx_sfd_time[PortXg] = $time - XgTxHalf;
+            xm_state = 2;
+          end
+          xm_pre++;
+        end
+        default: begin
+          if (!ctrl) begin
+            xm_bytes.push_back(value);
+          end else begin
+            xm_state = 0;
+            xm_gap = 1;
+            xm_gap_valid = 1;
+            tx_in_frame[PortXg] = 0;
+            tx_last_end[PortXg] = $time;
+            if (value == 8'hFD || value == 8'hFE) begin
+              tx_check(PortXg, xm_bytes, value == 8'hFE, xm_lane == 0 ? 7 : 3);
+            end else if (!tx_window[PortXg]) begin
+              fail($sformatf("10G frame ended by %h", value));
+            end
+          end
+        end
+      endcase
+    end
+    if (!rst_tx_n[PortXg]) begin
+      xm_state = 0;
+      xm_gap = 0;
+      xm_gap_valid = 1;
+      tx_in_frame[PortXg] = 0;
+    end
+  end
+
+  // 1G monitor
+  bit gm_active = 0;
+  bit gm_er = 0;
+  int gm_idle = 0;
+  bit gm_idle_valid = 0;
+  bytes_t gm_bytes;
+
+  always @(negedge clk_tx[PortG]) begin
+    if (!rst_tx_n[PortG]) begin
+    end else if (gmii_tx_en) begin
+      if (!gm_active) begin
+        if (gm_idle_valid && gm_idle < 12) fail($sformatf("1G gap of %0d bytes", gm_idle));
+        if (gm_idle_valid && gap_measure[PortG] && gap_skip[PortG]) begin
+          gap_skip[PortG] = 0;
+        end else if (gm_idle_valid && gap_measure[PortG]) begin
+          gap_sum[PortG] += gm_idle;
+          gap_count[PortG]++;
+          if (gap_count[PortG] == 1 || gm_idle < gap_min[PortG]) gap_min[PortG] = gm_idle;
+          if (gap_count[PortG] == 1 || gm_idle > gap_max[PortG]) gap_max[PortG] = gm_idle;
+        end
+        gm_active = 1;
+        gm_er = 0;
+        gm_bytes.delete();
+        tx_in_frame[PortG] = 1;
+      end
+      if (gm_bytes.size() == 7) tx_sfd_time[PortG] = $time - GTxHalf;
+      gm_bytes.push_back(gmii_txd);
+      gm_er |= gmii_tx_er;
+    end else begin
+      if (gm_active) begin
+        automatic bytes_t body;
+        gm_active = 0;
+        gm_idle = 0;
+        gm_idle_valid = 1;
+        tx_in_frame[PortG] = 0;
+        tx_last_end[PortG] = $time;
+        if (!tx_window[PortG]) begin
+          for (int i = 0; i < 8; i++)
+          if (gm_bytes[i] != (i == 7 ? 8'hD5 : 8'h55)) fail("1G preamble");
+          for (int i = 8; i < gm_bytes.size(); i++) body.push_back(gm_bytes[i]);
+          tx_check(PortG, body, gm_er, 0);
+        end
+      end
+      gm_idle++;
+    end
+    if (rst_tx_n[PortG] && gmii_tx_er && !gmii_tx_en) fail("1G tx_er outside a frame");
+    if (!rst_tx_n[PortG]) begin
+      gm_active = 0;
+      gm_idle = 0;
+      gm_idle_valid = 1;
+      tx_in_frame[PortG] = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------- sequences
+  function automatic void queue_tx(int port, tx_frame f);
+    tx_todo[port].push_back(f);
+  endfunction
+
+  task automatic wait_core(int cycles);
+    repeat (cycles) @(posedge clk_core);
+  endtask
+
+  task automatic wait_rx_idle(int port);
+    while (rx_send_q[port].size() != 0 || (port == PortXg ? xg_lanes.size() > 8 : g_bytes.size() > 1))
+      @(posedge clk_core);
+    wait_core(4000);
+  endtask
+
+  function automatic int pending_tx(int port);
+    int count = 0;
+    for (int c = 0; c < 2; c++)
+    foreach (tx_exp[port][c][i])
+    if (tx_exp[port][c][i].kind != TxErrFirst && !tx_exp[port][c][i].stale) count++;
+    return count;
+  endfunction
+
+  task automatic wait_tx_idle(int port);
+    while (tx_todo[port].size() != 0 || tx_cur[port] != null || pending_tx(
+        port
+    ) != 0 || tx_in_frame[port])
+      @(posedge clk_core);
+    wait_core(200);
+    for (int c = 0; c < 2; c++) begin
+      foreach (tx_exp[port][c][i]) if (!tx_exp[port][c][i].stale) tx_discards[port]++;
+      tx_exp[port][c].delete();
+    end
+  endtask
+
+  function automatic void clear_tx_tags(int port);
+    tx_tag_known[port] = '{0, 0};
+  endfunction
+
+  function automatic void mark_tx_stale(int port);
+    for (int c = 0; c < 2; c++) foreach (tx_exp[port][c][i]) tx_exp[port][c][i].stale = 1;
+    foreach (tx_todo[port][i]) tx_todo[port][i].stale = 1;
+  endfunction
+
+  function automatic void drop_tx_stale(int port, bit keep_writing = 0);
+    tx_todo[port].delete();
+    if (!keep_writing) begin
+      tx_cur[port] = null;
+      tx_hold_valid[port] = 0;
+      tx_valid[port] = '0;
+    end
+    tx_permit_q[port][0].delete();
+    tx_permit_q[port][1].delete();
+    tx_stall[port] = 0;
+    tx_events[port].delete();
+    tx_event_time[port].delete();
+  endfunction
+
+  task automatic rx_traffic(int port, int count, bit mixed);
+    for (int i = 0; i < count; i++) begin
+      int kind = mixed ? random_rx_kind() : KindGood;
+      rx_frame f = make_rx(port, kind, rx_length(kind));
+      f.extra_idle = $urandom_range(3) == 0 ? $urandom_range(20) : 0;
+      queue_rx(port, f);
+    end
+  endtask
+
+  task automatic tx_traffic(int port, int count, bit mixed);
+    for (int i = 0; i < count; i++) begin
+      int kind = TxNormal;
+      int r = $urandom_range(99);
+      tx_frame f;
+      if (mixed && r < 4) kind = TxErrFirst;
+      else if (mixed && r < 8) kind = TxErrMid;
+      f = make_tx($urandom_range(1), kind, $urandom_range(1522, 64));
+      queue_tx(port, f);
+    end
+  endtask
+
+  task automatic reset_rx(int port);
+    // mid-frame, released as the next frame starts on the wire
+    rx_frame long_frame = make_rx(port, KindGood, 1500);
+    rx_frame next_frame = make_rx(port, KindGood, 200);
+    queue_rx(port, long_frame);
+    queue_rx(port, next_frame);
+    rx_traffic(port, 20, 0);
+    while (long_frame.sfd_time == 0 || $time < long_frame.sfd_time + (port == PortXg ? 200_000 : 2_000_000))
+      @(posedge clk_core);
+    rx_window[port] = 1;
+    rx_mark_window(port, port == PortXg ? 2_000_000 : 10_000_000);
+    rst_rx_n[port] = 1'b0;
+    rx_seq[port] = 0;
+    rx_tag_known[port] = 0;
+    rx_release_at_start[port] = 1;
+    while (!rst_rx_n[port]) @(posedge clk_core);
+    long_frame.optional = 1;
+    next_frame.optional = 1;
+    wait_core(200);
+    rx_window[port] = 0;
+    wait_rx_idle(port);
+  endtask
+
+  // with keep_writing the model ignores the reset and writes the rest of its frame afterwards
+  task automatic reset_tx(int port, bit keep_writing);
+    tx_frame long_frame = make_tx(0, TxNormal, 1500);
+    queue_tx(port, long_frame);
+    while (pending_tx(port) > 1 || !tx_in_frame[port]) @(posedge clk_core);
+    wait_core(port == PortXg ? 100 : 1000);
+    tx_window[port] = 1;
+    mark_tx_stale(port);
+    rst_tx_n[port] = 1'b0;
+    wait_core(40);
+    if (keep_writing && tx_cur[port] == null) fail("transmit reset not placed while writing");
+    drop_tx_stale(port, keep_writing);
+    clear_tx_tags(port);
+    tx_traffic(port, 10, 0);
+    rst_tx_n[port] = 1'b1;
+    wait_core(40);
+    tx_window[port] = 0;
+    wait_tx_idle(port);
+  endtask
+
+  task automatic reset_core(int port);
+    int aborts_before;
+    rx_frame rx_long = make_rx(port, KindGood, 1500);
+    tx_frame waiting = make_tx(1, TxNormal, 300);
+    time limit = $time + 100_000_000;
+    queue_rx(port, rx_long);
+    rx_traffic(port, 6, 0);
+    rx_traffic(1 - port, 4, 0);
+    queue_tx(port, make_tx(0, TxNormal, 1500));
+    // its permit is sent before its first beat, so a token waits in the port
+    waiting.stall_beat   = 0;
+    waiting.stall_cycles = 200000;
+    queue_tx(port, waiting);
+    tx_traffic(1 - port, 4, 0);
+    aborts_before = tx_aborts[port];
+    // transmitter mid-frame with a token held, receiver mid-frame with cells written
+    while (!(tx_in_frame[port] && waiting.permit_time != 0 && rx_long.sfd_time != 0 &&
+             rx_long.end_time == 0 && $time > rx_long.sfd_time + (port == PortXg ? 300_000 : 2_400_000)))
+    begin
+      @(posedge clk_core);
+      if ($time > limit) begin
+        fail("core reset could not be placed mid-frame");
+        break;
+      end
+    end
+    // let the permit reach the port
+    wait_core(40);
+    if (!tx_in_frame[port]) fail("core reset not placed mid-frame");
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_window[p] = 1;
+      rx_mark_window(p, p == PortXg ? 2_000_000 : 10_000_000);
+      mark_tx_stale(p);
+      rx_ready_mode[p] = 0;
+    end
+    rst_core_n = 1'b0;
+    wait_core(100);
+    for (int p = 0; p < NumPorts; p++) begin
+      drop_tx_stale(p);
+      clear_tx_tags(p);
+      // tokens from before the reset must not start these
+      for (int c = 0; c < 2; c++) begin
+        automatic tx_frame f = make_tx(c, TxNormal, 300);
+        f.permit_hold = 2000;
+        queue_tx(p, f);
+      end
+      tx_traffic(p, 10, 0);
+    end
+    @(posedge clk_core);
+    rst_core_n = 1'b1;
+    // first cycles after reset: the model already offers a beat and takes cells
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      @(negedge clk_core);
+      #10;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rx_cell_valid[p]) fail($sformatf("port %0d: cell offered just after reset", p));
+        if (tx_ready[p] != '0) fail($sformatf("port %0d: tx_ready just after reset", p));
+        if (tx_valid[p] == '0 || !rx_cell_ready[p])
+          fail($sformatf("port %0d: model idle after reset", p));
+      end
+    end
+    // the transmitter ended its frame with an error code
+    wait_core(300);
+    if (tx_aborts[port] != aborts_before + 1)
+      fail($sformatf("port %0d: no error-coded end after core reset", port));
+    wait_core(3000);
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_window[p] = 0;
+      rx_traffic(p, 10, 0);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- main
+  initial begin
+    time t0;
+    time t1;
+    int  xg_frames;
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_ready_mode[p] = 0;
+      gap_min[p] = 0;
+      gap_max[p] = 0;
+    end
+    #1;
+    rst_core_n = 1'b0;
+    rst_rx_n   = '0;
+    rst_tx_n   = '0;
+    #(20_000);
+    rst_core_n = 1'b1;
+    rst_rx_n   = '1;
+    rst_tx_n   = '1;
+    wait_core(100);
+
+    // mixed traffic on both ports, core pops at 3/4 of cycles
+    for (int p = 0; p < NumPorts; p++) rx_ready_mode[p] = 2;
+    rx_traffic(PortXg, 300, 1);
+    rx_traffic(PortG, 40, 1);
+    tx_traffic(PortXg, 300, 1);
+    tx_traffic(PortG, 40, 1);
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_cuts[p] != rx_expected_cuts[p])
+        fail($sformatf("port %0d: %0d cut events, expected %0d", p, rx_cuts[p], rx_expected_cuts[p]
+             ));
+      for (int c = 0; c < 2; c++)
+      if (tx_started_count[p][c] != tx_taken[p][c])
+        fail($sformatf(
+             "port %0d fifo %0d: %0d start events for %0d frames",
+             p,
+             c,
+             tx_started_count[p][c],
+             tx_taken[p][c]
+             ));
+      if (rx_lost[p] != 0) fail($sformatf("port %0d: %0d frames lost", p, rx_lost[p]));
+    end
+    $display("mixed traffic done at %0t", $time);
+
+    // underrun: the core stops after ten beats of a long frame
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic tx_frame f = make_tx(0, TxUnderrun, 1200);
+      f.stall_beat   = 10;
+      f.stall_cycles = 20000;
+      queue_tx(p, f);
+      queue_tx(p, make_tx(1, TxNormal, 300));
+      queue_tx(p, make_tx(0, TxErrFirst, 500));
+      queue_tx(p, make_tx(0, TxNormal, 100));
+      // permit held back well after the frame is in the FIFO, then a token ahead of its frame
+      f = make_tx(1, TxNormal, 200);
+      f.permit_hold = 3000;
+      queue_tx(p, f);
+      f = make_tx(0, TxNormal, 400);
+      f.stall_beat = 0;
+      f.stall_cycles = 2000;
+      queue_tx(p, f);
+    end
+    fork
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++) begin
+      if (tx_held_starts[p] != 1) fail($sformatf("port %0d: held permit frame not seen", p));
+      if (tx_underruns[p] != 1)
+        fail($sformatf("port %0d: %0d underrun events", p, tx_underruns[p]));
+      for (int c = 0; c < 2; c++)
+      if (tx_started_count[p][c] != tx_taken[p][c])
+        fail($sformatf("port %0d fifo %0d: start events", p, c));
+    end
+    $display("aborts done at %0t", $time);
+
+    // 10G line rate: back-to-back minimum frames in both directions, core pops every cycle
+    rx_ready_mode[PortXg] = 0;
+    xg_frames = 2000;
+    for (int i = 0; i < xg_frames; i++) queue_rx(PortXg, make_rx(PortXg, KindGood, 64));
+    for (int i = 0; i < xg_frames; i++) queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, 64));
+    gap_measure[PortXg] = 1;
+    gap_skip[PortXg] = 1;
+    tx_wire_bytes[PortXg] = 0;
+    tx_first_start[PortXg] = 0;
+    t0 = $time;
+    fork
+      wait_rx_idle(PortXg);
+      wait_tx_idle(PortXg);
+    join
+    t1 = tx_last_end[PortXg];
+    gap_measure[PortXg] = 0;
+    if (rx_lost[PortXg] != 0) fail("10G receive lost frames at line rate");
+    $display(
+        "10G 64-byte: %0d frames each way, tx utilization %0.2f%%, IPG mean %0.3f min %0d max %0d",
+        xg_frames,
+        100.0 * real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]),
+        real'(gap_sum[PortXg]) / gap_count[PortXg], gap_min[PortXg], gap_max[PortXg]);
+    if (real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]) < 0.995)
+      fail("10G transmit below line rate");
+
+    // deficit idle count with random lengths
+    gap_sum[PortXg]   = 0;
+    gap_count[PortXg] = 0;
+    for (int i = 0; i < 400; i++)
+    queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, $urandom_range(1522, 64)));
+    for (int i = 0; i < 100; i++)
+    queue_tx(PortG, make_tx($urandom_range(1), TxNormal, $urandom_range(200, 64)));
+    gap_measure = '{1, 1};
+    gap_skip = '{1, 1};
+    fork
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    gap_measure = '{0, 0};
+    $display("10G random lengths: IPG mean %0.4f over %0d gaps, min %0d max %0d",
+             real'(gap_sum[PortXg]) / gap_count[PortXg], gap_count[PortXg], gap_min[PortXg],
+             gap_max[PortXg]);
+    $display("1G: IPG mean %0.3f over %0d gaps, min %0d max %0d",
+             real'(gap_sum[PortG]) / gap_count[PortG], gap_count[PortG], gap_min[PortG],
+             gap_max[PortG]);
+    if (real'(gap_sum[PortXg]) / gap_count[PortXg] > 12.05 || real'(gap_sum[PortXg]) / gap_count[PortXg] < 11.95)
+      fail("10G mean IPG not 12 bytes");
+    if (gap_min[PortXg] < 9 || gap_max[PortXg] > 15) fail("10G IPG outside 9..15 back to back");
+    if (gap_max[PortG] != 12 || gap_min[PortG] != 12) fail("1G IPG not 12 bytes back to back");
+
+    // full RX FIFO: the core stops popping while long frames arrive
+    rx_ready_mode[PortXg] = 1;
+    rx_ready_mode[PortG]  = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_window[p] = 1;
+      for (int i = 0; i < 12; i++) begin
+        automatic rx_frame f = make_rx(p, KindGood, i == 0 ? 1500 : $urandom_range(1500, 300));
+        queue_rx(p, f);
+      end
+    end
+    wait_core(p_wait(PortG, 12 * 1500));
+    rx_ready_mode[PortXg] = 2;
+    rx_ready_mode[PortG]  = 2;
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_window[p] = 0;
+      rx_mark_window(p, 0);
+      rx_traffic(p, 10, 0);
+    end
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++)
+    if (rx_lost[p] == 0 || rx_aborted[p] == 0)
+      fail($sformatf(
+           "port %0d: full FIFO gave %0d drops and %0d aborts", p, rx_lost[p], rx_aborted[p]));
+    $display("full RX FIFO: 10G %0d dropped %0d aborted, 1G %0d dropped %0d aborted",
+             rx_lost[PortXg], rx_aborted[PortXg], rx_lost[PortG], rx_aborted[PortG]);
+
+    // resets of one domain at a time
+    reset_rx(PortXg);
+    reset_rx(PortG);
+    $display("receive resets done at %0t", $time);
+    reset_tx(PortXg, 1);
+    reset_tx(PortG, 0);
+    $display("transmit resets done at %0t", $time);
+    reset_core(PortXg);
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    reset_core(PortG);
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    $display("core reset done at %0t", $time);
+
+    // final checks
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_exp_q[p].size() != 0) begin
+        foreach (rx_exp_q[p][i])
+        if (!rx_exp_q[p][i].optional) fail($sformatf("port %0d: frame never delivered", p));
+      end
+      if (rx_in_frame[p]) fail($sformatf("port %0d: frame left open", p));
+    end
+    $display(
+        "receive: 10G %0d delivered (ok %0d fcs %0d phy %0d cut %0d smd %0d), 1G %0d delivered (smd %0d)",
+        rx_delivered[PortXg], rx_status_count[PortXg][0], rx_status_count[PortXg][1],
+        rx_status_count[PortXg][2], rx_status_count[PortXg][3], rx_smd[PortXg],
+        rx_delivered[PortG], rx_smd[PortG]);
+    $display(
+        "transmit: 10G %0d frames %0d aborts %0d discards, 1G %0d frames %0d aborts %0d discards",
+        tx_frames[PortXg], tx_aborts[PortXg], tx_discards[PortXg], tx_frames[PortG],
+        tx_aborts[PortG], tx_discards[PortG]);
+    $display(
+        "sfd event latency spread: rx 10G %0d..%0d ps, rx 1G %0d..%0d ps, tx 10G %0d..%0d ps, tx 1G %0d..%0d ps",
+        rx_ts_min[PortXg], rx_ts_max[PortXg], rx_ts_min[PortG], rx_ts_max[PortG],
+        tx_ts_min[PortXg], tx_ts_max[PortXg], tx_ts_min[PortG], tx_ts_max[PortG]);
+    // sfd events cross with at most one core cycle of uncertainty once the lane is known
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_ts_max[p] - rx_ts_min[p] > 2 * CoreHalf + 200 || rx_ts_checked[p] < 50)
+        fail($sformatf(
+             "port %0d: receive sfd latency spread %0d ps over %0d frames",
+             p,
+             rx_ts_max[p] - rx_ts_min[p],
+             rx_ts_checked[p]
+             ));
+      if (tx_ts_max[p] - tx_ts_min[p] > 2 * CoreHalf + 200 || tx_ts_checked[p] < 50)
+        fail($sformatf(
+             "port %0d: transmit sfd latency spread %0d ps over %0d frames",
+             p,
+             tx_ts_max[p] - tx_ts_min[p],
+             tx_ts_checked[p]
+             ));
+    end
+    if (errors == 0) $display("PASS tb_mac");
+    else $display("FAIL tb_mac with %0d errors", errors);
+    $finish;
+  end
+
+  function automatic int p_wait(int port, int bytes);
+    return port == PortG ? bytes * 8000 / 1876 : bytes * 800 / 1876;
+  endfunction
+
+  initial begin
+    #(Watchdog);
+    $display("FAIL watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,281 @@
+module tsn_rx_mac (
+    // port receive domain, reset already synchronized
+    input  logic                                             clk_rx,
+    input  logic                                             rst_rx_n,
+    input  logic                [1:0]                        in_valid,
+    input  logic                [1:0][tsn_pkg::WordBits-1:0] in_data,
+    input  logic                [1:0][                  2:0] in_last,
+    input  logic                [1:0]                        in_sof,
+    input  logic                [1:0]                        in_eof,
+    input  tsn_pkg::rx_status_e [1:0]                        in_status,
+    input  logic                                             ts_valid,
+    input  logic                                             ts_preempt,
+    input  logic                [2:0]                        ts_lane,
+    input  logic                                             cut,
+    // core domain
+    input  logic                                             clk_core,
+    input  logic                                             rst_core_n,
+    output logic                                             rx_cell_valid,
+    input  logic                                             rx_cell_ready,
+    output tsn_pkg::rx_cell_t                                rx_cell,
+    output logic                                             rx_ts_valid,
+    input  logic                                             rx_ts_ready,
+    output tsn_pkg::ts_event_t                               rx_ts_event,
+    output logic                                             rx_cut,
+    output logic                                             rx_in_reset
+);
+
+  localparam int unsigned NumStreams = 2;
+  localparam int unsigned CellWords = tsn_pkg::CellBits / tsn_pkg::WordBits;
+  localparam int unsigned WordIdxW = $clog2(CellWords);
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned SpaceW = $clog2(FifoDepth) + 1;
+  localparam int unsigned TsDepth = 4;
+
+  // core reset as seen here; the crossing is held while it is asserted
+  logic core_up_n;
+  logic crossing_reset;
+
+  tsn_rst_sync #(
+      .Stages(2)
+  ) u_core_rst (
+      .clk    (clk_rx),
+      .rst_n  (rst_core_n),
+      .rst_n_o(core_up_n)
+  );
+
+  assign crossing_reset = !core_up_n;
+
+  // frame tags, one counter for both streams
+  logic [tsn_pkg::TagW-1:0] tag_count_q;
+  logic [NumStreams-1:0][tsn_pkg::TagW-1:0] last_tag_q;
+  logic [NumStreams-1:0][tsn_pkg::TagW-1:0] sof_tag;
+
+  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) begin
+      tag_count_q <= '0;
+      last_tag_q  <= '0;
+    end else if (ts_valid) begin
+      tag_count_q <= tag_count_q + 1'b1;
+      last_tag_q[ts_preempt] <= tag_count_q;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      sof_tag[s] = ts_valid && ts_preempt == 1'(s) ? tag_count_q : last_tag_q[s];
+    end
+  end
+
+  // cell assembly per stream; a complete cell is offered to the write stage for one cycle
+  logic [NumStreams-1:0][WordIdxW-1:0] word_idx_q;
+  logic [NumStreams-1:0] cell_sof_q;
+  logic [NumStreams-1:0][tsn_pkg::TagW-1:0] frame_tag_q;
+  logic [NumStreams-1:0][CellWords-1:0][tsn_pkg::WordBits-1:0] assembly_q;
+
+  logic [NumStreams-1:0] pend_q;
+  logic [NumStreams-1:0] pend_sof_q;
+  logic [NumStreams-1:0] pend_eof_q;
+  logic [NumStreams-1:0][6:0] pend_last_q;
+  logic [NumStreams-1:0][tsn_pkg::TagW-1:0] pend_tag_q;
+  tsn_pkg::rx_status_e [NumStreams-1:0] pend_status_q;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    logic [WordIdxW-1:0] idx;
+    logic complete;
+
+    assign idx = in_sof[s] ? '0 : word_idx_q[s];
+    assign complete = in_eof[s] || idx == WordIdxW'(CellWords - 1);
+
+    always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+      if (!rst_rx_n) begin
+        word_idx_q[s] <= '0;
+        cell_sof_q[s] <= 1'b0;
+        frame_tag_q[s] <= '0;
+        pend_q[s] <= 1'b0;
+        pend_sof_q[s] <= 1'b0;
+        pend_eof_q[s] <= 1'b0;
+        pend_last_q[s] <= '0;
+        pend_tag_q[s] <= '0;
+        pend_status_q[s] <= tsn_pkg::RxOk;
+      end else begin
+        pend_q[s] <= in_valid[s] && complete;
+        if (in_valid[s]) begin
+          word_idx_q[s] <= complete ? '0 : idx + 1'b1;
+          cell_sof_q[s] <= (in_sof[s] || cell_sof_q[s]) && !complete;
+          if (in_sof[s]) begin
+            frame_tag_q[s] <= sof_tag[s];
+          end
+          pend_sof_q[s] <= in_sof[s] || cell_sof_q[s];
+          pend_eof_q[s] <= in_eof[s];
+          pend_last_q[s] <= {idx, in_eof[s] ? in_last[s] : 3'd7};
+          pend_tag_q[s] <= in_sof[s] ? sof_tag[s] : frame_tag_q[s];
+          pend_status_q[s] <= in_status[s];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_rx) begin
+      if (in_valid[s]) begin
+        assembly_q[s][idx] <= in_data[s];
+      end
+    end
+  end
+
+  // write stage
+  // A stream with cells of an unfinished frame in the FIFO owns one reserved entry, so its end
+  // cell (or an abort cell) always fits. A cell that would eat into another stream's reserve is
+  // not written and the rest of its frame is dropped.
+  logic wr_valid;
+  logic wr_ready;
+  logic [SpaceW-1:0] wr_space;
+  tsn_pkg::rx_cell_t wr_cell;
+
+  logic [NumStreams-1:0] open_q;
+  logic [NumStreams-1:0] drop_q;
+
+  logic sel;
+  logic pend_any;
+  logic keep;
+  logic [SpaceW-1:0] need;
+  logic fits;
+  logic write_cell;
+  logic write_abort;
+
+  assign sel = !pend_q[0];
+  assign pend_any = |pend_q;
+  assign keep = !drop_q[sel] || pend_sof_q[sel];
+  assign need = SpaceW'(1) + SpaceW'(!pend_eof_q[sel]) + SpaceW'(open_q[!sel]);
+  assign fits = wr_ready && wr_space >= need;
+  assign write_cell = !crossing_reset && pend_any && keep && fits;
+  assign write_abort = !crossing_reset && pend_any && keep && !fits && open_q[sel] && wr_ready;
+  assign wr_valid = write_cell || write_abort;
+
+  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) begin
+      open_q <= '0;
+      drop_q <= '1;
+    end else if (crossing_reset) begin
+      open_q <= '0;
+      drop_q <= '1;
+    end else if (pend_any && keep) begin
+      if (fits) begin
+        open_q[sel] <= !pend_eof_q[sel];
+        drop_q[sel] <= 1'b0;
+      end else begin
+        open_q[sel] <= 1'b0;
+        drop_q[sel] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_cell.data = assembly_q[sel];
+    wr_cell.last_byte = pend_last_q[sel];
+    wr_cell.sof = pend_sof_q[sel];
+    wr_cell.eof = pend_eof_q[sel];
+    wr_cell.preempt = sel;
+    wr_cell.tag = pend_tag_q[sel];
+    wr_cell.status = pend_status_q[sel];
+    if (write_abort) begin
+      wr_cell.last_byte = '1;
+      wr_cell.sof = 1'b0;
+      wr_cell.eof = 1'b1;
+      wr_cell.status = tsn_pkg::RxPhyErr;
+    end
+  end
+
+  tsn_cdc_fifo #(
+      .T(tsn_pkg::rx_cell_t),
+      .Depth(FifoDepth)
+  ) u_cell_fifo (
+      .wr_clk  (clk_rx),
+      .wr_rst_n(rst_rx_n),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_data (wr_cell),
+      .wr_space(wr_space),
+      .rd_clk  (clk_core),
+      .rd_rst_n(rst_core_n),
+      .rd_valid(rx_cell_valid),
+      .rd_ready(rx_cell_ready),
+      .rd_data (rx_cell),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level not needed on this side
+      .rd_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // timestamp events
+  tsn_pkg::ts_event_t ts_event;
+  logic ts_ready;
+
+  assign ts_event.preempt = ts_preempt;
+  assign ts_event.lane = ts_lane;
+  assign ts_event.tag = tag_count_q;
+
+  tsn_cdc_fifo #(
+      .T(tsn_pkg::ts_event_t),
+      .Depth(TsDepth)
+  ) u_ts_fifo (
+      .wr_clk  (clk_rx),
+      .wr_rst_n(rst_rx_n),
+      .wr_valid(ts_valid && ts_ready),
+      .wr_ready(ts_ready),
+      .wr_data (ts_event),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level not needed on this side
+      .wr_space(),
+      // verilator lint_on PINCONNECTEMPTY
+      .rd_clk  (clk_core),
+      .rd_rst_n(rst_core_n),
+      .rd_valid(rx_ts_valid),
+      .rd_ready(rx_ts_ready),
+      .rd_data (rx_ts_event),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level not needed on this side
+      .rd_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // cut events and reset status
+  tsn_pulse_sync u_cut_sync (
+      .clk_src  (clk_rx),
+      .rst_src_n(rst_rx_n),
+      .pulse_src(cut),
+      .clk_dst  (clk_core),
+      .rst_dst_n(rst_core_n),
+      .pulse_dst(rx_cut)
+  );
+
+  logic in_reset_q;
+
+  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
+  end
+
+  tsn_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_reset_status (
+      .clk  (clk_core),
+      .rst_n(rst_core_n),
+      .d    (in_reset_q),
+      .q    (rx_in_reset)
+  );
+
+  // assertions
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n) !(in_valid[0] && in_valid[1]));
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n) !(pend_q[0] && pend_q[1]));
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n || crossing_reset)
+                   wr_ready |-> wr_space >= SpaceW'(open_q[0]) + SpaceW'(open_q[1]));
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n || crossing_reset)
+                   pend_any && keep && open_q[sel] && pend_eof_q[sel] |-> fits);
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+                   rx_cell_valid |-> rx_cell.eof || rx_cell.last_byte == 7'h7F);
+
+endmodule

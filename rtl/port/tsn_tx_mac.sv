@@ -1,0 +1,406 @@
+module tsn_tx_mac #(
+    parameter int unsigned Depth = 16
+) (
+    // core domain
+    input  logic                                                                clk_core,
+    input  logic                                                                rst_core_n,
+    input  logic               [                    1:0]                        tx_valid,
+    output logic               [                    1:0]                        tx_ready,
+    input  tsn_pkg::tx_beat_t                                                   tx_beat,
+    output logic               [                    1:0][                  4:0] tx_space,
+    input  logic               [                    1:0]                        tx_permit,
+    output logic               [                    1:0]                        tx_started,
+    output logic                                                                tx_sfd_valid,
+    output tsn_pkg::ts_event_t                                                  tx_sfd_event,
+    output logic                                                                tx_underrun,
+    output logic                                                                tx_in_reset,
+    input  logic               [tsn_pkg::NumClasses-1:0]                        gate_open,
+    input  logic                                                                hold,
+    input  logic                                                                preempt_enable,
+    // port transmit domain, reset already synchronized
+    input  logic                                                                clk_tx,
+    input  logic                                                                rst_tx_n,
+    output logic               [                    1:0]                        out_valid,
+    input  logic               [                    1:0]                        out_ready,
+    output logic               [                    1:0][tsn_pkg::WordBits-1:0] out_data,
+    output logic               [                    1:0][                  2:0] out_last,
+    output logic               [                    1:0]                        out_sof,
+    output logic               [                    1:0]                        out_eof,
+    output logic               [                    1:0]                        out_err,
+    input  logic                                                                sfd_valid,
+    input  logic                                                                sfd_preempt,
+    input  logic               [                    2:0]                        sfd_lane
+);
+
+  localparam int unsigned NumFifos = 2;
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned StartBeats = 2 * tsn_pkg::CellBeats;
+  localparam int unsigned BeatWords = tsn_pkg::BeatBits / tsn_pkg::WordBits;
+  localparam int unsigned WordIdxW = $clog2(BeatWords);
+  localparam int unsigned LenW = 6;
+  localparam int unsigned TokenW = 4;
+  localparam int unsigned OwedW = 3;
+  localparam int unsigned TsDepth = 4;
+  localparam int unsigned SyncW = tsn_pkg::NumClasses + 2;
+
+  // core reset as seen here
+  logic core_up_n;
+  logic crossing_reset;
+
+  tsn_rst_sync #(
+      .Stages(2)
+  ) u_core_rst (
+      .clk    (clk_tx),
+      .rst_n  (rst_core_n),
+      .rst_n_o(core_up_n)
+  );
+
+  assign crossing_reset = !core_up_n;
+
+  // gate states, hold and merge enable; only the synchronizers exist so far, starts are not gated
+  // verilator lint_off UNUSEDSIGNAL
+  // read once gating at the MAC and the merge transmit side are added
+  logic [SyncW-1:0] control_tx;
+  // verilator lint_on UNUSEDSIGNAL
+
+  tsn_sync #(
+      .Width (SyncW),
+      .Stages(2)
+  ) u_control_sync (
+      .clk  (clk_tx),
+      .rst_n(rst_tx_n),
+      .d    ({preempt_enable, hold, gate_open}),
+      .q    (control_tx)
+  );
+
+  logic [NumFifos-1:0] started_tx;
+  logic [NumFifos-1:0] underrun_tx;
+
+  for (genvar f = 0; f < NumFifos; f++) begin : g_fifo
+    // core side: beats, plus the length of every frame whose end is written
+    logic data_ready;
+    logic [AddrW:0] data_space;
+    logic ends_ready;
+    logic push;
+    logic [LenW-1:0] beat_count_q;
+    logic [LenW-1:0] frame_beats;
+
+    assign tx_ready[f] = data_ready && ends_ready;
+    assign push = tx_valid[f] && tx_ready[f];
+    assign tx_space[f] = 5'(data_space);
+    assign frame_beats = tx_beat.sof ? LenW'(1) : beat_count_q + LenW'(1);
+
+    always_ff @(posedge clk_core or negedge rst_core_n) begin
+      if (!rst_core_n) begin
+        beat_count_q <= '0;
+      end else if (push) begin
+        beat_count_q <= tx_beat.eof ? '0 : frame_beats;
+      end
+    end
+
+    // verilator lint_off UNUSEDSIGNAL
+    // ts_req is served by the egress sfd event of every frame
+    tsn_pkg::tx_beat_t head;
+    // verilator lint_on UNUSEDSIGNAL
+    logic head_valid;
+    logic head_pop;
+    logic [AddrW:0] head_count;
+    logic [LenW-1:0] ends_beats;
+    logic ends_valid;
+    logic ends_pop;
+
+    tsn_cdc_fifo #(
+        .T(tsn_pkg::tx_beat_t),
+        .Depth(Depth)
+    ) u_beat_fifo (
+        .wr_clk  (clk_core),
+        .wr_rst_n(rst_core_n),
+        .wr_valid(push),
+        .wr_ready(data_ready),
+        .wr_data (tx_beat),
+        .wr_space(data_space),
+        .rd_clk  (clk_tx),
+        .rd_rst_n(rst_tx_n),
+        .rd_valid(head_valid),
+        .rd_ready(head_pop),
+        .rd_data (head),
+        .rd_count(head_count)
+    );
+
+    tsn_cdc_fifo #(
+        .T(logic [LenW-1:0]),
+        .Depth(Depth)
+    ) u_ends_fifo (
+        .wr_clk  (clk_core),
+        .wr_rst_n(rst_core_n),
+        .wr_valid(push && tx_beat.eof),
+        .wr_ready(ends_ready),
+        .wr_data (frame_beats),
+        // verilator lint_off PINCONNECTEMPTY
+        // fill level not needed on this side
+        .wr_space(),
+        // verilator lint_on PINCONNECTEMPTY
+        .rd_clk  (clk_tx),
+        .rd_rst_n(rst_tx_n),
+        .rd_valid(ends_valid),
+        .rd_ready(ends_pop),
+        .rd_data (ends_beats),
+        // verilator lint_off PINCONNECTEMPTY
+        // fill level not needed on this side
+        .rd_count()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // start tokens
+    logic permit_tx;
+    logic [TokenW-1:0] tokens_q;
+    logic take;
+
+    tsn_pulse_sync u_permit_sync (
+        .clk_src  (clk_core),
+        .rst_src_n(rst_core_n),
+        .pulse_src(tx_permit[f]),
+        .clk_dst  (clk_tx),
+        .rst_dst_n(rst_tx_n),
+        .pulse_dst(permit_tx)
+    );
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        tokens_q <= '0;
+      end else if (crossing_reset) begin
+        tokens_q <= '0;
+      end else begin
+        tokens_q <= tokens_q + TokenW'(permit_tx) - TokenW'(take);
+      end
+    end
+
+    // frame ends popped with their beat, taken from the ends FIFO when it shows them
+    logic [OwedW-1:0] owed_q;
+    logic pop_end;
+
+    assign ends_pop = ends_valid && owed_q != '0;
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        owed_q <= '0;
+      end else if (crossing_reset) begin
+        owed_q <= '0;
+      end else begin
+        owed_q <= owed_q + OwedW'(pop_end) - OwedW'(ends_pop);
+      end
+    end
+
+    // word serializer
+    typedef enum logic [1:0] {
+      StIdle,
+      StSend,
+      StDiscard
+    } state_e;
+
+    state_e state_q;
+    logic [WordIdxW-1:0] word_q;
+    logic [31:0] crc_q;
+
+    logic whole_frame;
+    logic ready_to_start;
+    logic discard_first;
+    logic [WordIdxW-1:0] beat_last_word;
+    logic word_is_last;
+    logic abort;
+    logic transfer;
+    logic [31:0] crc_next;
+    logic [3:0] crc_count;
+    logic [tsn_pkg::WordBits-1:0] word;
+
+    assign whole_frame = ends_valid && owed_q == '0 && LenW'(head_count) >= ends_beats;
+    assign ready_to_start = !crossing_reset && tokens_q != '0 && head_valid && head.sof &&
+        (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
+    assign discard_first = state_q == StIdle && ready_to_start && head.err;
+    assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
+    assign word_is_last = word_q == beat_last_word;
+    assign abort = state_q == StSend && (!head_valid || head.err);
+    assign word = head.data[tsn_pkg::WordBits*word_q+:tsn_pkg::WordBits];
+    assign transfer = out_valid[f] && out_ready[f];
+    assign take = discard_first || (state_q == StIdle && transfer);
+
+    always_comb begin
+      out_valid[f] = 1'b0;
+      out_data[f]  = word;
+      out_last[f]  = head.eof && word_is_last ? head.last_byte[2:0] : 3'd7;
+      out_sof[f]   = state_q == StIdle;
+      out_eof[f]   = head.eof && word_is_last;
+      out_err[f]   = 1'b0;
+      unique case (state_q)
+        StIdle:  out_valid[f] = ready_to_start && !head.err;
+        StSend:  out_valid[f] = 1'b1;
+        default: out_valid[f] = 1'b0;
+      endcase
+      // aborted frame: the bytes sent so far are followed by their crc uncomplemented
+      if (abort) begin
+        out_data[f] = {{(tsn_pkg::WordBits - 32) {1'b0}}, crc_q};
+        out_last[f] = 3'd3;
+        out_eof[f]  = 1'b1;
+        out_err[f]  = 1'b1;
+      end
+    end
+
+    assign crc_count = out_eof[f] ? {1'b0, out_last[f]} + 4'd1 : 4'd8;
+
+    tsn_crc32_64 u_crc (
+        .crc_i(state_q == StIdle ? '1 : crc_q),
+        .data (word),
+        .count(crc_count),
+        .crc_o(crc_next)
+    );
+
+    // pops: a beat leaves after its last word, or unsent in a discard
+    logic discard_pop;
+
+    // beats of a frame whose start the port never saw are dropped, so a core that keeps writing
+    // across a transmit reset cannot block the FIFO
+    assign discard_pop = (state_q == StDiscard || (state_q == StIdle && !crossing_reset)) &&
+        head_valid && !head.sof;
+    assign head_pop = (transfer && !abort && word_is_last) || discard_first || discard_pop;
+    assign pop_end = head_pop && head.eof;
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        state_q <= StIdle;
+        word_q  <= '0;
+        crc_q   <= '1;
+      end else begin
+        unique case (state_q)
+          StIdle: begin
+            if (discard_first) begin
+              state_q <= head.eof ? StIdle : StDiscard;
+            end else if (transfer) begin
+              state_q <= out_eof[f] ? StIdle : StSend;
+              word_q  <= word_is_last ? '0 : word_q + 1'b1;
+              crc_q   <= crc_next;
+            end
+          end
+          StSend: begin
+            if (transfer) begin
+              if (abort) begin
+                state_q <= StDiscard;
+                word_q  <= '0;
+              end else begin
+                state_q <= out_eof[f] ? StIdle : StSend;
+                word_q  <= word_is_last ? '0 : word_q + 1'b1;
+                crc_q   <= crc_next;
+              end
+            end
+          end
+          StDiscard: begin
+            if (head_valid && (head.sof || head.eof)) begin
+              state_q <= StIdle;
+            end
+          end
+          default: state_q <= StIdle;
+        endcase
+      end
+    end
+
+    assign started_tx[f]  = take;
+    assign underrun_tx[f] = transfer && abort && !head_valid;
+
+    tsn_pulse_sync u_started_sync (
+        .clk_src  (clk_tx),
+        .rst_src_n(rst_tx_n),
+        .pulse_src(started_tx[f]),
+        .clk_dst  (clk_core),
+        .rst_dst_n(rst_core_n),
+        .pulse_dst(tx_started[f])
+    );
+
+    // assertions
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     permit_tx |-> tokens_q != '1);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     pop_end |-> owed_q != '1);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n) state_q == StIdle |-> word_q == '0);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     out_valid[f] && !out_ready[f] |=> out_valid[f]);
+    assert property (@(posedge clk_core) disable iff (!rst_core_n || tx_in_reset)
+                     tx_valid[f] && !tx_ready[f] |=> tx_valid[f] && $stable(
+        tx_beat
+    ));
+  end
+
+  // underrun counts
+  tsn_pulse_sync u_underrun_sync (
+      .clk_src  (clk_tx),
+      .rst_src_n(rst_tx_n),
+      .pulse_src(|underrun_tx),
+      .clk_dst  (clk_core),
+      .rst_dst_n(rst_core_n),
+      .pulse_dst(tx_underrun)
+  );
+
+  // egress sfd events, tagged per FIFO in start order
+  logic [NumFifos-1:0][tsn_pkg::TagW-1:0] sfd_tag_q;
+  tsn_pkg::ts_event_t sfd_event;
+  logic sfd_ready;
+
+  always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+    if (!rst_tx_n) begin
+      sfd_tag_q <= '0;
+    end else if (sfd_valid) begin
+      sfd_tag_q[sfd_preempt] <= sfd_tag_q[sfd_preempt] + 1'b1;
+    end
+  end
+
+  assign sfd_event.preempt = sfd_preempt;
+  assign sfd_event.lane = sfd_lane;
+  assign sfd_event.tag = sfd_tag_q[sfd_preempt];
+
+  tsn_cdc_fifo #(
+      .T(tsn_pkg::ts_event_t),
+      .Depth(TsDepth)
+  ) u_sfd_fifo (
+      .wr_clk  (clk_tx),
+      .wr_rst_n(rst_tx_n),
+      .wr_valid(sfd_valid && sfd_ready),
+      .wr_ready(sfd_ready),
+      .wr_data (sfd_event),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level not needed on this side
+      .wr_space(),
+      // verilator lint_on PINCONNECTEMPTY
+      .rd_clk  (clk_core),
+      .rd_rst_n(rst_core_n),
+      .rd_valid(tx_sfd_valid),
+      .rd_ready(1'b1),
+      .rd_data (tx_sfd_event),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level not needed on this side
+      .rd_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  logic in_reset_q;
+
+  always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+    if (!rst_tx_n) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
+  end
+
+  tsn_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_reset_status (
+      .clk  (clk_core),
+      .rst_n(rst_core_n),
+      .d    (in_reset_q),
+      .q    (tx_in_reset)
+  );
+
+  // assertions
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) !(tx_valid[0] && tx_valid[1]));
+  assert property (@(posedge clk_tx) disable iff (!rst_tx_n) !(out_valid[0] && out_ready[0] && out_valid[1] && out_ready[1]));
+
+endmodule
