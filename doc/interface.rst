@@ -1,0 +1,373 @@
+Truss-TSN interface specification
+=================================
+
+Truss-TSN is a store-and-forward Ethernet switch with twelve line ports and a host port. Frames are
+received by the port MACs, cross into one core clock domain, are written into a shared buffer of
+128-byte cells and are classified once their last byte has arrived. Each copy of a frame that is
+to leave on a port is queued on one of eight class queues of that port and is sent by the port's
+transmit MAC. This document states what is seen at the block's ports and registers. It is the
+reference for the transaction-level model and for every test.
+
+Terms
+-----
+
+A *frame* is the byte sequence from the first byte of the destination address to the last byte of
+the frame check sequence (FCS). Its *length* counts those bytes. The preamble and SFD are not part
+of a frame. Byte 0 of a frame is the first destination address byte. On every bus of the block
+byte *n* of a word is carried in bits ``8n+7:8n``.
+
+Ports are numbered 0 to 7 for the 10G ports, 8 to 11 for the 1G ports and 12 for the host port.
+Classes are numbered 0 to 7, and class 7 has the highest priority. The queue of port *p* and class
+*c* is number ``8p + c``.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Frequency
+   * - core
+     - ``clk_core``
+     - ``rst_core_n``
+     - 533.33 MHz
+   * - 10G receive, per port
+     - ``xg_rx_clk[i]``
+     - ``xg_rx_rst_n[i]``
+     - 156.25 MHz
+   * - 10G transmit, per port
+     - ``xg_tx_clk[i]``
+     - ``xg_tx_rst_n[i]``
+     - 156.25 MHz
+   * - 1G receive, per port
+     - ``g_rx_clk[i]``
+     - ``g_rx_rst_n[i]``
+     - 125 MHz
+   * - 1G transmit, per port
+     - ``g_tx_clk[i]``
+     - ``g_tx_rst_n[i]``
+     - 125 MHz
+
+All clocks are unrelated. Every reset is active low, may be asserted asynchronously and is
+released inside the block through a two-stage synchronizer. The host port, AXI4-Lite and the
+safety-island interface are in the core domain.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - ``xgmii_rxd[i]``, ``xgmii_rxc[i]``
+     - in
+     - 64, 8
+     - 10G receive
+     - XGMII receive data and control, lane *n* in bits ``8n+7:8n`` and control bit *n*
+   * - ``xgmii_txd[i]``, ``xgmii_txc[i]``
+     - out
+     - 64, 8
+     - 10G transmit
+     - XGMII transmit data and control
+   * - ``xg_link_up[i]``
+     - in
+     - 1
+     - asynchronous
+     - link status of 10G port *i*
+   * - ``gmii_rxd[i]``, ``gmii_rx_dv[i]``, ``gmii_rx_er[i]``
+     - in
+     - 8, 1, 1
+     - 1G receive
+     - GMII receive
+   * - ``gmii_txd[i]``, ``gmii_tx_en[i]``, ``gmii_tx_er[i]``
+     - out
+     - 8, 1, 1
+     - 1G transmit
+     - GMII transmit
+   * - ``g_link_up[i]``
+     - in
+     - 1
+     - asynchronous
+     - link status of 1G port *i* (port 8 + *i*)
+   * - ``host_rx_t*``
+     - in
+     - 256 data, 32 keep
+     - core
+     - AXI4-Stream frames from the host, without FCS; ``tuser`` is ``host_rx_user_t``
+   * - ``host_tx_t*``
+     - out
+     - 256 data, 32 keep
+     - core
+     - AXI4-Stream frames to the host, with FCS; ``tuser`` is ``host_tx_user_t``
+   * - ``s_axil_*``
+     - in/out
+     - 16-bit address, 32-bit data
+     - core
+     - AXI4-Lite slave for registers and tables
+   * - ``wdg_service``
+     - in
+     - 1
+     - core
+     - watchdog service strobe from the safety island
+   * - ``fault_ack``
+     - in
+     - 5
+     - core
+     - acknowledge per fault class
+   * - ``fault_line``
+     - out
+     - 5
+     - core
+     - fault line per class: corrected (0), uncorrectable (1), timing (2), stream (3), watchdog (4)
+   * - ``fault_rec_valid``, ``fault_rec_ready``, ``fault_rec``
+     - out, in, out
+     - 1, 1, 104
+     - core
+     - fault-record FIFO read port (``fault_rec_t``)
+   * - ``port_isolated``
+     - out
+     - 12
+     - core
+     - isolation status of each line port
+
+The struct types named above are defined in the package ``tsn_pkg`` (``rtl/pkg/tsn_pkg.sv``), which
+is part of this specification.
+
+Receive
+-------
+
+XGMII
+~~~~~
+
+A frame starts with the start control character (``0xFB``) in lane 0 or lane 4, followed by six
+preamble bytes ``0x55`` and the SFD ``0xD5``. It ends at the terminate control character (``0xFD``),
+which may be in any lane. A frame is received with an error if an error control character
+(``0xFE``) or any other control character appears before the terminate, or if the preamble or SFD
+is wrong. Idle (``0x07``) is expected between frames. There is no minimum inter-packet gap on
+receive beyond the start and terminate characters, and back-to-back frames at the XGMII minimum
+of five idle bytes plus the deficit idle count are received without loss.
+
+GMII
+~~~~
+
+A frame is the bytes with ``gmii_rx_dv`` high after the preamble and SFD (``0xD5``). ``gmii_rx_er``
+high in any byte with ``gmii_rx_dv`` marks the frame errored.
+
+Checks and drops
+~~~~~~~~~~~~~~~~
+
+Every received frame is checked, and is discarded without being forwarded when any of the
+following holds. Each discard is counted by reason in the receive counters of the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Reason counted
+   * - the FCS does not match
+     - FCS error
+   * - a receive error (XGMII error or control character, GMII ``rx_er``, bad preamble)
+     - receive error
+   * - length below 64 bytes
+     - length
+   * - length 1,523 to 1,535 bytes
+     - length
+   * - 1,536 bytes reached without the frame ending
+     - oversize cut
+   * - the port is disabled (``port_enable``)
+     - filtered
+   * - the buffer's admission refuses every copy
+     - admission
+
+A frame that reaches 1,536 bytes without an end is cut there. The remainder of that frame, up to
+the next start, is discarded, so an endless frame never holds more than twelve cells. Each cut is
+also counted toward babbling-port isolation.
+
+A dropped frame updates no learning entry and uses no queue.
+
+Forwarding
+----------
+
+Every frame that passes the receive checks is forwarded by its destination address (DA).
+
+VLAN-unaware mode
+~~~~~~~~~~~~~~~~~
+
+With ``vlan_aware`` clear (the reset value), tags are not interpreted for membership. Every
+enabled port is a member, and frames leave with exactly the bytes they arrived with. The VID used
+for learning and lookups is zero.
+
+VLAN-aware mode
+~~~~~~~~~~~~~~~
+
+With ``vlan_aware`` set, the frame's VID is the VID of its outer tag (TPID ``0x8100`` or
+``0x88A8``). An untagged or priority-tagged frame (VID 0) takes the port VID (``pvid``) of its
+ingress port. The priority is the PCP of the outer tag, or the port's ``default_pcp`` for an
+untagged frame. The VLAN table entry of the VID gives the member set and the untagged set. With
+``ingress_filter`` set on the ingress port, a frame whose ingress port is not a member is dropped
+(filtered). The egress set is restricted to the member set. On egress, a frame that arrived tagged
+leaves untagged on ports in the untagged set, and a frame that arrived untagged leaves with a tag
+(TPID ``0x8100``, the frame's PCP, DEI 0, the frame's VID) on ports outside the untagged set. A
+VID whose entry is not valid has no members.
+
+Destination
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Destination address
+     - Egress set before restriction
+   * - unicast, learned or static entry for (DA, VID)
+     - the entry's port
+   * - unicast, no entry
+     - flood
+   * - broadcast
+     - flood
+   * - multicast with a static group entry for (DA, VID)
+     - the group's port mask
+   * - multicast without an entry
+     - flood
+
+The flood set is every enabled line port with its link up, and the host port when it is enabled.
+The egress set never contains the ingress port, a disabled port or a port whose link is down or
+whose transmit domain is in reset. A unicast frame whose entry points to its ingress port is
+filtered and counted as such. A frame with an empty egress set is discarded and counted as
+filtered.
+
+Learning and aging
+~~~~~~~~~~~~~~~~~~
+
+For each forwarded frame whose ingress port has ``learn_enable`` set and whose source address (SA) is
+unicast, the entry for (SA, VID) is created or refreshed with the ingress port. An existing dynamic
+entry on another port moves to the ingress port. Static entries are never changed by learning and
+never age. The table holds 4,096 entries in 1,024 sets of four. When a set is full, a new address
+is not learned and is counted. Learning takes effect for frames whose classification starts after
+the learning frame's classification ends, so a frame that arrives after the learning frame's last
+byte by more than 100 ns is forwarded by the new entry.
+
+Aging is a sweep over the sets that visits one set every ``age_period`` core cycles. A dynamic entry
+that has not been refreshed since the sweep's previous visit of its set is removed. An entry is
+therefore removed between one and two sweep periods after its last refresh, where a sweep period
+is ``1024 * age_period`` core cycles.
+
+Class
+~~~~~
+
+The class of a frame is ``pcp_class[pcp]``, with the PCP as given above. In VLAN-unaware mode the PCP
+is that of the outer tag, or ``default_pcp`` of the ingress port for an untagged frame.
+
+Buffer and admission
+--------------------
+
+The buffer holds 8,192 cells of 128 bytes. A frame of length *L* uses ``ceil(L / 128)`` cells,
+shared by all its copies. Up to 16,384 copies can be queued. Admission decides for each port of the
+egress set whether a copy is queued, using the limits below. The counts include every copy that
+has been admitted and not yet completely sent or flushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check, for a frame of *n* cells
+     - A copy to queue *q* on port *p* is admitted if
+   * - queue
+     - cells of queue *q* + *n* <= ``queue_cell_limit``
+   * - port
+     - cells of port *p* + *n* <= ``port_cell_limit``
+   * - buffer
+     - cells in use <= ``total_cell_limit`` (else no copy of the frame is admitted)
+   * - copy descriptors
+     - free copy descriptors - reserved >= copies of this frame + ``copy_reserve`` (else none)
+
+A frame with no admitted copy is discarded and counted as an admission drop on its ingress port.
+Copies that are not admitted are counted as admission drops of their egress port.
+
+Transmit and scheduling
+-----------------------
+
+Each port transmits from its eight class queues in strict priority. Between frames the highest
+class with a queued copy is sent next. Frames of one class on one port leave in the order in which
+their last bytes arrived. A frame is sent with the bytes it arrived with, except for the tag edits
+of VLAN-aware mode.
+
+An edited frame gets a new FCS. The original FCS is checked over the buffered bytes for every
+frame, edited or not. A frame that fails that check, or hits an uncorrectable buffer error, is
+not sent if none of its bytes has left yet, and otherwise ends with an error (XGMII ``/E/`` in place
+of the terminate, GMII ``tx_er``) and an FCS that does not match. Either way it is counted as an
+egress drop and raises an uncorrectable fault. An edited frame shorter than 64 bytes is padded with
+zero bytes before its FCS to 64 bytes.
+
+On XGMII a frame starts in lane 0 or lane 4 with ``0xFB``, six ``0x55`` and ``0xD5``. The gap between
+frames follows the deficit idle count, so that the average gap is 12 bytes and no gap is shorter
+than 9 bytes. On GMII the gap is 12 bytes and the preamble is seven ``0x55`` and ``0xD5``.
+
+The transmit MAC starts a frame when two cells of it, or the whole frame, are in its FIFO, so a
+frame never underruns unless the core stops supplying beats. An underrun ends the frame with an
+error as above and is counted.
+
+Timestamps
+----------
+
+Every frame's ingress timestamp is the PTP time at which its SFD crossed the MII, to within 4 ns.
+The egress timestamp of a frame sent with a timestamp request is the PTP time at which its SFD
+crossed the transmit MII, to within 4 ns. Time is 48 bits of seconds and 32 bits of nanoseconds,
+advanced every core cycle by the programmed increment.
+
+Safety interface
+----------------
+
+Every unit reports faults as events with a class, a unit number and an index. Each class line
+rises within 64 core cycles of an event of its class and stays high until the island
+acknowledges the class. Each event is also written, with the PTP time, into a 64-entry record
+FIFO that the island reads. Events that find the FIFO full are counted, and a sticky overflow flag
+is set.
+
+Resets of one domain
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain in reset
+     - Effect
+   * - a port's receive domain
+     - the frame being received on that port is discarded with its cells; no part of it is
+       forwarded; the port receives again from the first start after the reset ends
+   * - a port's transmit domain
+     - the port is treated as link down: the copy being sent is abandoned, both TX FIFOs are
+       emptied and every queued copy of the port is released without being sent; frames are not
+       forwarded to the port while it is down
+   * - core
+     - every port discards received frames and the transmitters end the frame in progress with an
+       error and then send idle; AXI4-Stream and AXI4-Lite hold their ready signals low; after the
+       reset every table is walked to invalid and no frame or table access is accepted until the
+       walk is done; registers return to their reset values
+
+Link down (``link_up`` low) has the same effect on queued copies as a transmit reset. A frame is
+never sent twice and never sent from before a reset of the core.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two frames from different ports to one queue in the same cycle
+     - order between them is free
+   * - AXI4-Lite read and write of the same register in the same cycle
+     - the write is applied first and the read returns the new value
+   * - table write through AXI4-Lite and learning on the same learning entry
+     - the one applied later in pipeline order wins; the order is free
+   * - fault event and acknowledge of its class in the same cycle
+     - the line stays high
+
+.. include:: registers.rst

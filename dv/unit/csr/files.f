@@ -1,0 +1,15 @@
+rtl/pkg/tsn_pkg.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_secded_dec.sv
+rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_csr_tmr.sv
+rtl/core/tsn_csr_regs.sv
+rtl/core/tsn_csr.sv
+rtl/core/tsn_time_counter.sv
+rtl/core/tsn_time_adjust.sv
+rtl/core/tsn_time_rx_capture.sv
+rtl/core/tsn_time_tx_record.sv
+rtl/core/tsn_time.sv
+rtl/core/tsn_safety_record.sv
+rtl/core/tsn_safety.sv
+dv/unit/csr/tb_csr.sv
