@@ -214,6 +214,17 @@ package tsn_pkg;
     logic [MaxPorts-1:0] admit_mask;
   } frame_desc_t;
 
+  // forwarding table entry, also the table access data word
+  typedef struct packed {
+    logic valid;
+    logic is_static;
+    logic age;
+    logic mcast;
+    logic [7:0] dest;
+    logic [VidW-1:0] vid;
+    logic [MacW-1:0] mac;
+  } fdb_entry_t;
+
   // per-frame record stored by head cell, read back at dequeue
   typedef struct packed {
     logic [FrameLenW-1:0] length;
