@@ -248,15 +248,21 @@ Learning and aging
 For each forwarded frame whose ingress port has ``learn_enable`` set and whose source address (SA) is
 unicast, the entry for (SA, VID) is created or refreshed with the ingress port. An existing dynamic
 entry on another port moves to the ingress port. Static entries are never changed by learning and
-never age. The table holds 4,096 entries in 1,024 sets of four. When a set is full, a new address
-is not learned and is counted. Learning takes effect for frames whose classification starts after
-the learning frame's classification ends, so a frame that arrives after the learning frame's last
-byte by more than 100 ns is forwarded by the new entry.
+never age. Frames dropped for any reason and direct host frames do not learn. The table holds
+4,096 entries in 1,024 sets of four. A new address takes the lowest free way of its set, else the
+lowest dynamic way that has not been refreshed since the last aging visit, else the lowest
+dynamic way. A set of four static entries learns nothing. Frames are classified in the order of
+their last bytes, and a frame is forwarded by every entry that an earlier frame learned.
 
-Aging is a sweep over the sets that visits one set every ``age_period`` core cycles. A dynamic entry
-that has not been refreshed since the sweep's previous visit of its set is removed. An entry is
-therefore removed between one and two sweep periods after its last refresh, where a sweep period
-is ``1024 * age_period`` core cycles.
+The set of a key is a fold of the 60-bit key {VID, MAC}: bit *i* of the 10-bit set index is the
+XOR of the key bits whose position modulo 10 is *i* (the VID is 0 in VLAN-unaware mode, and the
+first octet of the MAC is in key bits 47:40).
+
+Aging is a sweep over the sets that visits one set every ``age_period`` core cycles while
+``age_enable`` is set (a visit waits for an idle table slot). A dynamic entry that has not been
+refreshed since the sweep's previous visit of its set is removed. An entry is therefore removed
+between one and two sweep periods after its last refresh, where a sweep period is
+``1024 * age_period`` core cycles. An aging visit also writes back the corrected words of its set.
 
 Class
 ~~~~~

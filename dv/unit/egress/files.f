@@ -1,0 +1,16 @@
+rtl/pkg/tsn_pkg.sv
++incdir+rtl/common
+rtl/common/tsn_crc32.sv
+rtl/common/tsn_crc32_256.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_secded_dec.sv
+rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_ingress_rr.sv
+rtl/core/tsn_egress_edit_in.sv
+rtl/core/tsn_egress_edit_mon.sv
+rtl/core/tsn_egress_edit_crc.sv
+rtl/core/tsn_egress_editor.sv
+rtl/core/tsn_egress_frame_info.sv
+rtl/core/tsn_egress_sched.sv
+dv/unit/egress/tb_egress.sv

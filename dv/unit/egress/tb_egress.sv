@@ -1,0 +1,1031 @@
+module tb_egress;
+
+  import tsn_pkg::*;
+  import tsn_egress_pkg::*;
+
+  localparam cfg_t Cfg = CfgFull;
+  localparam int NP = num_ports(Cfg);
+  localparam int NQ = num_queues(Cfg);
+  localparam int NC = num_sources(Cfg);
+  localparam int NL = line_ports(Cfg);
+  localparam int HostCtx = 2 * NL;
+  localparam int ReadLatency = 4;
+  localparam int WatchdogCycles = 400_000;
+  // a frame whose tags are removed has one beat less than two cells after two cells, so the
+  // start threshold of the MACs must be two cells minus a beat for the 8-beat 1G fifos
+  localparam int StartBeats = 7;
+
+  int errors;
+  int cycle;
+
+  task automatic fail(input string msg);
+    $display("FAIL %s at cycle %0d", msg, cycle);
+    errors++;
+    if (errors > 20) $finish;
+  endtask
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #938 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // design under test
+  csr_cfg_t csr_cfg;
+  logic [NQ-1:0] queue_nonempty;
+  logic deq_valid;
+  logic deq_ready;
+  deq_req_t deq_req;
+  logic deq_rsp_valid;
+  deq_rsp_t deq_rsp;
+  logic rd_valid;
+  logic rd_ready;
+  cell_rd_req_t rd_req;
+  logic rd_rsp_valid;
+  cell_rd_rsp_t rd_rsp;
+  logic copy_done_valid;
+  copy_done_t copy_done;
+  logic [NP-1:0][1:0][4:0] tx_space;
+  logic [NP-1:0][1:0] tx_started;
+  logic [NP-1:0][1:0] tx_permit;
+  logic [NP-1:0] tx_underrun;
+  logic [NP-1:0] tx_clear;
+  logic [NP-1:0] port_up;
+  logic [NP-1:0][7:0] gate_open;
+  logic [NP-1:0][7:0][15:0] gate_left;
+  logic [NP-1:0][7:0] shaper_ok;
+  logic [NP-1:0][7:0] class_preempt;
+  logic [NP-1:0] preempt_active;
+  logic [NP-1:0] hold;
+  logic sent_valid;
+  logic [PortW-1:0] sent_port;
+  logic [ClassW-1:0] sent_class;
+  logic [FrameLenW-1:0] sent_length;
+  logic edit_valid;
+  edit_desc_t edit_desc;
+  logic edit_credit;
+  logic edit_fin_valid;
+  edit_fin_t edit_fin;
+  logic tx_valid;
+  logic [ContextW-1:0] tx_context;
+  tx_beat_t tx_beat;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+  fault_t sched_fault;
+  fault_t edit_fault;
+
+  tsn_egress_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_cfg        (csr_cfg),
+      .queue_nonempty (queue_nonempty),
+      .deq_valid      (deq_valid),
+      .deq_ready      (deq_ready),
+      .deq_req        (deq_req),
+      .deq_rsp_valid  (deq_rsp_valid),
+      .deq_rsp        (deq_rsp),
+      .rd_valid       (rd_valid),
+      .rd_ready       (rd_ready),
+      .rd_req         (rd_req),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .rd_rsp         (rd_rsp),
+      .copy_done_valid(copy_done_valid),
+      .copy_done      (copy_done),
+      .tx_space       (tx_space),
+      .tx_started     (tx_started),
+      .tx_permit      (tx_permit),
+      .tx_underrun    (tx_underrun),
+      .tx_clear       (tx_clear),
+      .port_up        (port_up),
+      .gate_open      (gate_open),
+      .gate_left      (gate_left),
+      .shaper_ok      (shaper_ok),
+      .class_preempt  (class_preempt),
+      .preempt_active (preempt_active),
+      .hold           (hold),
+      .sent_valid     (sent_valid),
+      .sent_port      (sent_port),
+      .sent_class     (sent_class),
+      .sent_length    (sent_length),
+      .edit_valid     (edit_valid),
+      .edit_desc      (edit_desc),
+      .edit_credit    (edit_credit),
+      .edit_fin_valid (edit_fin_valid),
+      .edit_fin       (edit_fin),
+      .tx_valid       (tx_valid),
+      .tx_context     (tx_context),
+      .tx_sof         (tx_beat.sof),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp),
+      .fault          (sched_fault)
+  );
+
+  tsn_egress_editor #(
+      .Cfg(Cfg)
+  ) u_editor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_rsp_valid  (rd_rsp_valid),
+      .rd_rsp        (rd_rsp),
+      .edit_valid    (edit_valid),
+      .edit_desc     (edit_desc),
+      .edit_credit   (edit_credit),
+      .edit_fin_valid(edit_fin_valid),
+      .edit_fin      (edit_fin),
+      .tx_valid      (tx_valid),
+      .tx_context    (tx_context),
+      .tx_beat       (tx_beat),
+      .fault         (edit_fault)
+  );
+
+  // reference crc, one bit at a time
+  function automatic logic [31:0] crc_bytes(input byte unsigned bytes[$], input int count);
+    logic [31:0] crc;
+    crc = '1;
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
+        else crc = crc >> 1;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic bit fcs_good(input byte unsigned bytes[$]);
+    logic [31:0] fcs;
+    int n;
+    n = bytes.size();
+    if (n < 4) return 0;
+    fcs = ~crc_bytes(bytes, n - 4);
+    return bytes[n-4] == fcs[7:0] && bytes[n-3] == fcs[15:8] && bytes[n-2] == fcs[23:16] &&
+        bytes[n-1] == fcs[31:24];
+  endfunction
+
+  // frames in the buffer model
+  typedef enum int {
+    OutOk,
+    OutErr,
+    OutNone,
+    OutMaybe,
+    OutUpset
+  } outcome_e;
+
+  class frame_c;
+    int id;
+    byte unsigned bytes[$];
+    frame_rec_t rec;
+    int cells[$];
+    int bad_cell;
+    bit bad_fcs;
+    bit upset;
+  endclass
+
+  class copy_c;
+    int copy;
+    int queue;
+    int port;
+    frame_c frame;
+    int reads;
+    bit discarded;
+    byte unsigned want_bytes[$];
+    outcome_e outcome;
+  endclass
+
+  logic [CellBits-1:0] mem_data[int];
+  int mem_next[int];
+  bit mem_bad[int];
+  int mem_reads[int];
+  int mem_copies[int];
+  int free_pool[$];
+  copy_c queues[NQ][$];
+  copy_c ctx_copies[NC][$];
+  copy_c ctx_expect[NC][$];
+  int next_copy;
+  int next_frame;
+  int copies_done;
+  int copies_made;
+  int copies_flushed;
+
+  // egress rule of the model, written from the byte layout of the frame
+  function automatic void model_edit(input frame_c f, input int port, output byte unsigned out[$]);
+    bit insert;
+    bit vstrip;
+    bit rstrip;
+    int len;
+    int roff;
+    logic [31:0] fcs;
+    len = f.bytes.size();
+    roff = f.rec.rtag_offset;
+    insert = csr_cfg.vlan_aware && !f.rec.tag_in && !f.rec.untag_mask[port];
+    vstrip = csr_cfg.vlan_aware && f.rec.tag_in && f.rec.untag_mask[port];
+    rstrip = f.rec.rtag_in && f.rec.rtag_strip_mask[port] && roff >= 12 && roff <= 26;
+    out = {};
+    if (!insert && !vstrip && !rstrip) begin
+      out = f.bytes;
+      return;
+    end
+    for (int i = 0; i < 12; i++) out.push_back(f.bytes[i]);
+    if (insert) begin
+      out.push_back(8'h81);
+      out.push_back(8'h00);
+      out.push_back({f.rec.pcp, 1'b0, f.rec.vid[11:8]});
+      out.push_back(f.rec.vid[7:0]);
+    end
+    for (int i = 12; i < len - 4; i++) begin
+      if (vstrip && i >= 12 && i < 16) continue;
+      if (rstrip && i >= roff && i < roff + 6) continue;
+      out.push_back(f.bytes[i]);
+    end
+    while (out.size() < 60) out.push_back(8'h00);
+    fcs = ~crc_bytes(out, out.size());
+    for (int b = 0; b < 4; b++) out.push_back(fcs[8*b+:8]);
+  endfunction
+
+  // build a frame, store its cells and queue one copy per destination
+  task automatic send(input int len, input bit is_tagged, input int rtag_off, input int ports[$],
+                      input int tclass, input logic [MaxPorts-1:0] untag,
+                      input logic [MaxPorts-1:0] rstrip, input int bad_cell = -1,
+                      input bit bad_fcs = 0, input bit upset = 0);
+    frame_c f;
+    logic [31:0] fcs;
+    int ncells;
+    f = new();
+    f.id = next_frame++;
+    for (int i = 0; i < len - 4; i++) f.bytes.push_back(8'($urandom));
+    f.rec = '0;
+    f.rec.vid = 12'($urandom_range(1, 4094));
+    f.rec.pcp = 3'($urandom);
+    if (is_tagged) begin
+      f.bytes[12] = 8'h81;
+      f.bytes[13] = 8'h00;
+      f.bytes[14] = {f.rec.pcp, 1'b0, f.rec.vid[11:8]};
+      f.bytes[15] = f.rec.vid[7:0];
+    end
+    if (rtag_off >= 0) begin
+      f.bytes[rtag_off]   = 8'hF1;
+      f.bytes[rtag_off+1] = 8'hC1;
+    end
+    fcs = ~crc_bytes(f.bytes, len - 4);
+    if (bad_fcs) fcs[5] = ~fcs[5];
+    for (int b = 0; b < 4; b++) f.bytes.push_back(fcs[8*b+:8]);
+    ncells = (len + 127) / 128;
+    f.rec.length = FrameLenW'(len);
+    f.rec.num_cells = 4'(ncells);
+    f.rec.copy_count = 4'(ports.size());
+    f.rec.tag_in = is_tagged;
+    f.rec.untag_mask = untag;
+    f.rec.rtag_in = (rtag_off >= 0);
+    f.rec.rtag_offset = (rtag_off >= 0) ? 7'(rtag_off) : 7'd0;
+    f.rec.rtag_strip_mask = rstrip;
+    f.rec.ts_req = 1'($urandom);
+    f.bad_cell = bad_cell;
+    f.bad_fcs = bad_fcs;
+    f.upset = upset;
+    for (int k = 0; k < ncells; k++) begin
+      int id;
+      logic [CellBits-1:0] data;
+      id   = free_pool.pop_front();
+      data = '0;
+      for (int j = 0; j < 128 && 128 * k + j < len; j++) data[8*j+:8] = f.bytes[128*k+j];
+      mem_data[id] = data;
+      mem_bad[id] = (k == bad_cell);
+      mem_reads[id] = 0;
+      mem_copies[id] = ports.size();
+      f.cells.push_back(id);
+    end
+    for (int k = 0; k < ncells; k++) mem_next[f.cells[k]] = (k + 1 < ncells) ? f.cells[k+1] : 0;
+    foreach (ports[i]) begin
+      copy_c c;
+      c = new();
+      c.copy = next_copy++;
+      c.port = ports[i];
+      c.queue = ports[i] * 8 + tclass;
+      c.frame = f;
+      model_edit(f, ports[i], c.want_bytes);
+      if (bad_cell == 0) c.outcome = OutNone;
+      else if (bad_cell > 0 || bad_fcs) c.outcome = OutErr;
+      else if (upset) c.outcome = OutUpset;
+      else c.outcome = OutOk;
+      queues[c.queue].push_back(c);
+      copies_made++;
+    end
+  endtask
+
+  // buffer manager model
+  typedef struct {
+    int due;
+    deq_rsp_t rsp;
+  } deq_pending_t;
+  typedef struct {
+    int due;
+    cell_rd_rsp_t rsp;
+  } rd_pending_t;
+
+  deq_pending_t deq_pending[$];
+  rd_pending_t rd_pending[$];
+  int deq_order[$];
+  int expect_drops[NP];
+  int reads_granted[NC];
+  bit deq_ready_random;
+  int maybe_port = -1;
+  int grant_log[$];
+  bit log_grants;
+
+  function automatic int queue_ctx(input int queue);
+    int p;
+    p = queue / 8;
+    return 2 * p;
+  endfunction
+
+  task automatic buffer_step();
+    // dequeue
+    deq_ready = deq_ready_random ? 1'($urandom_range(0, 3) != 0) : 1'b1;
+    if (deq_valid && deq_ready) begin
+      int q;
+      copy_c c;
+      deq_pending_t pend;
+      q = deq_req.queue;
+      deq_order.push_back(q);
+      if (queues[q].size() == 0) begin
+        fail($sformatf("dequeue of empty queue %0d", q));
+      end else begin
+        c = queues[q].pop_front();
+        if (!port_up[c.port] || c.port == maybe_port) c.outcome = OutMaybe;
+        ctx_copies[queue_ctx(q)].push_back(c);
+        ctx_expect[queue_ctx(q)].push_back(c);
+        pend.rsp = '0;
+        pend.rsp.copy = CopyIdW'(c.copy);
+        pend.rsp.head_cell = CellIdW'(c.frame.cells[0]);
+        pend.rsp.frame = c.frame.rec;
+        pend.due = cycle + $urandom_range(2, 6);
+        if (deq_pending.size() > 0 && deq_pending[$].due >= pend.due) begin
+          pend.due = deq_pending[$].due + 1;
+        end
+        deq_pending.push_back(pend);
+      end
+    end
+    for (int q = 0; q < NQ; q++) queue_nonempty[q] = (queues[q].size() != 0);
+    deq_rsp_valid = 1'b0;
+    deq_rsp = '0;
+    if (deq_pending.size() > 0 && deq_pending[0].due <= cycle) begin
+      deq_pending_t pend;
+      pend = deq_pending.pop_front();
+      deq_rsp_valid = 1'b1;
+      deq_rsp = pend.rsp;
+    end
+
+    // cell_id reads: slots on odd cycles
+    rd_ready = (cycle % 2 == 1) && ($urandom_range(0, 9) != 0);
+    if (rd_valid && rd_ready) begin
+      int ctx;
+      copy_c c;
+      rd_pending_t pend;
+      ctx = rd_req.context_id;
+      reads_granted[ctx]++;
+      if (log_grants && !rd_req.discard) grant_log.push_back(ctx);
+      if (ctx_copies[ctx].size() == 0) begin
+        fail($sformatf("read by context %0d without a copy", ctx));
+      end else begin
+        int cell_id;
+        c = ctx_copies[ctx][0];
+        cell_id = c.frame.cells[c.reads];
+        if (rd_req.cell_id != CellIdW'(cell_id)) begin
+          fail($sformatf("context %0d read cell_id %0d, expected %0d", ctx, rd_req.cell_id, cell_id
+               ));
+        end
+        if (rd_req.last != (c.reads + 1 == c.frame.cells.size())) fail("read last flag");
+        if (rd_req.copy_count != c.frame.rec.copy_count) fail("read copy count");
+        if (!mem_data.exists(cell_id)) fail($sformatf("read of freed cell_id %0d", cell_id));
+        if (rd_req.discard) c.discarded = 1;
+        c.reads++;
+        pend.rsp = '0;
+        pend.rsp.context_id = rd_req.context_id;
+        pend.rsp.data = rd_req.discard ? {32{$urandom}} : mem_data[cell_id];
+        pend.rsp.next_cell = CellIdW'(mem_next[cell_id]);
+        pend.rsp.uncorrectable = mem_bad[cell_id];
+        pend.rsp.discard = rd_req.discard;
+        pend.rsp.last = rd_req.last;
+        pend.due = cycle + ReadLatency;
+        rd_pending.push_back(pend);
+        mem_reads[cell_id]++;
+        if (mem_reads[cell_id] == mem_copies[cell_id]) begin
+          mem_data.delete(cell_id);
+          mem_next.delete(cell_id);
+          mem_bad.delete(cell_id);
+          mem_reads.delete(cell_id);
+          mem_copies.delete(cell_id);
+          free_pool.push_back(cell_id);
+        end
+      end
+    end
+    rd_rsp_valid = 1'b0;
+    rd_rsp = '0;
+    if (rd_pending.size() > 0 && rd_pending[0].due <= cycle) begin
+      rd_pending_t pend;
+      pend = rd_pending.pop_front();
+      rd_rsp_valid = 1'b1;
+      rd_rsp = pend.rsp;
+    end
+
+    // copy done
+    if (copy_done_valid) begin
+      int ctx;
+      ctx = queue_ctx(copy_done.queue);
+      if (ctx_copies[ctx].size() == 0) begin
+        fail("copy done without a copy");
+      end else begin
+        copy_c c;
+        c = ctx_copies[ctx].pop_front();
+        if (copy_done.copy != CopyIdW'(c.copy) || copy_done.queue != QueueW'(c.queue) ||
+            copy_done.num_cells != c.frame.rec.num_cells || c.reads != c.frame.cells.size()) begin
+          fail($sformatf("copy done mismatch copy %0d", c.copy));
+        end
+        copies_done++;
+        if (c.discarded) begin
+          if (c.reads == 0 || c.frame.cells.size() == 0) fail("flushed copy without reads");
+          copies_flushed++;
+        end
+      end
+    end
+  endtask
+
+  // transmit fifos and MACs
+  tx_beat_t fifo[NC][$];
+  int cap[NC];
+  int period[NC];
+  int timer[NC];
+  bit busy[NC];
+  bit skip[NC];
+  int tokens[NC];
+  int sof_written[NC];
+  int permits[NC];
+  int starts[NC];
+  int underruns[NP];
+  bit allow_underrun[NP];
+  int beats_written[NC];
+  byte unsigned capture[NC][$];
+  bit capture_open[NC];
+  bit capture_ts[NC];
+  int frames_ok;
+  int frames_err;
+  bit mac_hold[NC];
+
+  function automatic int port_of(input int c);
+    return c / 2;
+  endfunction
+
+  function automatic bit fifo_has_eof(input int c);
+    foreach (fifo[c][i]) if (fifo[c][i].eof) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_frame(input int c, input byte unsigned got[$], input bit err, input bit ts);
+    copy_c e;
+    bit done;
+    done = 0;
+    while (!done) begin
+      if (ctx_expect[c].size() == 0) begin
+        fail($sformatf("context %0d sent an unexpected frame of %0d bytes", c, got.size()));
+        return;
+      end
+      e = ctx_expect[c][0];
+      if (e.outcome == OutNone) begin
+        void'(ctx_expect[c].pop_front());
+        continue;
+      end
+      if (e.outcome == OutMaybe) begin
+        bit match;
+        match = 1;
+        if (!err && got != e.want_bytes) match = 0;
+        if (err) begin
+          for (int i = 0; i < got.size() - 32 && i < e.want_bytes.size(); i++) begin
+            if (got[i] != e.want_bytes[i]) match = 0;
+          end
+        end
+        void'(ctx_expect[c].pop_front());
+        if (match) done = 1;
+        continue;
+      end
+      void'(ctx_expect[c].pop_front());
+      done = 1;
+    end
+    if (e.outcome == OutMaybe) begin
+      if (err) frames_err++;
+      else frames_ok++;
+      return;
+    end
+    if (ts != e.frame.rec.ts_req) fail($sformatf("context %0d timestamp request", c));
+    case (e.outcome)
+      OutOk: begin
+        if (err) fail($sformatf("context %0d frame %0d marked bad", c, e.frame.id));
+        else if (got != e.want_bytes) begin
+          int first;
+          int last;
+          first = -1;
+          last  = -1;
+          foreach (got[i]) begin
+            if (i < e.want_bytes.size() && got[i] != e.want_bytes[i]) begin
+              if (first < 0) first = i;
+              last = i;
+            end
+          end
+          fail($sformatf(
+               "context %0d frame %0d bytes differ (%0d/%0d bytes, in %0d..%0d)",
+               c,
+               e.frame.id,
+               got.size(),
+               e.want_bytes.size(),
+               first,
+               last
+               ));
+        end else if (!fcs_good(got)) begin
+          fail($sformatf("context %0d frame %0d bad fcs", c, e.frame.id));
+        end
+        frames_ok++;
+      end
+      OutErr: begin
+        if (!err) fail($sformatf("context %0d frame %0d not marked bad", c, e.frame.id));
+        for (int i = 0; i < got.size() - 32 && i < e.want_bytes.size(); i++) begin
+          if (got[i] != e.want_bytes[i]) begin
+            fail($sformatf("context %0d frame %0d prefix differs at %0d", c, e.frame.id, i));
+            break;
+          end
+        end
+        frames_err++;
+      end
+      OutUpset: begin
+        int diffs;
+        diffs = 0;
+        if (err) fail("upset frame marked bad");
+        if (got.size() != e.want_bytes.size()) fail("upset frame length");
+        else begin
+          foreach (got[i]) if (got[i] != e.want_bytes[i]) diffs++;
+          if (diffs != 1) fail($sformatf("upset frame differs in %0d bytes", diffs));
+          if (fcs_good(got)) fail("upset frame left with a good fcs");
+          for (int i = got.size() - 4; i < got.size(); i++) begin
+            if (got[i] != e.want_bytes[i]) fail("upset frame fcs not computed from the buffer");
+          end
+        end
+        frames_ok++;
+      end
+      default: fail("unexpected outcome");
+    endcase
+  endtask
+
+  task automatic tx_step();
+    tx_started  = '0;
+    tx_underrun = '0;
+
+    // editor writes
+    if (tx_valid) begin
+      int c;
+      c = tx_context;
+      beats_written[c]++;
+      if (fifo[c].size() >= cap[c]) fail($sformatf("tx fifo %0d overflow", c));
+      fifo[c].push_back(tx_beat);
+      if (tx_beat.sof) begin
+        if (capture_open[c]) fail($sformatf("context %0d start inside a frame", c));
+        if (tx_beat.err) fail($sformatf("context %0d first beat marked bad", c));
+        capture_open[c] = 1;
+        capture[c] = {};
+        capture_ts[c] = tx_beat.ts_req;
+        sof_written[c]++;
+      end else if (!capture_open[c]) begin
+        fail($sformatf("context %0d beat outside a frame", c));
+      end
+      if (tx_beat.eof) begin
+        for (int j = 0; j <= tx_beat.last_byte; j++) capture[c].push_back(tx_beat.data[8*j+:8]);
+        check_frame(c, capture[c], tx_beat.err, capture_ts[c]);
+        capture_open[c] = 0;
+      end else begin
+        for (int j = 0; j < 32; j++) capture[c].push_back(tx_beat.data[8*j+:8]);
+      end
+    end
+
+    // permits: one per frame, only for a frame already in the fifo, at most one frame waiting
+    for (int c = 0; c < NC; c++) begin
+      int p;
+      p = port_of(c);
+      if (tx_permit[p][c%2]) begin
+        if (tokens[c] != 0) fail($sformatf("context %0d second permit outstanding", c));
+        permits[c]++;
+        tokens[c]++;
+        if (permits[c] > sof_written[c]) fail($sformatf("context %0d permit ahead of frame", c));
+      end
+      if (sof_written[c] - permits[c] > 1) fail($sformatf("context %0d two frames unpermitted", c));
+    end
+
+    // MACs
+    for (int c = 0; c < NC; c++) begin
+      int p;
+      p = port_of(c);
+      while (skip[c] && fifo[c].size() > 0) begin
+        tx_beat_t b;
+        b = fifo[c].pop_front();
+        if (b.eof) skip[c] = 0;
+      end
+      if (!busy[c] && !skip[c] && !mac_hold[c] && tokens[c] > 0 && fifo[c].size() > 0 &&
+          (fifo[c].size() >= StartBeats || fifo_has_eof(
+              c
+          ))) begin
+        if (!fifo[c][0].sof) fail($sformatf("context %0d fifo head is not a start", c));
+        tokens[c]--;
+        busy[c]  = 1;
+        timer[c] = 0;
+        starts[c]++;
+        tx_started[p][c%2] = 1'b1;
+      end else if (busy[c]) begin
+        timer[c]++;
+        if (timer[c] >= period[c]) begin
+          timer[c] = 0;
+          if (fifo[c].size() == 0 && c == HostCtx) begin
+            // the host adapter is a stream and simply waits for the next beat
+          end else if (fifo[c].size() == 0) begin
+            if (!allow_underrun[p]) fail($sformatf("context %0d underrun", c));
+            underruns[p]++;
+            tx_underrun[p] = 1'b1;
+            busy[c] = 0;
+            skip[c] = 1;
+          end else begin
+            tx_beat_t b;
+            b = fifo[c].pop_front();
+            if (b.eof) busy[c] = 0;
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NC; c++) begin
+      tx_space[port_of(c)][c%2] = 5'(cap[c] - fifo[c].size());
+    end
+  endtask
+
+  // faults
+  int faults_cell;
+  int faults_fcs;
+  int faults_output;
+  int faults_other;
+
+  task automatic fault_step();
+    if (sched_fault.valid) begin
+      fail($sformatf("scheduler fault %h", sched_fault.index));
+    end
+    if (edit_fault.valid) begin
+      if (edit_fault.unit != UnitEditor || edit_fault.fault_class != FaultUncorrectable) begin
+        faults_other++;
+      end else begin
+        case (edit_fault.index[15:8])
+          8'h01:   faults_cell++;
+          8'h02:   faults_fcs++;
+          8'h03:   faults_output++;
+          default: faults_other++;
+        endcase
+      end
+    end
+  endtask
+
+  // upset in the shift register during a tag insertion
+  bit upset_armed;
+  bit upset_done;
+  logic [BeatBits-1:0] upset_value;
+
+  task automatic upset_step();
+    if (upset_armed && !upset_done && u_editor.c_valid_q && u_editor.c_ctl_q.emit &&
+        u_editor.c_ctl_q.sof && u_editor.c_ctl_q.pass.desc.insert) begin
+      upset_value = u_editor.shift_q;
+      upset_value[8*20+3] = ~upset_value[8*20+3];
+      force u_editor.shift_q = upset_value;
+      upset_done = 1;
+      #900;
+      release u_editor.shift_q;
+    end
+  endtask
+
+  // one process drives everything on the falling edge
+  bit run;
+
+  initial begin
+    run = 0;
+    @(posedge rst_n);
+    run = 1;
+  end
+
+  always @(negedge clk) begin
+    if (run) begin
+      fault_step();
+      buffer_step();
+      tx_step();
+      upset_step();
+    end
+  end
+
+  // wait until every queued copy is done and every fifo has drained
+  task automatic drain(input int limit = 100000);
+    int start;
+    start = cycle;
+    while (1) begin
+      bit idle;
+      @(negedge clk);
+      idle = (copies_done == copies_made);
+      for (int c = 0; c < NC; c++) begin
+        if (fifo[c].size() != 0 || busy[c] || capture_open[c]) idle = 0;
+      end
+      if (idle) begin
+        repeat (40) @(negedge clk);
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("drain timeout: %0d of %0d copies done", copies_done, copies_made));
+        for (int c = 0; c < NC; c++) begin
+          if (fifo[c].size() != 0 || busy[c] || capture_open[c] || ctx_copies[c].size() != 0) begin
+            $display("  context %0d: fifo %0d busy %0d open %0d copies %0d tokens %0d st %0d", c,
+                     fifo[c].size(), busy[c], capture_open[c], ctx_copies[c].size(), tokens[c],
+                     u_sched.st_q[c]);
+          end
+        end
+        for (int q = 0; q < NQ; q++) begin
+          if (queues[q].size() != 0) begin
+            $display("  queue %0d: %0d copies, pending %0d sof %0d est %0d busy %0d close %0d", q,
+                     queues[q].size(), u_sched.pending_q[q/8][0], u_sched.pending_sof_q[q/8][0],
+                     u_sched.est_q[q/8][0], u_sched.deq_busy_q[q/8], u_sched.close_due_q[2*(q/8)]);
+          end
+        end
+        break;
+      end
+    end
+  endtask
+
+  task automatic tbl_read(input int port, output logic [127:0] data);
+    @(negedge clk);
+    tbl_req = '0;
+    tbl_req.valid = 1'b1;
+    tbl_req.index = 16'(port);
+    @(negedge clk);
+    tbl_req = '0;
+    while (!tbl_rsp.valid) @(negedge clk);
+    data = tbl_rsp.rdata;
+  endtask
+
+  function automatic logic [MaxPorts-1:0] bit_of(input int p);
+    return MaxPorts'(1) << p;
+  endfunction
+
+  // test sequence
+  initial begin
+    int all_line[$];
+    logic [127:0] counters;
+    int total_starts;
+    int expected_cell_faults;
+    int expected_fcs_faults;
+
+    errors = 0;
+    rst_n = 1'b0;
+    csr_cfg = '0;
+    csr_cfg.vlan_aware = 1'b1;
+    tbl_req = '0;
+    queue_nonempty = '0;
+    deq_ready = 1'b0;
+    deq_rsp_valid = 1'b0;
+    deq_rsp = '0;
+    rd_ready = 1'b0;
+    rd_rsp_valid = 1'b0;
+    rd_rsp = '0;
+    tx_space = '0;
+    tx_started = '0;
+    tx_underrun = '0;
+    tx_clear = '0;
+    port_up = '1;
+    gate_open = '1;
+    gate_left = '1;
+    shaper_ok = '1;
+    class_preempt = '0;
+    preempt_active = '0;
+    deq_ready_random = 1;
+    for (int i = 0; i < 8192; i++) free_pool.push_back(i);
+    for (int c = 0; c < NC; c++) begin
+      int p;
+      p = port_of(c);
+      cap[c] = (p >= Cfg.num_xg && p < NL) ? 8 : 16;
+      if (c % 2 == 1) cap[c] = 0;
+      period[c] = (p >= Cfg.num_xg && p < NL) ? 130 : 13;
+      tx_space[p][c%2] = 5'(cap[c]);
+    end
+    for (int p = 0; p < NL; p++) all_line.push_back(p);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // edits: unedited, insert, remove, r-tag removal, both removed with padding
+    for (int n = 0; n < 6; n++) begin
+      int len;
+      len = (n == 0) ? 64 : $urandom_range(64, 1522);
+      send(len, 0, -1, '{0}, 1, bit_of(0), '0);
+      send(len, 1, -1, '{1}, 2, '0, '0);
+      send(len, 0, -1, '{2}, 3, '0, '0);
+      send(len, 1, -1, '{3}, 4, bit_of(3), '0);
+      send(len, 0, 12, '{4}, 5, bit_of(4), bit_of(4));
+      send(len, 1, 16, '{5}, 6, '0, bit_of(5));
+      send(len, 0, 12, '{6}, 0, '0, bit_of(6));
+      send(len, 1, 16, '{9}, 7, bit_of(9), bit_of(9));
+      send(len, 0, -1, '{NL}, 2, '0, '0);
+    end
+    for (int len = 64; len < 76; len++) begin
+      send(len, 1, 16, '{7}, 3, bit_of(7), bit_of(7));
+      send(len, 1, 20, '{8}, 3, bit_of(8), bit_of(8));
+      send(len, 0, 12, '{10}, 3, bit_of(10), bit_of(10));
+    end
+    for (int len = 120; len < 136; len++) begin
+      send(len, 0, -1, '{0}, 5, '0, '0);
+      send(len, 1, 16, '{1}, 5, bit_of(1), bit_of(1));
+    end
+    // replicated frames with a different rule per port
+    for (int n = 0; n < 8; n++) begin
+      send($urandom_range(64, 1522), 1, 16, '{0, 3, 5, 9, NL}, 4, bit_of(3) | bit_of(9), bit_of(5
+           ) | bit_of(9));
+    end
+    drain();
+    $display("edits: %0d frames checked", frames_ok);
+
+    // uncorrectable cells, a bad stored fcs and an upset in the shift register
+    send(300, 0, -1, '{2}, 1, '0, '0, 0);
+    send(700, 1, -1, '{2}, 1, '0, '0, 3);
+    send(64, 0, -1, '{3}, 1, '0, '0, -1, 1);
+    send(1000, 1, 16, '{4}, 1, bit_of(4), bit_of(4), -1, 1);
+    send(200, 0, -1, '{5}, 1, '0, '0);
+    expected_cell_faults = 2;
+    expected_fcs_faults = 2;
+    expect_drops[2] = 2;
+    expect_drops[3] = 1;
+    expect_drops[4] = 1;
+    drain();
+    upset_armed = 1;
+    send(300, 0, -1, '{6}, 1, '0, '0, -1, 0, 1);
+    drain();
+    upset_armed = 0;
+    if (!upset_done) fail("upset never forced");
+    if (faults_cell != expected_cell_faults) fail($sformatf("cell_id faults %0d", faults_cell));
+    if (faults_fcs != expected_fcs_faults) fail($sformatf("fcs faults %0d", faults_fcs));
+    if (faults_output != 1) fail($sformatf("output check faults %0d", faults_output));
+
+    // strict priority: everything queued behind closed gates, then opened
+    gate_open[11] = '0;
+    for (int k = 0; k < 8; k++) begin
+      send(200, 0, -1, '{11}, k, '0, '0);
+      send(130, 0, -1, '{11}, k, '0, '0);
+    end
+    repeat (50) @(negedge clk);
+    if (copies_done != copies_made - 16) fail("closed gates let a frame through");
+    deq_order = {};
+    gate_open[11] = '1;
+    drain();
+    if (deq_order.size() != 16) fail("priority dequeue count");
+    for (int i = 0; i < deq_order.size(); i++) begin
+      if (deq_order[i] != 11 * 8 + 7 - i / 2) begin
+        fail($sformatf("priority order: dequeue %0d from queue %0d", i, deq_order[i]));
+      end
+    end
+
+    // a slow MAC start: permits must wait for each start
+    mac_hold[2*6] = 1;
+    for (int n = 0; n < 6; n++) send($urandom_range(64, 300), 0, -1, '{6}, 0, '0, '0);
+    repeat (600) @(negedge clk);
+    if (permits[12] - starts[12] > 1) fail("permits ran ahead of starts");
+    mac_hold[2*6] = 0;
+    drain();
+
+    // link down: the copy in progress is abandoned and every queued copy flushed, once while
+    // the MAC sends the frame and once while the frame waits in the fifo for its permit
+    allow_underrun[2] = 1;
+    maybe_port = 2;
+    for (int round = 0; round < 2; round++) begin
+      int bad_before;
+      int flushed_before;
+      bad_before = frames_err;
+      flushed_before = copies_flushed;
+      mac_hold[4] = (round == 1);
+      for (int n = 0; n < 12; n++) send($urandom_range(1100, 1522), 1, -1, '{2}, n % 8, '0, '0);
+      while (!(u_sched.st_q[4] == 2'd3 && !u_sched.flush_q[4] && u_sched.issued_q[4] >= 3 &&
+               u_sched.issued_q[4] + 2 < u_sched.cells_q[4])) begin
+        @(negedge clk);
+      end
+      port_up[2] = 1'b0;
+      repeat (3000) @(negedge clk);
+      for (int k = 0; k < 8; k++) begin
+        if (queues[16+k].size() != 0) fail("link down left copies queued");
+      end
+      mac_hold[4] = 0;
+      port_up[2]  = 1'b1;
+      drain();
+      $display("link down %0d: %0d copies flushed, %0d frames ended bad, %0d underruns", round,
+               copies_flushed - flushed_before, frames_err - bad_before, underruns[2]);
+      if (copies_flushed - flushed_before < 8) fail("link down flushed too few copies");
+      if (frames_err - bad_before != 1) fail("abandoned frame not ended with an error mark");
+    end
+    maybe_port = -1;
+    for (int n = 0; n < 4; n++) send($urandom_range(64, 1522), 0, -1, '{2}, 3, '0, '0);
+    drain();
+    allow_underrun[2] = 0;
+
+    // read slots after a common gate open: equal shares for the 10G ports, the host last
+    repeat (2000) @(negedge clk);
+    for (int p = 0; p < Cfg.num_xg; p++) gate_open[p] = '0;
+    gate_open[NL] = '0;
+    for (int n = 0; n < 3; n++) begin
+      for (int p = 0; p < Cfg.num_xg; p++) send(1500, 0, -1, '{p}, 0, '0, '0);
+      send(1500, 0, -1, '{NL}, 0, '0, '0);
+    end
+    repeat (100) @(negedge clk);
+    grant_log  = {};
+    log_grants = 1;
+    for (int p = 0; p < Cfg.num_xg; p++) gate_open[p] = '1;
+    gate_open[NL] = '1;
+    while (grant_log.size() < 40) @(negedge clk);
+    log_grants = 0;
+    begin
+      int share[NC];
+      int line_grants;
+      int host_grants;
+      int lo;
+      int hi;
+      line_grants = 0;
+      host_grants = 0;
+      foreach (grant_log[i]) begin
+        if (grant_log[i] == HostCtx) begin
+          if (line_grants < 24) host_grants++;
+        end else if (line_grants < 24) begin
+          share[grant_log[i]]++;
+          line_grants++;
+        end
+      end
+      lo = 1 << 30;
+      hi = 0;
+      for (int p = 0; p < Cfg.num_xg; p++) begin
+        if (share[2*p] < lo) lo = share[2*p];
+        if (share[2*p] > hi) hi = share[2*p];
+      end
+      $display("read slots after the gate open: 10G %0d..%0d of 24, host %0d", lo, hi, host_grants);
+      if (hi - lo > 1) fail("read slots unfair among equal contexts");
+      if (host_grants > 2) fail("host context not last");
+    end
+    drain();
+
+    // all ports at line rate with a greedy host: no underrun on a line port
+    for (int p = 0; p < NL; p++) allow_underrun[p] = 0;
+    for (int p = 0; p < Cfg.num_xg; p++) period[2*p] = 13;
+    for (int p = Cfg.num_xg; p < NL; p++) period[2*p] = 130;
+    for (int n = 0; n < 12; n++) begin
+      for (int p = 0; p < NL; p++) begin
+        if (p < Cfg.num_xg || n < 3) send($urandom_range(64, 1522), 0, -1, '{p}, 2, '0, '0);
+      end
+      send(1500, 0, -1, '{NL}, 0, '0, '0);
+    end
+    drain(300000);
+
+    // counters and buffer state
+    total_starts = 0;
+    for (int p = 0; p < NP; p++) begin
+      int started;
+      tbl_read(p, counters);
+      started = starts[2*p] + ((2 * p + 1 < NC) ? starts[2*p+1] : 0);
+      total_starts += started;
+      if (counters[31:0] != 32'(started)) begin
+        fail($sformatf("port %0d frames sent %0d, expected %0d", p, counters[31:0], started));
+      end
+      if (counters[63:32] != 32'(underruns[p])) fail($sformatf("port %0d underrun count", p));
+      if (counters[95:64] != 32'(expect_drops[p])) begin
+        fail($sformatf("port %0d drops %0d, expected %0d", p, counters[95:64], expect_drops[p]));
+      end
+    end
+    if (mem_data.size() != 0) fail($sformatf("%0d cells never released", mem_data.size()));
+    if (faults_other != 0) fail("unexpected fault events");
+    for (int c = 0; c < NC; c++) begin
+      foreach (ctx_expect[c][i]) begin
+        if (ctx_expect[c][i].outcome != OutNone && ctx_expect[c][i].outcome != OutMaybe) begin
+          fail($sformatf("context %0d frame %0d never sent", c, ctx_expect[c][i].frame.id));
+        end
+      end
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_egress: %0d frames good, %0d ended bad, %0d copies, %0d starts", frames_ok,
+               frames_err, copies_done, total_starts);
+    end else begin
+      $display("FAIL tb_egress: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

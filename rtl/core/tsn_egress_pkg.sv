@@ -1,0 +1,72 @@
+package tsn_egress_pkg;
+
+  // editor input buffer, in cells
+  localparam int unsigned EditDepth = 8;
+  localparam int unsigned BeatCountW = 6;
+
+  // per cell record that the scheduler hands to the editor with every returned cell
+  typedef struct packed {
+    logic [tsn_pkg::ContextW-1:0] context_id;
+    logic close;
+    logic [3:0] cell_index;
+    logic last_cell;
+    logic [2:0] resv;
+    logic edited;
+    logic insert;
+    logic vlan_strip;
+    logic rtag_strip;
+    logic [4:0] rtag_offset;
+    logic [15:0] tci;
+    logic ts_req;
+    logic [5:0] head_bytes;
+    logic [BeatCountW-1:0] in_beats;
+    logic [BeatCountW-1:0] out_beats;
+    logic [5:0] last_count;
+    logic [BeatCountW-1:0] data_end_beat;
+    logic [5:0] data_end_count;
+    logic [3:0] pad_count;
+    logic [tsn_pkg::FrameLenW-1:0] pad_pos;
+    logic [tsn_pkg::FrameLenW-1:0] fcs_pos;
+    logic extra_beat;
+  } edit_desc_t;
+
+  // frame end report from the editor output stage
+  typedef struct packed {
+    logic [tsn_pkg::ContextW-1:0] context_id;
+    logic sof_written;
+    logic drop;
+    logic [BeatCountW-1:0] refund;
+  } edit_fin_t;
+
+  typedef enum logic [1:0] {
+    PassData,
+    PassFlush,
+    PassClose
+  } pass_kind_e;
+
+  // one editor pass: a buffered beat, the flush of a residue, or a close marker
+  typedef struct packed {
+    pass_kind_e kind;
+    logic [tsn_pkg::ContextW-1:0] context_id;
+    edit_desc_t desc;
+    logic [BeatCountW-1:0] beat;
+    logic first;
+    logic last_in;
+    logic data_end;
+    logic before_end;
+    logic cell_start;
+    logic fin;
+    logic bad;
+  } pass_t;
+
+  // crc state after a run of zero bytes from the all-ones start
+  function automatic logic [31:0] crc_ones_after_zeros(input int unsigned bytes);
+    logic [31:0] crc;
+    crc = '1;
+    for (int unsigned i = 0; i < 8 * bytes; i++) begin
+      crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+endpackage

@@ -1,0 +1,989 @@
+module tsn_egress_sched #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    parameter type req_t = tsn_pkg::tbl_req_t,
+    parameter type rsp_t = tsn_pkg::tbl_rsp_t,
+    localparam int unsigned NP = tsn_pkg::num_ports(Cfg),
+    localparam int unsigned NQ = tsn_pkg::num_queues(Cfg),
+    localparam int unsigned GateLeftW = 16
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // only vlan_aware is read here
+    // verilator lint_off UNUSEDSIGNAL
+    input tsn_pkg::csr_cfg_t csr_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // buffer manager
+    input  logic                  [NQ-1:0] queue_nonempty,
+    output logic                           deq_valid,
+    input  logic                           deq_ready,
+    output tsn_pkg::deq_req_t              deq_req,
+    input  logic                           deq_rsp_valid,
+    // frame fields the egress does not use (timestamp, stream, sequence) arrive here too
+    // verilator lint_off UNUSEDSIGNAL
+    input  tsn_pkg::deq_rsp_t              deq_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                           rd_valid,
+    input  logic                           rd_ready,
+    output tsn_pkg::cell_rd_req_t          rd_req,
+    input  logic                           rd_rsp_valid,
+    // the cell data goes to the editor, only the link and context are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  tsn_pkg::cell_rd_rsp_t          rd_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                           copy_done_valid,
+    output tsn_pkg::copy_done_t            copy_done,
+
+    // ports
+    input  logic [NP-1:0][1:0][4:0] tx_space,
+    input  logic [NP-1:0][1:0]      tx_started,
+    output logic [NP-1:0][1:0]      tx_permit,
+    input  logic [NP-1:0]           tx_underrun,
+    input  logic [NP-1:0]           tx_clear,
+    input  logic [NP-1:0]           port_up,
+
+    // gate engine, shapers and preemption control
+    input  logic [                NP-1:0][7:0]                gate_open,
+    // time left until each gate closes, read by the guard band check once it exists
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [                NP-1:0][7:0]                shaper_ok,
+    input  logic [                NP-1:0][7:0]                class_preempt,
+    input  logic [                NP-1:0]                     preempt_active,
+    output logic [                NP-1:0]                     hold,
+    output logic                                              sent_valid,
+    output logic [    tsn_pkg::PortW-1:0]                     sent_port,
+    output logic [   tsn_pkg::ClassW-1:0]                     sent_class,
+    output logic [tsn_pkg::FrameLenW-1:0]                     sent_length,
+
+    // editor
+    output logic                                               edit_valid,
+    output tsn_egress_pkg::edit_desc_t                         edit_desc,
+    input  logic                                               edit_credit,
+    input  logic                                               edit_fin_valid,
+    input  tsn_egress_pkg::edit_fin_t                          edit_fin,
+    input  logic                                               tx_valid,
+    input  logic                       [tsn_pkg::ContextW-1:0] tx_context,
+    input  logic                                               tx_sof,
+
+    // writes clear a port's counters whatever the data
+    // verilator lint_off UNUSEDSIGNAL
+    input  req_t            tbl_req,
+    // verilator lint_on UNUSEDSIGNAL
+    output rsp_t            tbl_rsp,
+    output tsn_pkg::fault_t fault
+);
+
+  import tsn_pkg::*;
+  import tsn_egress_pkg::*;
+
+  localparam int unsigned NL = line_ports(Cfg);
+  localparam int unsigned NC = num_sources(Cfg);
+  localparam int unsigned NumXg = Cfg.num_xg;
+  localparam int unsigned CtxW = ContextW;
+  localparam int unsigned CtxIdxW = $clog2(NC);
+  localparam int unsigned WireW = 16;
+  localparam int unsigned LeadCycles = 512;
+  localparam int unsigned InflightW = 7;
+  localparam int unsigned CreditW = $clog2(EditDepth + 1);
+  localparam int unsigned DeqFifoDepth = 16;
+  localparam int unsigned DeqFifoW = $clog2(DeqFifoDepth);
+  localparam int unsigned WriteLag = 3;
+  localparam int unsigned CountW = 32;
+  localparam int unsigned PrioW = 4;
+  localparam int unsigned NumPrio = 1 << PrioW;
+
+  typedef enum logic [1:0] {
+    CtxIdle,
+    CtxDeq,
+    CtxInfo,
+    CtxActive
+  } ctx_state_e;
+
+  typedef enum logic {
+    ReadData,
+    ReadDiscard
+  } read_kind_e;
+
+  function automatic int unsigned ctx_port(input int unsigned c);
+    return c / 2;
+  endfunction
+
+  function automatic int unsigned ctx_mac(input int unsigned c);
+    return c % 2;
+  endfunction
+
+  function automatic int unsigned fifo_depth(input int unsigned p);
+    return (p < NumXg || p >= NL) ? 16 : 8;
+  endfunction
+
+  // start check at the MAC; the length-aware guard band against gate_left joins here
+  function automatic logic start_allowed(input logic open);
+    return open;
+  endfunction
+
+  // input registers
+  logic [NQ-1:0] nonempty_q;
+  logic [NP-1:0][1:0][4:0] space_q;
+  logic [NP-1:0][1:0] started_q;
+  logic [NP-1:0] underrun_q;
+  logic [NP-1:0] clear_q;
+  logic [NP-1:0] up_q;
+  logic [NP-1:0][7:0] gate_q;
+  logic [NP-1:0][7:0] shaper_q;
+  logic [NP-1:0][7:0] preempt_q;
+  logic [NP-1:0] active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= '0;
+      space_q <= '0;
+      started_q <= '0;
+      underrun_q <= '0;
+      clear_q <= '0;
+      up_q <= '0;
+      gate_q <= '0;
+      shaper_q <= '0;
+      preempt_q <= '0;
+      active_q <= '0;
+    end else begin
+      nonempty_q <= queue_nonempty;
+      space_q <= tx_space;
+      started_q <= tx_started;
+      underrun_q <= tx_underrun;
+      clear_q <= tx_clear;
+      up_q <= port_up;
+      gate_q <= gate_open;
+      shaper_q <= shaper_ok;
+      preempt_q <= class_preempt;
+      active_q <= preempt_active;
+      // the host has no preemptable MAC
+      preempt_q[NL] <= '0;
+      active_q[NL] <= 1'b0;
+    end
+  end
+
+  // context state
+  ctx_state_e [NC-1:0] st_q, st_d;
+  logic [NC-1:0] flush_q, flush_d;
+  logic [NC-1:0] close_due_q, close_due_d;
+  logic [NC-1:0] outst_q, outst_d;
+  logic [NC-1:0] known_q, known_d;
+  logic [NC-1:0] deq_flush_q, deq_flush_d;
+  read_kind_e [NC-1:0] kind_q, kind_d;
+  logic [NC-1:0][CopyIdW-1:0] copy_q, copy_d;
+  logic [NC-1:0][ClassW-1:0] class_q, class_d;
+  logic [NC-1:0][CellIdW-1:0] cell_q, cell_d;
+  logic [NC-1:0][3:0] cells_q, cells_d;
+  logic [NC-1:0][3:0] issued_q, issued_d;
+  logic [NC-1:0][3:0] copies_q, copies_d;
+  edit_desc_t [NC-1:0] frame_q, frame_d;
+  logic [NC-1:0][BeatCountW-1:0] resv_q, resv_d;
+  logic [NC-1:0][2:0] last_resv_q, last_resv_d;
+  logic [NC-1:0][InflightW-1:0] inflight_q, inflight_d;
+
+  // per MAC state
+  logic [NP-1:0][1:0] pending_q, pending_d;
+  logic [NP-1:0][1:0] pending_sof_q, pending_sof_d;
+  logic [NP-1:0][1:0][ClassW-1:0] pending_class_q, pending_class_d;
+  logic [NP-1:0][1:0][1:0] tokens_q, tokens_d;
+  logic [NP-1:0][1:0] permit_d;
+  logic [NP-1:0][1:0][WireW-1:0] est_q, est_d;
+  logic [NP-1:0][1:0][WireW-1:0] est_add_q, est_add_d;
+  logic [NP-1:0] deq_busy_q, deq_busy_d;
+  logic [NP-1:0][1:0] holdoff_q, holdoff_d;
+
+  // editor credits
+  logic [CreditW-1:0] credit_q, credit_d;
+
+  // wire estimate per MAC: remaining cycles until the MAC is idle
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        logic [WireW:0] sum;
+        sum = {1'b0, est_q[p][m]} + {1'b0, est_add_q[p][m]};
+        if (sum[WireW]) begin
+          est_d[p][m] = '1;
+        end else if (sum[WireW-1:0] != '0) begin
+          est_d[p][m] = sum[WireW-1:0] - WireW'(1);
+        end else begin
+          est_d[p][m] = '0;
+        end
+      end
+    end
+  end
+
+  // dequeue selection, registered per context
+  logic [NC-1:0] want_q;
+  logic [NC-1:0] want_flush_q;
+  logic [NC-1:0][ClassW-1:0] want_class_q;
+
+  logic [NC-1:0] want_d;
+  logic [NC-1:0] want_flush_d;
+  logic [NC-1:0][ClassW-1:0] want_class_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      int unsigned p;
+      int unsigned m;
+      logic [7:0] classes;
+      logic can;
+      p = ctx_port(c);
+      m = ctx_mac(c);
+      want_flush_d[c] = !up_q[p];
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (want_flush_d[c]) begin
+          classes[k] = nonempty_q[p*8+k];
+        end else begin
+          classes[k] = nonempty_q[p*8+k] && (preempt_q[p][k] == m[0]) && shaper_q[p][k] &&
+              start_allowed(gate_q[p][k]);
+        end
+      end
+      if (want_flush_d[c]) begin
+        can = (m == 0);
+      end else begin
+        can = !pending_q[p][m] && !close_due_q[c] && (est_q[p][m] <= WireW'(LeadCycles));
+      end
+      want_d[c] = (st_q[c] == CtxIdle) && !deq_busy_q[p] && (holdoff_q[p] == '0) && can &&
+          (classes != '0);
+      want_class_d[c] = '0;
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (classes[k]) begin
+          want_class_d[c] = ClassW'(k);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_q <= '0;
+      want_flush_q <= '0;
+      want_class_q <= '0;
+    end else begin
+      want_q <= want_d;
+      want_flush_q <= want_flush_d;
+      want_class_q <= want_class_d;
+    end
+  end
+
+  // dequeue request register, loaded only when empty so the want registers are current
+  logic deq_valid_q;
+  deq_req_t deq_req_q;
+  logic deq_load;
+  logic [NC-1:0] deq_grant;
+  logic deq_any;
+  logic [CtxIdxW-1:0] deq_grant_idx;
+
+  tsn_ingress_rr #(
+      .Width(NC)
+  ) u_deq_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (want_q),
+      .advance(deq_load),
+      .grant  (deq_grant),
+      .any    (deq_any)
+  );
+
+  assign deq_load = !deq_valid_q && deq_any;
+
+  always_comb begin
+    deq_grant_idx = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (deq_grant[c]) begin
+        deq_grant_idx = CtxIdxW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_valid_q <= 1'b0;
+      deq_req_q   <= '0;
+    end else if (deq_load) begin
+      deq_valid_q <= 1'b1;
+      deq_req_q.queue <= QueueW'({ctx_port(32'(deq_grant_idx)), want_class_q[deq_grant_idx]});
+    end else if (deq_ready) begin
+      deq_valid_q <= 1'b0;
+    end
+  end
+
+  assign deq_valid = deq_valid_q;
+  assign deq_req   = deq_req_q;
+
+  // contexts waiting for dequeue responses, in request order
+  logic [DeqFifoDepth-1:0][CtxIdxW-1:0] deq_fifo_q;
+  logic [DeqFifoW:0] deq_wr_q;
+  logic [DeqFifoW:0] deq_rd_q;
+  logic deq_fifo_empty;
+  logic [CtxIdxW-1:0] deq_head;
+
+  assign deq_fifo_empty = (deq_wr_q == deq_rd_q);
+  assign deq_head = deq_fifo_q[deq_rd_q[DeqFifoW-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_fifo_q <= '0;
+      deq_wr_q   <= '0;
+      deq_rd_q   <= '0;
+    end else begin
+      if (deq_load) begin
+        deq_fifo_q[deq_wr_q[DeqFifoW-1:0]] <= deq_grant_idx;
+        deq_wr_q <= deq_wr_q + 1'b1;
+      end
+      if (deq_rsp_valid && !deq_fifo_empty) begin
+        deq_rd_q <= deq_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // dequeue response: edit rule, lengths and wire time
+  logic d1_valid_q;
+  logic [CtxIdxW-1:0] d1_ctx_q;
+  logic d5_valid_q;
+  logic [CtxIdxW-1:0] d5_ctx_q;
+  deq_rsp_t d5_rsp_q;
+  edit_desc_t d5_desc_q;
+  logic [FrameLenW-1:0] d5_out_len_q;
+  logic [WireW-1:0] d5_wire_q;
+  logic [WireW-1:0] d5_frag_q;
+
+  tsn_egress_frame_info #(
+      .Cfg(Cfg)
+  ) u_info (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vlan_aware(csr_cfg.vlan_aware),
+      .in_valid  (deq_rsp_valid && !deq_fifo_empty),
+      .in_ctx    (deq_head),
+      .in_rsp    (deq_rsp),
+      .info_valid(d1_valid_q),
+      .info_ctx  (d1_ctx_q),
+      .out_valid (d5_valid_q),
+      .out_ctx   (d5_ctx_q),
+      .out_rsp   (d5_rsp_q),
+      .out_desc  (d5_desc_q),
+      .out_length(d5_out_len_q),
+      .out_wire  (d5_wire_q),
+      .out_frag  (d5_frag_q)
+  );
+
+  logic d5_flush;
+  int unsigned d5_port;
+  int unsigned d5_mac;
+
+  assign d5_port  = ctx_port(32'(d5_ctx_q));
+  assign d5_mac   = ctx_mac(32'(d5_ctx_q));
+  assign d5_flush = deq_flush_q[d5_ctx_q] || !up_q[d5_port];
+
+  // read slot arbitration: precompute per context
+  logic [NC-1:0][InflightW:0] free_q;
+  logic [NC-1:0][2:0] need_q;
+  logic [NC-1:0][NumPrio-1:0] prio_q;
+  logic [NC-1:0] calc_ok_q;
+
+  // the precomputed values trail the state by a cycle, so a context whose frame or read just
+  // changed waits for them
+  logic [NC-1:0][InflightW:0] free_d;
+  logic [NC-1:0][2:0] need_d;
+  logic [NC-1:0][NumPrio-1:0] prio_d;
+  logic [NC-1:0] calc_ok_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      int unsigned p;
+      int unsigned m;
+      logic [BeatCountW-1:0] rest;
+      logic [InflightW:0] buffered;
+      logic [InflightW+3:0] scaled;
+      logic [1:0] level;
+      logic host;
+      calc_ok_d[c] = (st_q[c] == CtxActive) && !outst_q[c];
+      p = ctx_port(c);
+      m = ctx_mac(c);
+      host = (c == 2 * NL);
+      free_d[c] = {3'b0, space_q[p][m]} - {1'b0, inflight_q[c]};
+      rest = frame_q[c].out_beats - resv_q[c];
+      if (issued_q[c] + 4'd1 == cells_q[c] || rest < BeatCountW'(4)) begin
+        need_d[c] = 3'(rest);
+      end else begin
+        need_d[c] = 3'd4;
+      end
+      buffered = (InflightW + 1)'(fifo_depth(p)) - {3'b0, space_q[p][m]} + {1'b0, inflight_q[c]};
+      scaled   = (p >= NumXg && p < NL) ? {buffered, 3'b0} : {3'b0, buffered};
+      if (flush_q[c]) begin
+        level = 2'd3;
+      end else if (scaled < (InflightW + 4)'(4)) begin
+        level = 2'd0;
+      end else if (scaled < (InflightW + 4)'(8)) begin
+        level = 2'd1;
+      end else if (scaled < (InflightW + 4)'(12)) begin
+        level = 2'd2;
+      end else begin
+        level = 2'd3;
+      end
+      prio_d[c] = NumPrio'(1) << {host, level, m[0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '0;
+      need_q <= '0;
+      prio_q <= '0;
+      calc_ok_q <= '0;
+    end else begin
+      free_q <= free_d;
+      need_q <= need_d;
+      prio_q <= prio_d;
+      calc_ok_q <= calc_ok_d;
+    end
+  end
+
+  // read slot arbitration: best priority group on even slots, round robin on odd slots
+  logic slot_q;
+  logic [NC-1:0] elig;
+  logic [NC-1:0] masked_q;
+  logic [NC-1:0] rd_grant;
+  logic rd_any;
+  logic rd_load;
+  logic rd_valid_q;
+  cell_rd_req_t rd_req_q;
+  logic [CtxIdxW-1:0] rd_grant_idx;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      logic room;
+      room = !free_q[c][InflightW] && (free_q[c] >= (InflightW + 1)'(need_q[c]));
+      elig[c] = calc_ok_q[c] && (st_q[c] == CtxActive) && known_q[c] && !outst_q[c] &&
+          (issued_q[c] < cells_q[c]) && (flush_q[c] || ((credit_q != '0) && room));
+    end
+  end
+
+  logic [NumPrio-1:0] group_best;
+
+  always_comb begin
+    logic [NumPrio-1:0] group_any;
+    logic seen;
+    group_any = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      group_any = group_any | (elig[c] ? prio_q[c] : '0);
+    end
+    group_best = '0;
+    seen = 1'b0;
+    for (int unsigned v = 0; v < NumPrio; v++) begin
+      group_best[v] = group_any[v] && !seen;
+      seen = seen || group_any[v];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q   <= 1'b0;
+      masked_q <= '0;
+    end else begin
+      slot_q <= !slot_q;
+      if (!slot_q) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          masked_q[c] <= elig[c] && ((prio_q[c] & group_best) != '0);
+        end
+      end
+    end
+  end
+
+  tsn_ingress_rr #(
+      .Width(NC)
+  ) u_rd_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (masked_q),
+      .advance(rd_load),
+      .grant  (rd_grant),
+      .any    (rd_any)
+  );
+
+  assign rd_load = slot_q && rd_any && (!rd_valid_q || rd_ready);
+
+  always_comb begin
+    rd_grant_idx = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (rd_grant[c]) begin
+        rd_grant_idx = CtxIdxW'(c);
+      end
+    end
+  end
+
+  // kind of the read about to be issued
+  read_kind_e load_kind;
+  logic [2:0] load_resv;
+
+  always_comb begin
+    if (flush_q[rd_grant_idx]) begin
+      load_kind = ReadDiscard;
+      load_resv = 3'd0;
+    end else begin
+      load_kind = ReadData;
+      load_resv = need_q[rd_grant_idx];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_req_q   <= '0;
+    end else if (rd_load) begin
+      rd_valid_q <= 1'b1;
+      rd_req_q.context_id <= CtxW'(rd_grant_idx);
+      rd_req_q.cell_id <= cell_q[rd_grant_idx];
+      rd_req_q.copy_count <= copies_q[rd_grant_idx];
+      rd_req_q.discard <= (load_kind == ReadDiscard);
+      rd_req_q.last <= (issued_q[rd_grant_idx] + 4'd1 == cells_q[rd_grant_idx]);
+    end else if (rd_ready) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  assign rd_valid = rd_valid_q;
+  assign rd_req   = rd_req_q;
+
+  // read responses: link to the next cell, record to the editor, copy done
+  logic rsp_ok;
+  logic [CtxIdxW-1:0] rsp_ctx;
+  logic rsp_done;
+  logic edit_valid_q;
+  edit_desc_t edit_desc_q;
+  logic copy_done_valid_q;
+  copy_done_t copy_done_q;
+
+  assign rsp_ctx  = CtxIdxW'(rd_rsp.context_id);
+  assign rsp_ok   = rd_rsp_valid && (32'(rd_rsp.context_id) < NC) && outst_q[rsp_ctx];
+  assign rsp_done = rsp_ok && (issued_q[rsp_ctx] == cells_q[rsp_ctx]);
+
+  // close of an abandoned frame: an editor record without a cell, sent in a cycle without a
+  // returned cell once the context has nothing in flight
+  logic rsp_edit;
+  logic close_go;
+  logic [CtxIdxW-1:0] close_ctx;
+
+  assign rsp_edit = rsp_ok && (kind_q[rsp_ctx] == ReadData);
+
+  always_comb begin
+    close_go  = 1'b0;
+    close_ctx = '0;
+    for (int c = NC - 1; c >= 0; c--) begin
+      if (close_due_q[c] && !outst_q[c] && !free_q[c][InflightW] && (free_q[c] != '0)) begin
+        close_go  = 1'b1;
+        close_ctx = CtxIdxW'(c);
+      end
+    end
+    // one credit stays back for a read slot granted on the same cycle
+    if (rsp_edit || credit_q < CreditW'(2)) begin
+      close_go = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_valid_q <= 1'b0;
+      edit_desc_q <= '0;
+      copy_done_valid_q <= 1'b0;
+      copy_done_q <= '0;
+    end else begin
+      edit_valid_q <= rsp_edit || close_go;
+      copy_done_valid_q <= rsp_done;
+      if (close_go) begin
+        edit_desc_q <= '0;
+        edit_desc_q.context_id <= CtxW'(close_ctx);
+        edit_desc_q.close <= 1'b1;
+        edit_desc_q.resv <= 3'd1;
+      end
+      if (rsp_ok) begin
+        edit_desc_q <= frame_q[rsp_ctx];
+        edit_desc_q.context_id <= CtxW'(rsp_ctx);
+        edit_desc_q.close <= 1'b0;
+        edit_desc_q.cell_index <= issued_q[rsp_ctx] - 4'd1;
+        edit_desc_q.last_cell <= (issued_q[rsp_ctx] == cells_q[rsp_ctx]);
+        edit_desc_q.resv <= last_resv_q[rsp_ctx];
+        copy_done_q.copy <= copy_q[rsp_ctx];
+        copy_done_q.queue <= QueueW'({ctx_port(32'(rsp_ctx)), class_q[rsp_ctx]});
+        copy_done_q.num_cells <= cells_q[rsp_ctx];
+      end
+    end
+  end
+
+  assign edit_valid = edit_valid_q;
+  assign edit_desc = edit_desc_q;
+  assign copy_done_valid = copy_done_valid_q;
+  assign copy_done = copy_done_q;
+
+  // editor writes, seen in tx_space after a few cycles
+  logic [WriteLag-1:0] wr_lag_valid_q;
+  logic [WriteLag-1:0][CtxW-1:0] wr_lag_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_lag_valid_q <= '0;
+      wr_lag_ctx_q   <= '0;
+    end else begin
+      wr_lag_valid_q <= {wr_lag_valid_q[WriteLag-2:0], tx_valid};
+      wr_lag_ctx_q   <= {wr_lag_ctx_q[WriteLag-2:0], tx_context};
+    end
+  end
+
+  // next state
+  logic inflight_err;
+  logic [PortW-1:0] fin_port;
+  logic fin_mac;
+
+  always_comb begin
+    st_d = st_q;
+    flush_d = flush_q;
+    close_due_d = close_due_q;
+    outst_d = outst_q;
+    known_d = known_q;
+    deq_flush_d = deq_flush_q;
+    kind_d = kind_q;
+    copy_d = copy_q;
+    class_d = class_q;
+    cell_d = cell_q;
+    cells_d = cells_q;
+    issued_d = issued_q;
+    copies_d = copies_q;
+    frame_d = frame_q;
+    resv_d = resv_q;
+    last_resv_d = last_resv_q;
+    inflight_d = inflight_q;
+    pending_d = pending_q;
+    pending_sof_d = pending_sof_q;
+    pending_class_d = pending_class_q;
+    tokens_d = tokens_q;
+    permit_d = '0;
+    est_add_d = '0;
+    deq_busy_d = deq_busy_q;
+    holdoff_d = holdoff_q;
+    credit_d = credit_q;
+    inflight_err = 1'b0;
+
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (holdoff_q[p] != '0) begin
+        holdoff_d[p] = holdoff_q[p] - 2'd1;
+      end
+    end
+
+    // dequeue issued
+    if (deq_load) begin
+      st_d[deq_grant_idx] = CtxDeq;
+      deq_flush_d[deq_grant_idx] = want_flush_q[deq_grant_idx];
+      class_d[deq_grant_idx] = want_class_q[deq_grant_idx];
+      deq_busy_d[ctx_port(32'(deq_grant_idx))] = 1'b1;
+    end
+
+    // dequeue response handed to the length pipeline
+    if (d1_valid_q) begin
+      st_d[d1_ctx_q] = CtxInfo;
+    end
+
+    // frame ready to read
+    if (d5_valid_q) begin
+      st_d[d5_ctx_q] = CtxActive;
+      flush_d[d5_ctx_q] = d5_flush;
+      outst_d[d5_ctx_q] = 1'b0;
+      known_d[d5_ctx_q] = 1'b1;
+      copy_d[d5_ctx_q] = d5_rsp_q.copy;
+      cell_d[d5_ctx_q] = d5_rsp_q.head_cell;
+      cells_d[d5_ctx_q] = d5_rsp_q.frame.num_cells;
+      issued_d[d5_ctx_q] = '0;
+      copies_d[d5_ctx_q] = d5_rsp_q.frame.copy_count;
+      frame_d[d5_ctx_q] = d5_desc_q;
+      resv_d[d5_ctx_q] = '0;
+      deq_busy_d[d5_port] = 1'b0;
+      holdoff_d[d5_port] = 2'd2;
+      if (!d5_flush) begin
+        pending_d[d5_port][d5_mac] = 1'b1;
+        pending_sof_d[d5_port][d5_mac] = 1'b0;
+        pending_class_d[d5_port][d5_mac] = class_q[d5_ctx_q];
+        est_add_d[d5_port][d5_mac] = d5_wire_q;
+        if (d5_mac == 0) begin
+          est_add_d[d5_port][1] = d5_wire_q;
+        end else if (active_q[d5_port] && d5_wire_q > d5_frag_q) begin
+          est_add_d[d5_port][0] = d5_frag_q;
+        end else begin
+          est_add_d[d5_port][0] = d5_wire_q;
+        end
+      end
+    end
+
+    // read issued
+    if (rd_load) begin
+      outst_d[rd_grant_idx] = 1'b1;
+      known_d[rd_grant_idx] = 1'b0;
+      issued_d[rd_grant_idx] = issued_q[rd_grant_idx] + 4'd1;
+      kind_d[rd_grant_idx] = load_kind;
+      last_resv_d[rd_grant_idx] = load_resv;
+      if (load_kind == ReadData) begin
+        resv_d[rd_grant_idx] = resv_q[rd_grant_idx] + BeatCountW'(load_resv);
+      end
+      inflight_d[rd_grant_idx] = inflight_q[rd_grant_idx] + InflightW'(load_resv);
+    end
+
+    // close record sent
+    if (close_go) begin
+      close_due_d[close_ctx] = 1'b0;
+      inflight_d[close_ctx]  = inflight_d[close_ctx] + InflightW'(1);
+    end
+
+    // read returned
+    if (rsp_ok) begin
+      outst_d[rsp_ctx] = 1'b0;
+      known_d[rsp_ctx] = 1'b1;
+      cell_d[rsp_ctx]  = rd_rsp.next_cell;
+      if (rsp_done) begin
+        st_d[rsp_ctx] = CtxIdle;
+        known_d[rsp_ctx] = 1'b0;
+      end
+    end
+
+    // link down: abandon the copy being read, a close marker ends what the fifo holds
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (!up_q[ctx_port(
+              c
+          )] && (st_q[c] == CtxActive) && !flush_q[c] && (issued_d[c] < cells_q[c])) begin
+        flush_d[c] = 1'b1;
+        close_due_d[c] = (issued_d[c] != '0);
+        if (issued_d[c] == '0 && !pending_sof_q[ctx_port(c)][ctx_mac(c)]) begin
+          pending_d[ctx_port(c)][ctx_mac(c)] = 1'b0;
+        end
+      end
+    end
+
+    // beats written and refunds
+    for (int unsigned c = 0; c < NC; c++) begin
+      logic [InflightW-1:0] sub;
+      sub = '0;
+      if (wr_lag_valid_q[WriteLag-1] && (wr_lag_ctx_q[WriteLag-1] == CtxW'(c))) begin
+        sub = sub + InflightW'(1);
+      end
+      if (edit_fin_valid && (edit_fin.context_id == CtxW'(c))) begin
+        sub = sub + InflightW'(edit_fin.refund);
+      end
+      if (sub > inflight_d[c]) begin
+        inflight_err  = 1'b1;
+        inflight_d[c] = '0;
+      end else begin
+        inflight_d[c] = inflight_d[c] - sub;
+      end
+    end
+
+    // editor credits
+    if (rd_load && (load_kind == ReadData)) begin
+      credit_d = credit_d - CreditW'(1);
+    end
+    if (close_go) begin
+      credit_d = credit_d - CreditW'(1);
+    end
+    if (edit_credit) begin
+      credit_d = credit_d + CreditW'(1);
+    end
+
+    // shadow of the tx fifos and permits
+    if (tx_valid && tx_sof && (32'(tx_context) < NC)) begin
+      pending_sof_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] = 1'b1;
+    end
+    fin_port = edit_fin.context_id[CtxW-1:1];
+    fin_mac  = edit_fin.context_id[0];
+    if (edit_fin_valid && !edit_fin.sof_written && (32'(edit_fin.context_id) < NC) &&
+        pending_q[fin_port][fin_mac] && !pending_sof_q[fin_port][fin_mac]) begin
+      pending_d[fin_port][fin_mac] = 1'b0;
+    end
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        if (started_q[p][m] && tokens_d[p][m] != '0) begin
+          tokens_d[p][m] = tokens_d[p][m] - 2'd1;
+        end
+        if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && up_q[p] &&
+            !clear_q[p] && start_allowed(
+                gate_q[p][pending_class_q[p][m]]
+            )) begin
+          permit_d[p][m]  = 1'b1;
+          pending_d[p][m] = 1'b0;
+          tokens_d[p][m]  = tokens_d[p][m] + 2'd1;
+        end
+        if (clear_q[p]) begin
+          tokens_d[p][m] = '0;
+          if (pending_sof_q[p][m]) begin
+            pending_d[p][m] = 1'b0;
+            pending_sof_d[p][m] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= '{default: CtxIdle};
+      flush_q <= '0;
+      close_due_q <= '0;
+      outst_q <= '0;
+      known_q <= '0;
+      deq_flush_q <= '0;
+      kind_q <= '{default: ReadData};
+      copy_q <= '0;
+      class_q <= '0;
+      cell_q <= '0;
+      cells_q <= '0;
+      issued_q <= '0;
+      copies_q <= '0;
+      frame_q <= '0;
+      resv_q <= '0;
+      last_resv_q <= '0;
+      inflight_q <= '0;
+      pending_q <= '0;
+      pending_sof_q <= '0;
+      pending_class_q <= '0;
+      tokens_q <= '0;
+      tx_permit <= '0;
+      est_q <= '0;
+      est_add_q <= '0;
+      deq_busy_q <= '0;
+      holdoff_q <= '0;
+      credit_q <= CreditW'(EditDepth);
+    end else begin
+      st_q <= st_d;
+      flush_q <= flush_d;
+      close_due_q <= close_due_d;
+      outst_q <= outst_d;
+      known_q <= known_d;
+      deq_flush_q <= deq_flush_d;
+      kind_q <= kind_d;
+      copy_q <= copy_d;
+      class_q <= class_d;
+      cell_q <= cell_d;
+      cells_q <= cells_d;
+      issued_q <= issued_d;
+      copies_q <= copies_d;
+      frame_q <= frame_d;
+      resv_q <= resv_d;
+      last_resv_q <= last_resv_d;
+      inflight_q <= inflight_d;
+      pending_q <= pending_d;
+      pending_sof_q <= pending_sof_d;
+      pending_class_q <= pending_class_d;
+      tokens_q <= tokens_d;
+      tx_permit <= permit_d;
+      est_q <= est_d;
+      est_add_q <= est_add_d;
+      deq_busy_q <= deq_busy_d;
+      holdoff_q <= holdoff_d;
+      credit_q <= credit_d;
+      tx_permit[NL][1] <= 1'b0;
+    end
+  end
+
+  assign hold = '0;
+
+  // selection events for the shapers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid  <= 1'b0;
+      sent_port   <= '0;
+      sent_class  <= '0;
+      sent_length <= '0;
+    end else begin
+      sent_valid  <= d5_valid_q && !d5_flush;
+      sent_port   <= PortW'(d5_port);
+      sent_class  <= class_q[d5_ctx_q];
+      sent_length <= d5_out_len_q;
+    end
+  end
+
+  // per port counters
+  logic [NP-1:0][CountW-1:0] frames_q;
+  logic [NP-1:0][CountW-1:0] underruns_q;
+  logic [NP-1:0][CountW-1:0] drops_q;
+  logic tbl_clear;
+  logic [PortW-1:0] tbl_port;
+
+  assign tbl_port = tbl_req.index[PortW-1:0];
+  assign tbl_clear = tbl_req.valid && tbl_req.write && (tbl_req.table_sel == 4'd0) &&
+      (tbl_req.index < 16'(NP));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_q <= '0;
+      underruns_q <= '0;
+      drops_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (tbl_clear && (tbl_port == PortW'(p))) begin
+          frames_q[p] <= '0;
+          underruns_q[p] <= '0;
+          drops_q[p] <= '0;
+        end else begin
+          frames_q[p] <= frames_q[p] + CountW'(started_q[p][0]) + CountW'(started_q[p][1]);
+          underruns_q[p] <= underruns_q[p] + CountW'(underrun_q[p]);
+          if (edit_fin_valid && edit_fin.drop && (ctx_port(32'(edit_fin.context_id)) == p)) begin
+            drops_q[p] <= drops_q[p] + CountW'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp <= '0;
+    end else begin
+      tbl_rsp <= '0;
+      if (tbl_req.valid) begin
+        tbl_rsp.valid <= 1'b1;
+        if (tbl_req.table_sel != 4'd0 || tbl_req.index >= 16'(NP)) begin
+          tbl_rsp.error <= 1'b1;
+        end else if (!tbl_req.write) begin
+          tbl_rsp.rdata <= {32'd0, drops_q[tbl_port], underruns_q[tbl_port], frames_q[tbl_port]};
+        end
+      end
+    end
+  end
+
+  // faults: a response nobody waits for, or more beats returned than reserved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault <= '0;
+    end else begin
+      fault <= '0;
+      fault.fault_class <= FaultUncorrectable;
+      fault.unit <= UnitSched;
+      if (rd_rsp_valid && !rsp_ok) begin
+        fault.valid <= 1'b1;
+        fault.index <= {8'h01, 3'b0, rd_rsp.context_id};
+      end else if (deq_rsp_valid && deq_fifo_empty) begin
+        fault.valid <= 1'b1;
+        fault.index <= 16'h0200;
+      end else if (inflight_err) begin
+        fault.valid <= 1'b1;
+        fault.index <= 16'h0300;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid && !deq_ready |=> deq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid && !deq_ready |=> $stable(
+      deq_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> $stable(rd_req));
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rsp_valid |-> !deq_fifo_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rsp_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) !inflight_err);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(EditDepth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (deq_wr_q - deq_rd_q) <= (DeqFifoW + 1)'(DeqFifoDepth));
+
+endmodule

@@ -1,0 +1,2 @@
++define+TSN_CFG_FORMAL
+-f rtl/full.f

@@ -1,0 +1,58 @@
+rtl/pkg/tsn_pkg.sv
+rtl/core/tsn_egress_pkg.sv
++incdir+rtl/common
+rtl/common/tsn_cdc_fifo.sv
+rtl/common/tsn_clk_gate.sv
+rtl/common/tsn_crc32.sv
+rtl/common/tsn_crc32_256.sv
+rtl/common/tsn_crc32_64.sv
+rtl/common/tsn_pulse_sync.sv
+rtl/common/tsn_ram_1r1w.sv
+rtl/common/tsn_ram_sp.sv
+rtl/common/tsn_rst_sync.sv
+rtl/common/tsn_secded_dec.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_sync.sv
+rtl/port/tsn_gmii_rx.sv
+rtl/port/tsn_gmii_tx.sv
+rtl/port/tsn_mm_rx.sv
+rtl/port/tsn_mm_tx.sv
+rtl/port/tsn_port_g.sv
+rtl/port/tsn_port_xg.sv
+rtl/port/tsn_rx_mac.sv
+rtl/port/tsn_tx_mac.sv
+rtl/port/tsn_xgmii_rx.sv
+rtl/port/tsn_xgmii_tx.sv
+rtl/core/tsn_bufmgr.sv
+rtl/core/tsn_bufmgr_adm.sv
+rtl/core/tsn_bufmgr_cells.sv
+rtl/core/tsn_bufmgr_drop.sv
+rtl/core/tsn_bufmgr_pool.sv
+rtl/core/tsn_bufmgr_queue.sv
+rtl/core/tsn_csr.sv
+rtl/core/tsn_csr_regs.sv
+rtl/core/tsn_csr_tmr.sv
+rtl/core/tsn_egress_edit_crc.sv
+rtl/core/tsn_egress_edit_in.sv
+rtl/core/tsn_egress_edit_mon.sv
+rtl/core/tsn_egress_editor.sv
+rtl/core/tsn_egress_frame_info.sv
+rtl/core/tsn_egress_sched.sv
+rtl/core/tsn_fwd.sv
+rtl/core/tsn_fwd_fault.sv
+rtl/core/tsn_fwd_fdb.sv
+rtl/core/tsn_ingress_arb.sv
+rtl/core/tsn_ingress_counters.sv
+rtl/core/tsn_ingress_rr.sv
+rtl/core/tsn_parser.sv
+rtl/core/tsn_safety.sv
+rtl/core/tsn_safety_record.sv
+rtl/core/tsn_stream_id.sv
+rtl/core/tsn_stream_id_cam.sv
+rtl/core/tsn_stream_id_hash.sv
+rtl/core/tsn_time.sv
+rtl/core/tsn_time_adjust.sv
+rtl/core/tsn_time_counter.sv
+rtl/core/tsn_time_rx_capture.sv
+rtl/core/tsn_time_tx_record.sv
+rtl/top/tsn_switch_top.sv

@@ -1,0 +1,2 @@
++define+TSN_CFG_LAYOUT
+-f rtl/full.f
