@@ -1,0 +1,13 @@
+rtl/pkg/tsn_pkg.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_secded_dec.sv
+rtl/common/tsn_ram_sp.sv
+rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_bufmgr_pool.sv
+rtl/core/tsn_bufmgr_cells.sv
+rtl/core/tsn_bufmgr_drop.sv
+rtl/core/tsn_bufmgr_adm.sv
+rtl/core/tsn_bufmgr_queue.sv
+rtl/core/tsn_bufmgr.sv
+dv/unit/bufmgr/tb_bufmgr_env.sv
+dv/unit/bufmgr/tb_bufmgr.sv

@@ -1,0 +1,12 @@
+BUILD ?= ../build/model
+MODELS := bufmgr_pipe bufmgr_msg
+
+all: $(MODELS:%=$(BUILD)/%.ok)
+
+$(BUILD)/%.ok: %.m
+	mkdir -p $(BUILD)
+	rumur $< -o $(BUILD)/$*.c
+	gcc -O2 -mcx16 -o $(BUILD)/$* $(BUILD)/$*.c -lpthread
+	timeout 300 $(BUILD)/$* >$(BUILD)/$*.log 2>&1
+	grep -q "No error found" $(BUILD)/$*.log
+	touch $@

@@ -1,0 +1,480 @@
+module tsn_bufmgr_adm #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    parameter int unsigned MaskDepth = 16,
+    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
+    localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
+) (
+    input  logic                                           clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input  logic                                           rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // only the admission limits of the configuration are used here
+    input  tsn_pkg::csr_cfg_t                              csr_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    // admission stage
+    input  logic                                           adm_valid,
+    output logic                                           adm_ready,
+    input  tsn_pkg::frame_desc_t                           adm_desc,
+    output logic                                           adm_out_valid,
+    input  logic                                           adm_out_ready,
+    output tsn_pkg::frame_desc_t                           adm_out_desc,
+    input  logic                 [     tsn_pkg::CellIdW:0] owned_cells,
+    input  logic                 [     tsn_pkg::CopyIdW:0] free_copies,
+    // dropped frames toward the free FIFO
+    output logic                                           drop_valid,
+    input  logic                                           drop_ready,
+    output tsn_pkg::frame_desc_t                           drop_desc,
+    // admitted masks in frame order, for the enqueue stage
+    output logic                                           admitted_valid,
+    output logic                 [  tsn_pkg::MaxPorts-1:0] admitted_mask,
+    output logic                 [   tsn_pkg::CellIdW-1:0] admitted_head,
+    input  logic                                           admitted_pop,
+    // reservations and cell counts coming back
+    input  logic                                           copy_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // the copy number goes to the copy pool, not here
+    input  tsn_pkg::copy_done_t                            copy_done,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                           ret_valid,
+    output logic                                           ret_ready,
+    input  logic                 [    tsn_pkg::QueueW-1:0] ret_queue,
+    input  logic                 [                    3:0] ret_cells,
+    input  logic                                           link_done,
+    input  logic                                           enq_drop,
+    // table reads
+    input  logic                 [                   15:0] tbl_index,
+    output logic                 [tsn_pkg::CellCountW-1:0] tbl_queue_cells,
+    output logic                 [tsn_pkg::CellCountW-1:0] tbl_port_cells,
+    output logic                 [                   31:0] tbl_drop_count,
+    output logic                 [     tsn_pkg::CopyIdW:0] reserved,
+    // errors: queue cell counts, port cell counts
+    output logic                 [                    1:0] err_single,
+    output logic                 [                    1:0] err_double
+);
+
+  import tsn_pkg::*;
+
+  localparam int unsigned CountW = CellCountW;
+  localparam int unsigned CheckW = (CountW < 3) ? CountW + 2 : $clog2(
+      CountW + $clog2(CountW) + 1
+  ) + 1;
+  localparam int unsigned CodeW = CountW + CheckW;
+  localparam int unsigned ReserveW = CopyIdW + 1;
+  localparam int unsigned NumReasons = 8;
+  localparam int unsigned ReasonNoDest = 0;
+  localparam int unsigned ReasonAllRemoved = 7;
+  localparam int unsigned MaskPtrW = $clog2(MaskDepth);
+  localparam logic [CodeW-1:0] ZeroCode = '0;
+
+  // stage registers: s1 reads the counts, s2 decides and commits
+  frame_desc_t s1_q;
+  frame_desc_t s2_q;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic [NumPorts-1:0] s2_cand_q;
+  logic s2_total_ok_q;
+  logic signed [ReserveW+1:0] s2_avail_q;
+  logic s2_held_q;
+  logic [NumPorts-1:0] s2_admit_q;
+  logic s1_move;
+  logic s2_fire;
+
+  // counts: one codeword per queue and per port
+  logic [NumQueues-1:0][CodeW-1:0] queue_code_q;
+  logic [NumPorts-1:0][CodeW-1:0] port_code_q;
+  logic [ReserveW-1:0] reserved_q;
+
+  // return port: copy_done first, registered
+  logic done_valid_q;
+  logic [QueueW-1:0] done_queue_q;
+  logic [3:0] done_cells_q;
+  logic back_valid;
+  logic [QueueW-1:0] back_queue;
+  logic [3:0] back_cells;
+  logic [PortW-1:0] back_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= copy_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_queue_q <= copy_done.queue;
+    done_cells_q <= copy_done.num_cells;
+  end
+
+  assign ret_ready  = !done_valid_q;
+  assign back_valid = done_valid_q || ret_valid;
+  assign back_queue = done_valid_q ? done_queue_q : ret_queue;
+  assign back_cells = done_valid_q ? done_cells_q : ret_cells;
+  assign back_port  = PortW'(back_queue >> ClassW);
+
+  // per port: read the count of the class in s1 or s2, update at commit
+  logic [ClassW-1:0] unit_class;
+  logic [NumPorts-1:0][CountW-1:0] queue_count;
+  logic [NumPorts-1:0][CountW-1:0] port_count;
+  logic [NumPorts-1:0][CountW-1:0] queue_next;
+  logic [NumPorts-1:0][CountW-1:0] port_next;
+  logic [NumPorts-1:0][CodeW-1:0] queue_next_code;
+  logic [NumPorts-1:0][CodeW-1:0] port_next_code;
+  logic [NumPorts-1:0] queue_single;
+  logic [NumPorts-1:0] queue_double;
+  logic [NumPorts-1:0] port_single;
+  logic [NumPorts-1:0] port_double;
+  logic [NumPorts-1:0] commit;
+  logic [NumPorts-1:0] back_here;
+  logic [NumPorts-1:0] port_back;
+  logic [NumPorts-1:0] cand;
+  logic [NumPorts-1:0] admitted;
+  logic [CountW:0] frame_cells;
+
+  assign unit_class  = s2_valid_q ? s2_q.tclass : s1_q.tclass;
+  assign frame_cells = (CountW + 1)'(s2_valid_q ? s2_q.num_cells : s1_q.num_cells);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    localparam int unsigned Base = p * NumClasses;
+
+    tsn_secded_dec #(
+        .DataW(CountW)
+    ) u_queue_dec (
+        .code      (queue_code_q[Base+int'(unit_class)]),
+        .data      (queue_count[p]),
+        .single_err(queue_single[p]),
+        .double_err(queue_double[p])
+    );
+
+    tsn_secded_dec #(
+        .DataW(CountW)
+    ) u_port_dec (
+        .code      (port_code_q[p]),
+        .data      (port_count[p]),
+        .single_err(port_single[p]),
+        .double_err(port_double[p])
+    );
+
+    assign cand[p] = s1_q.port_mask[p] &&
+        ((CountW + 1)'(queue_count[p]) + frame_cells <= (CountW + 1)'(csr_cfg.queue_cell_limit)) &&
+        ((CountW + 1)'(port_count[p]) + frame_cells <= (CountW + 1)'(csr_cfg.port_cell_limit));
+
+    assign commit[p] = s2_fire && admitted[p];
+    assign back_here[p] = back_valid && (back_queue == QueueW'(Base + int'(unit_class)));
+    assign port_back[p] = back_valid && (back_port == PortW'(p));
+
+    assign queue_next[p] = queue_count[p] + CountW'(s2_q.num_cells) -
+        (back_here[p] ? CountW'(back_cells) : '0);
+    assign port_next[p] = port_count[p] + (commit[p] ? CountW'(s2_q.num_cells) : '0) -
+        (port_back[p] ? CountW'(back_cells) : '0);
+
+    tsn_secded_enc #(
+        .DataW(CountW)
+    ) u_queue_enc (
+        .data(queue_next[p]),
+        .code(queue_next_code[p])
+    );
+
+    tsn_secded_enc #(
+        .DataW(CountW)
+    ) u_port_enc (
+        .data(port_next[p]),
+        .code(port_next_code[p])
+    );
+  end
+
+  // return unit for a queue no commit touches
+  logic [CountW-1:0] back_count;
+  logic [CountW-1:0] back_next;
+  logic [CodeW-1:0] back_code;
+  logic back_single;
+  logic back_double;
+  logic back_merged;
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_back_dec (
+      .code      (queue_code_q[back_queue]),
+      .data      (back_count),
+      .single_err(back_single),
+      .double_err(back_double)
+  );
+
+  assign back_next = back_count - CountW'(back_cells);
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_back_enc (
+      .data(back_next),
+      .code(back_code)
+  );
+
+  assign back_merged = |(commit & back_here);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        queue_code_q[q] <= ZeroCode;
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        port_code_q[p] <= ZeroCode;
+      end
+    end else begin
+      if (back_valid && !back_merged) begin
+        queue_code_q[back_queue] <= back_code;
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (commit[p]) begin
+          queue_code_q[p*NumClasses+int'(unit_class)] <= queue_next_code[p];
+        end
+        if (commit[p] || port_back[p]) begin
+          port_code_q[p] <= port_next_code[p];
+        end
+      end
+    end
+  end
+
+  // codeword of zero
+  logic [CodeW-1:0] zero_code;
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_zero_enc (
+      .data('0),
+      .code(zero_code)
+  );
+
+  // stage 1
+  logic total_ok;
+  logic signed [ReserveW+1:0] avail;
+
+  assign adm_ready = !s1_valid_q;
+  assign s1_move = s1_valid_q && !s2_valid_q;
+  assign total_ok = owned_cells <= (CellIdW + 1)'(csr_cfg.total_cell_limit);
+  assign avail = $signed(
+      {2'b00, free_copies}
+  ) - $signed(
+      {2'b00, reserved_q}
+  ) - $signed(
+      {1'b0, csr_cfg.copy_reserve}
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_held_q  <= 1'b0;
+    end else begin
+      if (adm_valid && adm_ready) begin
+        s1_valid_q <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid_q <= 1'b0;
+      end
+      if (s1_move) begin
+        s2_valid_q <= 1'b1;
+      end else if (s2_fire) begin
+        s2_valid_q <= 1'b0;
+      end
+      s2_held_q <= s2_valid_q && !s2_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adm_valid && adm_ready) begin
+      s1_q <= adm_desc;
+    end
+    if (s1_move) begin
+      s2_q <= s1_q;
+      s2_cand_q <= cand;
+      s2_total_ok_q <= total_ok;
+      s2_avail_q <= avail;
+    end
+    if (s2_valid_q && !s2_fire) begin
+      s2_admit_q <= admitted;
+    end
+  end
+
+  // stage 2: decision, frozen after its first cycle
+  logic [$clog2(NumPorts+1)-1:0] cand_count;
+  logic copies_ok;
+  logic drop_frame;
+  logic mask_full;
+  logic [2:0] reason;
+
+  always_comb begin
+    cand_count = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cand_count += $bits(cand_count)'(s2_cand_q[p]);
+    end
+  end
+
+  logic signed [ReserveW+1:0] cand_wide;
+
+  assign cand_wide = (ReserveW + 2)'(cand_count);
+  assign copies_ok = cand_wide <= s2_avail_q;
+  assign admitted = s2_held_q ? s2_admit_q :
+      ((s2_total_ok_q && copies_ok && s2_q.drop == DropNone) ? s2_cand_q : '0);
+  assign drop_frame = (s2_q.drop != DropNone) || (admitted == '0);
+
+  always_comb begin
+    if (s2_q.drop != DropNone) begin
+      reason = s2_q.drop;
+    end else if (s2_q.port_mask[NumPorts-1:0] == '0) begin
+      reason = 3'(ReasonNoDest);
+    end else begin
+      reason = DropAdmission;
+    end
+  end
+
+  assign adm_out_valid = s2_valid_q && !drop_frame && !mask_full;
+  assign drop_valid = s2_valid_q && drop_frame;
+  assign s2_fire = (adm_out_valid && adm_out_ready) || (drop_valid && drop_ready);
+
+  always_comb begin
+    adm_out_desc = s2_q;
+    adm_out_desc.admit_mask = MaxPorts'(admitted);
+  end
+
+  assign drop_desc = s2_q;
+
+  // reservations
+  logic [ReserveW-1:0] admit_count;
+
+  always_comb begin
+    admit_count = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      admit_count += ReserveW'(admitted[p]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + ((adm_out_valid && adm_out_ready) ? admit_count : '0) -
+          ReserveW'(link_done) - ReserveW'(ret_valid && ret_ready);
+    end
+  end
+
+  assign reserved = reserved_q;
+
+  // admitted masks in frame order
+  logic [MaskDepth-1:0][MaxPorts-1:0] mask_q;
+  logic [MaskDepth-1:0][CellIdW-1:0] head_q;
+  logic [MaskPtrW-1:0] mask_wr_q;
+  logic [MaskPtrW-1:0] mask_rd_q;
+  logic [MaskPtrW:0] mask_count_q;
+  logic mask_push;
+
+  assign mask_full = mask_count_q == (MaskPtrW + 1)'(MaskDepth);
+  assign mask_push = adm_out_valid && adm_out_ready;
+
+  always_ff @(posedge clk) begin
+    if (mask_push) begin
+      mask_q[mask_wr_q] <= MaxPorts'(admitted);
+      head_q[mask_wr_q] <= s2_q.cells[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_wr_q <= '0;
+      mask_rd_q <= '0;
+      mask_count_q <= '0;
+    end else begin
+      if (mask_push) begin
+        mask_wr_q <= mask_wr_q + 1'b1;
+      end
+      if (admitted_pop) begin
+        mask_rd_q <= mask_rd_q + 1'b1;
+      end
+      mask_count_q <= mask_count_q + (MaskPtrW + 1)'(mask_push) - (MaskPtrW + 1)'(admitted_pop);
+    end
+  end
+
+  assign admitted_valid = mask_count_q != '0;
+  assign admitted_mask  = mask_q[mask_rd_q];
+  assign admitted_head  = head_q[mask_rd_q];
+
+  // drop counters by reason
+  logic [NumReasons-1:0][31:0] drop_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count_q <= '0;
+    end else begin
+      if (drop_valid && drop_ready) begin
+        drop_count_q[reason] <= drop_count_q[reason] + 32'd1;
+      end
+      if (enq_drop) begin
+        drop_count_q[ReasonAllRemoved] <= drop_count_q[ReasonAllRemoved] + 32'd1;
+      end
+    end
+  end
+
+  // table reads
+  logic tbl_queue_single;
+  logic tbl_queue_double;
+  logic tbl_port_single;
+  logic tbl_port_double;
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_tbl_queue_dec (
+      .code      (queue_code_q[tbl_index[QueueW-1:0]]),
+      .data      (tbl_queue_cells),
+      .single_err(tbl_queue_single),
+      .double_err(tbl_queue_double)
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_tbl_port_dec (
+      .code      (port_code_q[tbl_index[PortW-1:0]]),
+      .data      (tbl_port_cells),
+      .single_err(tbl_port_single),
+      .double_err(tbl_port_double)
+  );
+
+  assign tbl_drop_count = drop_count_q[tbl_index[2:0]];
+
+  // errors of the words used by the datapath
+  logic [NumPorts-1:0] unit_used;
+
+  assign unit_used = commit | (s1_move ? s1_q.port_mask[NumPorts-1:0] : '0);
+  assign err_single[0] = |(queue_single & unit_used) || (back_valid && back_single);
+  assign err_double[0] = |(queue_double & unit_used) || (back_valid && back_double);
+  assign err_single[1] = |(port_single & (unit_used | port_back));
+  assign err_double[1] = |(port_double & (unit_used | port_back));
+
+  // checks
+  logic unused;
+  assign unused = ^{zero_code, tbl_queue_single, tbl_queue_double, tbl_port_single,
+                    tbl_port_double, tbl_index, s2_q.port_mask};
+
+  initial begin
+    assert ((1 << MaskPtrW) == MaskDepth);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) zero_code == ZeroCode);
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= ReserveW'(free_copies));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   adm_out_valid && !adm_out_ready |=> adm_out_valid && $stable(
+      adm_out_desc
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_valid && !drop_ready |=> drop_valid && $stable(
+      drop_desc
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) admitted_pop |-> admitted_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   back_valid && !back_merged && !back_double |-> back_count >= CountW'(back_cells));
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_done && ret_valid && ret_ready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   adm_valid && !adm_ready |=> adm_valid && $stable(
+      adm_desc
+  ));
+
+endmodule

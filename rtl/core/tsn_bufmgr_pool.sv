@@ -1,0 +1,129 @@
+module tsn_bufmgr_pool #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Prefetch = 4,
+    localparam int unsigned AddrW = $clog2(Depth),
+    localparam int unsigned CountW = AddrW + 1
+) (
+    input  logic              clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input  logic              rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // next free identifier, registered
+    output logic              avail_valid,
+    output logic [ AddrW-1:0] avail_id,
+    input  logic              take,
+    // return of an identifier
+    input  logic              push_valid,
+    input  logic [ AddrW-1:0] push_id,
+    output logic [CountW-1:0] free_count,
+    output logic              err_single,
+    output logic              err_double
+);
+
+  localparam int unsigned PrefetchW = $clog2(Prefetch + 1);
+
+  // never-used counter and FIFO pointers
+  logic [CountW-1:0] fresh_q;
+  logic [AddrW-1:0] wr_ptr_q;
+  logic [AddrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] fifo_count_q;
+  logic [PrefetchW-1:0] pending_q;
+  logic [PrefetchW-1:0] held_q;
+  logic [Prefetch-1:0][AddrW-1:0] held_id_q;
+  logic [CountW-1:0] free_q;
+
+  logic fresh_left;
+  logic fill_fresh;
+  logic fill_read;
+  logic arrive;
+  logic [AddrW-1:0] arrive_id;
+  logic [AddrW-1:0] read_addr;
+  logic take_ok;
+  logic [PrefetchW-1:0] held_after_take;
+
+  assign fresh_left = fresh_q < CountW'(Depth);
+  assign take_ok = take && avail_valid;
+  assign held_after_take = held_q - PrefetchW'(take_ok);
+
+  // refill: the never-used counter first, then the FIFO; one per cycle
+  assign fill_fresh = fresh_left && (held_q + pending_q < PrefetchW'(Prefetch));
+  assign fill_read = !fresh_left && (fifo_count_q != '0) &&
+      (held_q + pending_q < PrefetchW'(Prefetch));
+  assign read_addr = rd_ptr_q;
+
+  tsn_ram_1r1w #(
+      .Depth(Depth),
+      .Width(AddrW),
+      .Ecc  (1'b1)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we        (push_valid),
+      .waddr     (wr_ptr_q),
+      .wdata     (push_id),
+      .inject    (2'b00),
+      .re        (fill_read),
+      .raddr     (read_addr),
+      .rd_valid  (arrive),
+      .rdata     (arrive_id),
+      .err_single(err_single),
+      .err_double(err_double)
+  );
+
+  // prefetch shift register, entry 0 is the registered output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      fifo_count_q <= '0;
+      pending_q <= '0;
+      held_q <= '0;
+      free_q <= CountW'(Depth);
+    end else begin
+      if (fill_fresh) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      if (push_valid) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (fill_read) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      fifo_count_q <= fifo_count_q + CountW'(push_valid) - CountW'(fill_read);
+      pending_q <= pending_q + PrefetchW'(fill_read) - PrefetchW'(arrive);
+      held_q <= held_after_take + PrefetchW'(fill_fresh) + PrefetchW'(arrive);
+      free_q <= free_q + CountW'(push_valid) - CountW'(take_ok);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < Prefetch; i++) begin
+      if (take_ok && i + 1 < Prefetch) begin
+        held_id_q[i] <= held_id_q[i+1];
+      end
+      if ((fill_fresh || arrive) && PrefetchW'(i) == held_after_take) begin
+        held_id_q[i] <= fill_fresh ? fresh_q[AddrW-1:0] : arrive_id;
+      end
+    end
+  end
+
+  assign avail_valid = held_q != '0;
+  assign avail_id = held_id_q[0];
+  assign free_count = free_q;
+
+  // checks
+  initial begin
+    assert (Depth >= 2 && (1 << AddrW) == Depth);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_q ==
+                   (CountW'(Depth) - fresh_q) + fifo_count_q + CountW'(pending_q) +
+                   CountW'(held_q));
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> fifo_count_q < CountW'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> avail_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_fresh && arrive));
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= PrefetchW'(Prefetch));
+
+endmodule

@@ -1,0 +1,578 @@
+module tsn_bufmgr_queue #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
+    localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
+) (
+    input  logic                                         clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input  logic                                         rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // enqueue stage
+    input  logic                                         enq_valid,
+    output logic                                         enq_ready,
+    input  tsn_pkg::frame_desc_t                         enq_desc,
+    input  logic                                         admitted_valid,
+    input  logic                 [tsn_pkg::MaxPorts-1:0] admitted_mask,
+    input  logic                 [ tsn_pkg::CellIdW-1:0] admitted_head,
+    output logic                                         admitted_pop,
+    output logic                                         ret_valid,
+    input  logic                                         ret_ready,
+    output logic                 [  tsn_pkg::QueueW-1:0] ret_queue,
+    output logic                 [                  3:0] ret_cells,
+    output logic                                         link_done,
+    output logic                                         drop_valid,
+    input  logic                                         drop_ready,
+    output logic                                         enq_drop,
+    // dequeue
+    output logic                 [        NumQueues-1:0] queue_nonempty,
+    input  logic                                         deq_valid,
+    output logic                                         deq_ready,
+    input  tsn_pkg::deq_req_t                            deq_req,
+    output logic                                         deq_rsp_valid,
+    output tsn_pkg::deq_rsp_t                            deq_rsp,
+    input  logic                                         copy_done_valid,
+    input  tsn_pkg::copy_done_t                          copy_done,
+    output logic                 [   tsn_pkg::CopyIdW:0] free_copies,
+    // table reads
+    input  logic                 [                 15:0] tbl_index,
+    output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_head,
+    output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_tail,
+    output logic                 [   tsn_pkg::CopyIdW:0] tbl_count,
+    // errors: frame record, copy head, copy next, free copy FIFO, queue head, tail, count
+    output logic                 [                  6:0] err_single,
+    output logic                 [                  6:0] err_double
+);
+
+  import tsn_pkg::*;
+
+  localparam int unsigned NumCells = Cfg.num_cells;
+  localparam int unsigned NumCopies = Cfg.num_copies;
+  localparam int unsigned CellW = $clog2(NumCells);
+  localparam int unsigned CopyW = $clog2(NumCopies);
+  localparam int unsigned CountW = CopyW + 1;
+  localparam int unsigned RecW = $bits(frame_rec_t);
+  localparam int unsigned QueueIdxW = $clog2(NumQueues);
+  localparam int unsigned PtrCheckW = (CopyW < 3) ? CopyW + 2 : $clog2(
+      CopyW + $clog2(CopyW) + 1
+  ) + 1;
+  localparam int unsigned PtrCodeW = CopyW + PtrCheckW;
+  localparam int unsigned CountCheckW = (CountW < 3) ? CountW + 2 : $clog2(
+      CountW + $clog2(CountW) + 1
+  ) + 1;
+  localparam int unsigned CountCodeW = CountW + CountCheckW;
+  localparam int unsigned ErrRec = 0;
+  localparam int unsigned ErrCopyHead = 1;
+  localparam int unsigned ErrCopyNext = 2;
+  localparam int unsigned ErrCopyFree = 3;
+  localparam int unsigned ErrHead = 4;
+  localparam int unsigned ErrTail = 5;
+  localparam int unsigned ErrCount = 6;
+
+  // queue state, one codeword per field
+  logic [NumQueues-1:0][PtrCodeW-1:0] head_code_q;
+  logic [NumQueues-1:0][PtrCodeW-1:0] tail_code_q;
+  logic [NumQueues-1:0][CountCodeW-1:0] count_code_q;
+  logic [NumQueues-1:0] nonempty_q;
+
+  // copy descriptor pool
+  logic copy_avail;
+  logic [CopyW-1:0] copy_id;
+  logic copy_take;
+  logic done_valid_q;
+  logic [CopyW-1:0] done_copy_q;
+  logic [CountW-1:0] pool_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= copy_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_copy_q <= copy_done.copy[CopyW-1:0];
+  end
+
+  tsn_bufmgr_pool #(
+      .Depth   (NumCopies),
+      .Prefetch(4)
+  ) u_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .avail_valid(copy_avail),
+      .avail_id   (copy_id),
+      .take       (copy_take),
+      .push_valid (done_valid_q),
+      .push_id    (done_copy_q),
+      .free_count (pool_free),
+      .err_single (err_single[ErrCopyFree]),
+      .err_double (err_double[ErrCopyFree])
+  );
+
+  assign free_copies = (CopyIdW + 1)'(pool_free);
+
+  // enqueue stage
+  logic enq_busy_q;
+  logic drop_pending_q;
+  logic [MaxPorts-1:0] remaining_q;
+  logic [MaxPorts-1:0] keep_q;
+  logic [ClassW-1:0] enq_class_q;
+  logic [3:0] enq_cells_q;
+  logic [CellW-1:0] enq_head_q;
+  logic [PortW-1:0] step_port;
+  logic [QueueW-1:0] step_queue;
+  logic step_link;
+  logic step_go;
+  logic step_last;
+  logic enq_accept;
+  logic deq_blocks;
+  logic drop_block;
+
+  always_comb begin
+    step_port = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (remaining_q[p]) begin
+        step_port = PortW'(p);
+      end
+    end
+  end
+
+  assign step_queue = QueueW'({step_port, enq_class_q});
+  assign step_link = keep_q[step_port];
+  assign drop_block = drop_pending_q && !drop_ready;
+  assign step_go = enq_busy_q && !drop_block &&
+      (step_link ? (copy_avail && !deq_blocks) : ret_ready);
+  assign step_last = step_go && ((remaining_q & ~(MaxPorts'(1) << step_port)) == '0);
+  assign enq_ready = !enq_busy_q || step_last;
+  assign enq_accept = enq_valid && enq_ready;
+  assign admitted_pop = enq_accept;
+
+  assign copy_take = step_go && step_link;
+  assign link_done = copy_take;
+  assign ret_valid = enq_busy_q && !step_link && !drop_block;
+  assign ret_queue = step_queue;
+  assign ret_cells = enq_cells_q;
+  assign drop_valid = enq_busy_q && drop_pending_q;
+  assign enq_drop = drop_valid && drop_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_busy_q <= 1'b0;
+      drop_pending_q <= 1'b0;
+      remaining_q <= '0;
+    end else begin
+      if (enq_accept) begin
+        enq_busy_q <= 1'b1;
+        drop_pending_q <= enq_desc.admit_mask == '0;
+        remaining_q <= admitted_mask;
+      end else begin
+        if (step_last) begin
+          enq_busy_q <= 1'b0;
+        end
+        if (drop_valid && drop_ready) begin
+          drop_pending_q <= 1'b0;
+        end
+        if (step_go) begin
+          remaining_q <= remaining_q & ~(MaxPorts'(1) << step_port);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_accept) begin
+      keep_q <= enq_desc.admit_mask;
+      enq_class_q <= enq_desc.tclass;
+      enq_cells_q <= enq_desc.num_cells;
+      enq_head_q <= enq_desc.cells[0][CellW-1:0];
+    end
+  end
+
+  // frame record, written when the frame is accepted
+  frame_rec_t rec;
+  logic [3:0] keep_count;
+
+  always_comb begin
+    keep_count = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      keep_count += 4'(enq_desc.admit_mask[p]);
+    end
+  end
+
+  always_comb begin
+    rec = '0;
+    rec.length = enq_desc.length;
+    rec.num_cells = enq_desc.num_cells;
+    rec.in_port = enq_desc.in_port;
+    rec.ts = enq_desc.ts;
+    rec.stream_valid = enq_desc.stream_valid;
+    rec.stream = enq_desc.stream;
+    rec.seq = enq_desc.parse.seq;
+    rec.copy_count = keep_count;
+    rec.tag_in = enq_desc.parse.vlan_valid;
+    rec.vid = enq_desc.vid;
+    rec.pcp = enq_desc.pcp;
+    rec.untag_mask = enq_desc.untag_mask;
+    rec.rtag_in = enq_desc.parse.rtag_valid;
+    rec.rtag_offset = enq_desc.parse.rtag_offset;
+    rec.rtag_strip_mask = enq_desc.rtag_strip_mask;
+    rec.ts_req = enq_desc.host_ts_req;
+  end
+
+  logic rec_re;
+  logic [CellW-1:0] rec_raddr;
+  logic rec_rd_valid;
+  logic [RecW-1:0] rec_rdata;
+
+  tsn_ram_1r1w #(
+      .Depth(NumCells),
+      .Width(RecW),
+      .Ecc  (1'b1)
+  ) u_rec (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we        (enq_accept && (enq_desc.admit_mask != '0)),
+      .waddr     (enq_desc.cells[0][CellW-1:0]),
+      .wdata     (rec),
+      .inject    (2'b00),
+      .re        (rec_re),
+      .raddr     (rec_raddr),
+      .rd_valid  (rec_rd_valid),
+      .rdata     (rec_rdata),
+      .err_single(err_single[ErrRec]),
+      .err_double(err_double[ErrRec])
+  );
+
+  // queue state read ports: enqueue (tail, count) and dequeue (head, count)
+  logic [CopyW-1:0] enq_tail;
+  logic [CountW-1:0] enq_count;
+  logic [CopyW-1:0] deq_head;
+  logic [CountW-1:0] deq_count;
+  logic [3:0] state_single;
+  logic [3:0] state_double;
+  logic [QueueW-1:0] deq_queue;
+
+  assign deq_queue = deq_req.queue;
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_tail_dec (
+      .code      (tail_code_q[step_queue]),
+      .data      (enq_tail),
+      .single_err(state_single[0]),
+      .double_err(state_double[0])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_enq_count_dec (
+      .code      (count_code_q[step_queue]),
+      .data      (enq_count),
+      .single_err(state_single[1]),
+      .double_err(state_double[1])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_head_dec (
+      .code      (head_code_q[deq_queue]),
+      .data      (deq_head),
+      .single_err(state_single[2]),
+      .double_err(state_double[2])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_deq_count_dec (
+      .code      (count_code_q[deq_queue]),
+      .data      (deq_count),
+      .single_err(state_single[3]),
+      .double_err(state_double[3])
+  );
+
+  // dequeue pipeline: state read, copy RAMs, frame record
+  logic deq_fire;
+  logic d1_valid_q;
+  logic d2_valid_q;
+  logic d3_valid_q;
+  logic d4_valid_q;
+  logic [QueueW-1:0] d1_queue_q;
+  logic [QueueW-1:0] d2_queue_q;
+  logic [CopyW-1:0] d1_copy_q;
+  logic [CopyW-1:0] d2_copy_q;
+  logic [CopyW-1:0] d3_copy_q;
+  logic [CopyW-1:0] d4_copy_q;
+  logic d1_next_q;
+  logic d2_next_q;
+  logic [CellW-1:0] d3_cell_q;
+  logic [CellW-1:0] d4_cell_q;
+  logic enq_link;
+
+  // an enqueue and a dequeue never work on one queue within the dequeue's
+  // two-cycle head read, so neither needs a bypass of the other
+  assign enq_link = copy_take;
+  assign deq_blocks = (d1_valid_q && (d1_queue_q == step_queue)) ||
+      (d2_valid_q && (d2_queue_q == step_queue));
+  assign deq_ready = !(enq_busy_q && step_link && (step_queue == deq_queue)) &&
+      !(d1_valid_q && (d1_queue_q == deq_queue)) && !(d2_valid_q && (d2_queue_q == deq_queue));
+  assign deq_fire = deq_valid && deq_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
+      d4_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= deq_fire;
+      d2_valid_q <= d1_valid_q;
+      d3_valid_q <= d2_valid_q;
+      d4_valid_q <= d3_valid_q;
+    end
+  end
+
+  // copy descriptor RAMs: frame head cell and next copy on the queue
+  logic copy_head_rd_valid;
+  logic [CellW-1:0] copy_head_cell;
+  logic copy_next_rd_valid;
+  logic [CopyW-1:0] copy_next;
+  logic copy_next_single;
+  logic copy_next_double;
+
+  tsn_ram_1r1w #(
+      .Depth(NumCopies),
+      .Width(CellW),
+      .Ecc  (1'b1)
+  ) u_copy_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we        (enq_link),
+      .waddr     (copy_id),
+      .wdata     (enq_head_q),
+      .inject    (2'b00),
+      .re        (deq_fire),
+      .raddr     (deq_head),
+      .rd_valid  (copy_head_rd_valid),
+      .rdata     (copy_head_cell),
+      .err_single(err_single[ErrCopyHead]),
+      .err_double(err_double[ErrCopyHead])
+  );
+
+  tsn_ram_1r1w #(
+      .Depth(NumCopies),
+      .Width(CopyW),
+      .Ecc  (1'b1)
+  ) u_copy_next (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we        (enq_link && (enq_count != '0)),
+      .waddr     (enq_tail),
+      .wdata     (copy_id),
+      .inject    (2'b00),
+      .re        (deq_fire),
+      .raddr     (deq_head),
+      .rd_valid  (copy_next_rd_valid),
+      .rdata     (copy_next),
+      .err_single(copy_next_single),
+      .err_double(copy_next_double)
+  );
+
+  // the next pointer of the last copy on a queue is never written
+  assign err_single[ErrCopyNext] = copy_next_single && d2_next_q;
+  assign err_double[ErrCopyNext] = copy_next_double && d2_next_q;
+
+  always_ff @(posedge clk) begin
+    d1_queue_q <= deq_queue;
+    d1_copy_q  <= deq_head;
+    d1_next_q  <= deq_count > CountW'(1);
+    d2_queue_q <= d1_queue_q;
+    d2_copy_q  <= d1_copy_q;
+    d2_next_q  <= d1_next_q;
+    d3_copy_q  <= d2_copy_q;
+    d3_cell_q  <= copy_head_cell;
+    d4_copy_q  <= d3_copy_q;
+    d4_cell_q  <= d3_cell_q;
+  end
+
+  assign rec_re = d2_valid_q;
+  assign rec_raddr = copy_head_cell;
+
+  assign deq_rsp_valid = d4_valid_q;
+  assign deq_rsp = '{
+          copy: CopyIdW'(d4_copy_q),
+          head_cell: CellIdW'(d4_cell_q),
+          frame: rec_rdata
+      };
+
+  // queue state write ports
+  logic [  PtrCodeW-1:0] enq_tail_code;
+  logic [  PtrCodeW-1:0] enq_head_code;
+  logic [  PtrCodeW-1:0] deq_head_code;
+  logic [CountCodeW-1:0] enq_count_code;
+  logic [CountCodeW-1:0] deq_count_code;
+
+  tsn_secded_enc #(
+      .DataW(CopyW)
+  ) u_enq_tail_enc (
+      .data(copy_id),
+      .code(enq_tail_code)
+  );
+
+  assign enq_head_code = enq_tail_code;
+
+  tsn_secded_enc #(
+      .DataW(CopyW)
+  ) u_deq_head_enc (
+      .data(copy_next),
+      .code(deq_head_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_enq_count_enc (
+      .data(enq_count + CountW'(1)),
+      .code(enq_count_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_deq_count_enc (
+      .data(deq_count - CountW'(1)),
+      .code(deq_count_code)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_code_q  <= '0;
+      tail_code_q  <= '0;
+      count_code_q <= '0;
+      nonempty_q   <= '0;
+    end else begin
+      if (deq_fire) begin
+        count_code_q[deq_queue] <= deq_count_code;
+        nonempty_q[deq_queue[QueueIdxW-1:0]] <= deq_count > CountW'(1);
+      end
+      if (d2_valid_q && d2_next_q) begin
+        head_code_q[d2_queue_q] <= deq_head_code;
+      end
+      if (enq_link) begin
+        count_code_q[step_queue] <= enq_count_code;
+        tail_code_q[step_queue] <= enq_tail_code;
+        nonempty_q[step_queue[QueueIdxW-1:0]] <= 1'b1;
+        if (enq_count == '0) begin
+          head_code_q[step_queue] <= enq_head_code;
+        end
+      end
+    end
+  end
+
+  assign queue_nonempty = nonempty_q;
+
+  // errors of the words actually used
+  assign err_single[ErrTail] = enq_link && state_single[0];
+  assign err_double[ErrTail] = enq_link && state_double[0] && (enq_count != '0);
+  assign err_single[ErrHead] = deq_fire && state_single[2];
+  assign err_double[ErrHead] = deq_fire && state_double[2];
+  assign err_single[ErrCount] = (enq_link && state_single[1]) || (deq_fire && state_single[3]);
+  assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]);
+
+  // table reads
+  logic [2:0] tbl_single;
+  logic [2:0] tbl_double;
+  logic [CopyW-1:0] tbl_head_raw;
+  logic [CopyW-1:0] tbl_tail_raw;
+  logic [CountW-1:0] tbl_count_raw;
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_tbl_head_dec (
+      .code      (head_code_q[tbl_index[QueueW-1:0]]),
+      .data      (tbl_head_raw),
+      .single_err(tbl_single[0]),
+      .double_err(tbl_double[0])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_tbl_tail_dec (
+      .code      (tail_code_q[tbl_index[QueueW-1:0]]),
+      .data      (tbl_tail_raw),
+      .single_err(tbl_single[1]),
+      .double_err(tbl_double[1])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_tbl_count_dec (
+      .code      (count_code_q[tbl_index[QueueW-1:0]]),
+      .data      (tbl_count_raw),
+      .single_err(tbl_single[2]),
+      .double_err(tbl_double[2])
+  );
+
+  assign tbl_head  = CopyIdW'(tbl_head_raw);
+  assign tbl_tail  = CopyIdW'(tbl_tail_raw);
+  assign tbl_count = (CopyIdW + 1)'(tbl_count_raw);
+
+  // checks
+  logic unused;
+  assign unused = ^{tbl_single, tbl_double, tbl_index, copy_head_rd_valid, copy_next_rd_valid,
+                    rec_rd_valid, copy_done.queue, copy_done.num_cells, copy_done.copy,
+                    admitted_head, enq_desc};
+
+  initial begin
+    assert ((1 << CopyW) == NumCopies && (1 << CellW) == NumCells);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) enq_accept |-> admitted_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enq_accept |-> (enq_desc.admit_mask & ~admitted_mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enq_accept |-> enq_desc.cells[0] == admitted_head);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deq_valid |-> deq_queue < QueueW'(NumQueues));
+  assert property (@(posedge clk) disable iff (!rst_n) deq_fire |-> nonempty_q[deq_queue[QueueIdxW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deq_fire && !state_double[3] |-> deq_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enq_link && !state_double[1] |-> (enq_count == '0) == !nonempty_q[step_queue[QueueIdxW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) d2_valid_q |-> copy_head_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) d4_valid_q |-> rec_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) copy_take |-> copy_avail);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enq_valid && !enq_ready |=> enq_valid && $stable(
+      enq_desc
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deq_valid && !deq_ready |=> deq_valid && $stable(
+      deq_req
+  ));
+
+
+`ifndef SYNTHESIS
+  // free map of copy descriptors for simulation
+  logic shadow_free_q[NumCopies];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumCopies; i++) begin
+        shadow_free_q[i] <= 1'b1;
+      end
+    end else begin
+      if (copy_take) begin
+        shadow_free_q[copy_id] <= 1'b0;
+      end
+      if (done_valid_q) begin
+        shadow_free_q[done_copy_q] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) copy_take |-> shadow_free_q[copy_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid_q |-> !shadow_free_q[done_copy_q]);
+`endif
+
+endmodule
