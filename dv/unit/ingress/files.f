@@ -1,0 +1,12 @@
+rtl/pkg/tsn_pkg.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_secded_dec.sv
+rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_parser.sv
+rtl/core/tsn_ingress_rr.sv
+rtl/core/tsn_ingress_counters.sv
+rtl/core/tsn_ingress_arb.sv
+rtl/core/tsn_stream_id_hash.sv
+rtl/core/tsn_stream_id_cam.sv
+rtl/core/tsn_stream_id.sv
+dv/unit/ingress/tb_ingress.sv
