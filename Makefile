@@ -45,11 +45,13 @@ unit-%:
 
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
+MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/layout.f dv/tb/tb_top.f
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/layout.f -f dv/tb/tb_top.f \
-		--top-module tb_top >$(BUILD)/top/build.log 2>&1 || \
+		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
+		>$(BUILD)/top/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top/build.log; echo "FAIL  top (build)"; exit 1)
 
 top: $(addprefix top-,$(TOP_TESTS))
@@ -58,6 +60,12 @@ top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +outdir=$(BUILD)/top/$*
 
 test: unit top
+
+# planted faults against the unit tests that pass
+MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr
+
+mutants:
+	dv/mutants/run.sh $(MUTANT_TESTS)
 
 # models of the buffer manager release path, outside CI
 model:

@@ -7,18 +7,9 @@ count=$1
 seed=$2
 shift 2
 
-# fixed operator list, tried in this order on each drawn line
+# fixed operator list, tried in this order on the part of a line after any assignment
 old_ops=('==' '!=' '&&' '||' '<=' '>=' ' < ' ' > ' "1'b1" "1'b0" ' + 1' ' - 1' '!')
 new_ops=('!=' '==' '||' '&&' '<' '>' ' <= ' ' >= ' "1'b0" "1'b1" ' - 1' ' + 1' '')
-
-candidates() {
-  for file in "$@"; do
-    grep -nE "==|!=|&&|\|\||<=|>=| < | > |1'b[01]| [+-] 1|!" "$file" |
-      grep -vE '^[0-9]+:\s*(//|assert|cover|assume|\$)' |
-      grep -vE 'always_ff|posedge|negedge' |
-      sed "s|^|$file:|"
-  done
-}
 
 # the test that covers each unit
 test_of() {
@@ -36,30 +27,57 @@ test_of() {
   esac
 }
 
+# a nonblocking assignment is not a comparison: split it off
+split() {
+  local text=$1 head
+  head=${text%%<=*}
+  if [[ "$text" == *"<="* && "$head" != *"("* && "$head" != *"assert"* ]]; then
+    printf '%s\037%s' "$head<=" "${text#*<=}"
+  else
+    printf '\037%s' "$text"
+  fi
+}
+
+mutate() {
+  local text=$1 lhs body index
+  IFS=$'\037' read -r lhs body <<<"$(split "$text")"
+  for index in "${!old_ops[@]}"; do
+    if [[ "$body" == *"${old_ops[$index]}"* ]]; then
+      printf '%s' "$lhs${body/"${old_ops[$index]}"/"${new_ops[$index]}"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+candidates() {
+  local file hit line text
+  for file in "$@"; do
+    grep -nE "==|!=|&&|\|\||<=|>=| < | > |1'b[01]| [+-] 1|!" "$file" |
+      grep -vE '^[0-9]+:\s*(//|assert|cover|assume|\$)' |
+      grep -vE 'always_ff|posedge|negedge|disable iff|\|->|\|=>|\$stable|\$past|^[0-9]+:\s*\)' |
+      while IFS= read -r hit; do
+        line=${hit%%:*}
+        text=${hit#*:}
+        mutate "$text" >/dev/null && printf '%s:%s:%s\n' "$file" "$line" "$text"
+      done
+  done
+}
+
 control() { grep -E 'if \(|case|state|valid|ready|_q <=|en\b'; }
 
 all=$(candidates "$@")
+control_lines=$(printf '%s\n' "$all" | control)
 half=$((count / 2))
 {
-  printf '%s\n' "$all" | control | shuf -n "$half" --random-source=<(yes "$seed")
-  printf '%s\n' "$all" | grep -vxF -f <(printf '%s\n' "$all" | control) |
+  printf '%s\n' "$control_lines" | shuf -n "$half" --random-source=<(yes "$seed")
+  printf '%s\n' "$all" | grep -vxF -f <(printf '%s\n' "$control_lines") |
     shuf -n "$((count - half))" --random-source=<(yes "$seed")
 } | while IFS= read -r hit; do
   file=${hit%%:*}
   rest=${hit#*:}
   line=${rest%%:*}
   text=${rest#*:}
-  for index in "${!old_ops[@]}"; do
-    old=${old_ops[$index]}
-    new=${new_ops[$index]}
-    if [ "$old" = '<=' ] && [[ "$text" =~ ^[[:space:]]*[A-Za-z_][A-Za-z0-9_.:\[\]]*[[:space:]]*\<= ]]; then
-      continue
-    fi
-    if [[ "$text" == *"$old"* ]]; then
-      mutated=${text/"$old"/"$new"}
-      printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$(echo "$text" | sed 's/^\s*//')" \
-        "$(echo "$mutated" | sed 's/^\s*//')" "$(test_of "$file")"
-      break
-    fi
-  done
+  printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$(echo "$text" | sed 's/^\s*//')" \
+    "$(mutate "$text" | sed 's/^\s*//')" "$(test_of "$file")"
 done

@@ -22,15 +22,17 @@ while IFS=$'\t' read -r file line old new test waiver; do
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy") 2>/dev/null ||
     cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
-  if [ "$current" != "$old" ]; then
-    echo "ERROR m$id $file:$line no longer holds the drawn text"
-    errors=$((errors + 1))
+  # edits above a drawn line move it: take the nearest line that still holds the drawn text
+  line=$(awk -v want="$old" -v drawn="$line" '{ sub(/^[ \t]+/, "") } $0 == want {
+      d = NR - drawn; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+      END { print best }' "$copy/$file")
+  if [ -z "$line" ]; then
+    echo "GONE m$id $file no longer holds: $old"
     continue
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
   NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
-  if ! make -C "$copy" -s "${test%%-*}-${test#*-}" BUILD="$copy/build" >"$copy.log" 2>&1; then
+  if ! make -C "$copy" -s "$test" BUILD="$copy/build" >"$copy.log" 2>&1; then
     if grep -q '(build)' "$copy.log"; then
       echo "ERROR m$id does not build ($file:$line)"
       errors=$((errors + 1))
