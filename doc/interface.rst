@@ -288,12 +288,15 @@ has been admitted and not yet completely sent or flushed.
    * - port
      - cells of port *p* + *n* <= ``port_cell_limit``
    * - buffer
-     - cells in use <= ``total_cell_limit`` (else no copy of the frame is admitted)
+     - cells in use, including the frame's own, <= ``total_cell_limit`` (else no copy of the
+       frame is admitted)
    * - copy descriptors
-     - free copy descriptors - reserved >= copies of this frame + ``copy_reserve`` (else none)
+     - copies passing the queue and port checks <= free copy descriptors - reserved -
+       ``copy_reserve`` (else no copy of the frame is admitted)
 
-A frame with no admitted copy is discarded and counted as an admission drop on its ingress port.
-Copies that are not admitted are counted as admission drops of their egress port.
+The checks of a frame see the counts of every frame admitted before it. A frame with no admitted
+copy is discarded and counted in the buffer's drop counters. A copy that is not admitted while
+others are is not counted.
 
 Transmit and scheduling
 -----------------------
@@ -377,3 +380,4 @@ Ordering where requests meet
      - the line stays high
 
 .. include:: registers.rst
+.. include:: tables.rst

@@ -6,6 +6,7 @@ rtl/common/tsn_clk_gate.sv
 rtl/common/tsn_crc32.sv
 rtl/common/tsn_crc32_256.sv
 rtl/common/tsn_crc32_64.sv
+rtl/common/tsn_pipe_reg.sv
 rtl/common/tsn_pulse_sync.sv
 rtl/common/tsn_ram_1r1w.sv
 rtl/common/tsn_ram_sp.sv
