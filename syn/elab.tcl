@@ -1,7 +1,8 @@
 yosys -import
 
 set filelist [lindex $argv 0]
-read_slang -f $filelist --top tsn_switch_top
+# concurrent assertions are checked in simulation, so elaboration skips them
+read_slang -f $filelist --top tsn_switch_top --ignore-assertions
 hierarchy -check -top tsn_switch_top
 yosys proc
 

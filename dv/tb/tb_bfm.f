@@ -1,0 +1,3 @@
+dv/tb/tsn_tb_if.sv
+dv/tb/tsn_tb_pkg.sv
+dv/tb/tb_bfm.sv
