@@ -12,6 +12,12 @@ TOP_TESTS ?= smoke_10g gig_ports bad_frames pcap_cases latency all_ports_uniform
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -CFLAGS -O1 --output-split 20000
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# rebuilds of mutated copies reuse the compiled objects of unchanged modules
+ifneq ($(shell command -v ccache),)
+VFLAGS += -MAKEFLAGS OBJCACHE=ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
 RUN := dv/scripts/run_test.sh
 
 .PHONY: all lint elab test unit top model mutants clean $(addprefix lint-,$(CONFIGS)) \
@@ -47,9 +53,9 @@ unit-%:
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 
-$(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/layout.f dv/tb/tb_top.f
+$(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/full.f dv/tb/tb_top.f
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/layout.f -f dv/tb/tb_top.f \
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/full.f -f dv/tb/tb_top.f \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
 		>$(BUILD)/top/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top/build.log; echo "FAIL  top (build)"; exit 1)
@@ -57,7 +63,7 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 top: $(addprefix top-,$(TOP_TESTS))
 
 top-%: $(TOP_BIN)
-	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +outdir=$(BUILD)/top/$*
+	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) +out=$(BUILD)/top/$*
 
 test: unit top
 

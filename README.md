@@ -43,7 +43,8 @@ checked again on the way out.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test
+make -j4 JOBS=2 lint elab test
+make mutants
 ```
 
 | Target | What it does |
