@@ -8,47 +8,61 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=$root/build/mutants
 enabled=" $* "
+jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 mkdir -p "$work"
-killed=0
-survived=0
-errors=0
-id=0
-while IFS=$'\t' read -r file line old new test waiver; do
-  [[ "$file" == \#* || -z "$file" ]] && continue
-  id=$((id + 1))
-  [[ "$enabled" == *" $test "* ]] || continue
-  copy=$work/m$id
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+
+# one mutant: copy, apply, run; prints one result line
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=$7
+  local copy=$work/m$id indent
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy") 2>/dev/null ||
-    cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+
   # edits above a drawn line move it: take the nearest line that still holds the drawn text
   line=$(awk -v want="$old" -v drawn="$line" '{ sub(/^[ \t]+/, "") } $0 == want {
       d = NR - drawn; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
       END { print best }' "$copy/$file")
   if [ -z "$line" ]; then
     echo "GONE m$id $file no longer holds: $old"
-    continue
+    return
   fi
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
   NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
-  if ! make -C "$copy" -s "$test" BUILD="$copy/build" >"$copy.log" 2>&1; then
-    if grep -q '(build)' "$copy.log"; then
-      echo "ERROR m$id does not build ($file:$line)"
-      errors=$((errors + 1))
-    elif grep -qE 'timeout|exit 124' "$copy.log"; then
-      echo "ERROR m$id wall-clock time-out ($file:$line)"
-      errors=$((errors + 1))
+
+  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=2 >"$copy.log" 2>&1; then
+    if [ -n "$waiver" ]; then
+      echo "WAIVED m$id ($file:$line): $waiver"
     else
-      echo "KILLED m$id by $test ($file:$line)"
-      killed=$((killed + 1))
+      echo "SURVIVED m$id $test ($file:$line) $old -> $new"
     fi
-  elif [ -n "${waiver:-}" ]; then
-    echo "WAIVED m$id ($file:$line): $waiver"
+  elif grep -q '(build)' "$copy.log"; then
+    echo "ERROR m$id does not build ($file:$line)"
+  elif grep -qE 'exit 124' "$copy.log"; then
+    echo "ERROR m$id wall-clock time-out ($file:$line)"
   else
-    echo "SURVIVED m$id $test ($file:$line) $old -> $new"
-    survived=$((survived + 1))
+    echo "KILLED m$id by $test ($file:$line)"
   fi
+  rm -rf "$copy/build"
+}
+
+: >"$work/results.txt"
+id=0
+while IFS=$'\t' read -r file line old new test waiver; do
+  [[ "$file" == \#* || -z "$file" ]] && continue
+  id=$((id + 1))
+  [[ "$enabled" == *" $test "* ]] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}" </dev/null >>"$work/results.txt" &
 done <"$table"
+wait
+
+sort -t m -k2 -n "$work/results.txt"
+killed=$(grep -c '^KILLED' "$work/results.txt")
+survived=$(grep -c '^SURVIVED' "$work/results.txt")
+errors=$(grep -c '^ERROR' "$work/results.txt")
 echo "mutants: $killed killed, $survived survived, $errors errors"
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]

@@ -198,12 +198,12 @@ module tb_common;
     return r + 1;
   endfunction
 
-  localparam int unsigned SecdedWidths[4] = '{64, 39, 26, 13};
-  localparam int unsigned SecdedChecks[4] = '{8, 7, 6, 6};
+  localparam int unsigned SecdedWidths[5] = '{64, 39, 26, 13, 3};
+  localparam int unsigned SecdedChecks[5] = '{8, 7, 6, 6, 4};
   bit secded_start;
-  bit [3:0] secded_done;
+  bit [4:0] secded_done;
 
-  for (genvar g = 0; g < 4; g++) begin : g_secded
+  for (genvar g = 0; g < 5; g++) begin : g_secded
     localparam int unsigned DataW = SecdedWidths[g];
     localparam int unsigned CheckW = SecdedChecks[g];
     localparam int unsigned CodeW = DataW + CheckW;
@@ -731,7 +731,7 @@ module tb_common;
     $display("crc done");
 
     secded_start = 1'b1;
-    wait (secded_done == 4'hf);
+    wait (secded_done == 5'h1f);
 
     cdc_start = 1'b1;
     ram_test();

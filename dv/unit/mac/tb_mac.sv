@@ -328,6 +328,7 @@ module tb_mac;
   bit [9:0] g_bytes[$];
   rx_frame g_marks[$];
   int g_mark_kind[$];
+  bit g_release_at_preamble = 0;
 
   function automatic void g_push(bit dv, bit er, byte unsigned value, rx_frame mark, int mark_kind);
     g_bytes.push_back({dv, er, value});
@@ -370,6 +371,10 @@ module tb_mac;
     if (g_mark_kind[0] == 2) begin
       g_marks[0].end_time = $time + GRxHalf;
       if (rx_window[PortG]) g_marks[0].optional = 1;
+    end
+    if (item[9] && !gmii_rx_dv && g_release_at_preamble) begin
+      g_release_at_preamble = 0;
+      rst_rx_n[PortG] = 1'b1;
     end
     void'(g_marks.pop_front());
     void'(g_mark_kind.pop_front());
@@ -1011,6 +1016,62 @@ module tb_mac;
     wait_rx_idle(port);
   endtask
 
+  // a 1G receive reset released on the first preamble byte still receives that frame
+  task automatic reset_rx_in_preamble();
+    int delivered;
+    wait_rx_idle(PortG);
+    rst_rx_n[PortG] = 1'b0;
+    rx_seq[PortG] = 0;
+    rx_tag_known[PortG] = 0;
+    wait_core(50);
+    // events of frames lost in earlier windows would match the new tags
+    rx_events[PortG].delete();
+    rx_event_time[PortG].delete();
+    g_release_at_preamble = 1;
+    delivered = rx_delivered[PortG];
+    queue_rx(PortG, make_rx(PortG, KindGood, 200));
+    rx_traffic(PortG, 4, 0);
+    wait_rx_idle(PortG);
+    if (rx_delivered[PortG] != delivered + 5)
+      fail($sformatf(
+           "port %0d: %0d of 5 frames after a reset released in the preamble",
+           PortG,
+           rx_delivered[PortG] - delivered
+           ));
+  endtask
+
+  // 1G bursts that begin with a byte other than preamble carry no frame, even with a delimiter
+  // and a good fcs after it
+  task automatic rx_headless_bursts(int count);
+    int delivered;
+    wait_rx_idle(PortG);
+    delivered = rx_delivered[PortG];
+    for (int n = 0; n < count; n++) begin
+      automatic rx_frame f = make_rx(PortG, KindGood, 64);
+      repeat (12) g_push(1'b0, 1'b0, 8'h00, null, 0);
+      g_push(1'b1, 1'b0, 8'h0F, null, 0);
+      repeat (6) g_push(1'b1, 1'b0, 8'h55, null, 0);
+      g_push(1'b1, 1'b0, 8'hD5, null, 0);
+      foreach (f.data[i]) g_push(1'b1, 1'b0, f.data[i], null, 0);
+    end
+    repeat (12) g_push(1'b0, 1'b0, 8'h00, null, 0);
+    wait_rx_idle(PortG);
+    if (rx_delivered[PortG] != delivered)
+      fail($sformatf(
+           "port %0d: %0d frames from bursts without preamble",
+           PortG,
+           rx_delivered[PortG] - delivered
+           ));
+    rx_traffic(PortG, 4, 0);
+    wait_rx_idle(PortG);
+    if (rx_delivered[PortG] != delivered + 4)
+      fail($sformatf(
+           "port %0d: %0d of 4 frames after bursts without preamble",
+           PortG,
+           rx_delivered[PortG] - delivered
+           ));
+  endtask
+
   // with keep_writing the model ignores the reset and writes the rest of its frame afterwards
   task automatic reset_tx(int port, bit keep_writing);
     tx_frame long_frame = make_tx(0, TxNormal, 1500);
@@ -1265,6 +1326,8 @@ module tb_mac;
     // resets of one domain at a time
     reset_rx(PortXg);
     reset_rx(PortG);
+    reset_rx_in_preamble();
+    rx_headless_bursts(3);
     $display("receive resets done at %0t", $time);
     reset_tx(PortXg, 1);
     reset_tx(PortG, 0);
