@@ -321,6 +321,22 @@ The transmit MAC starts a frame when two cells of it, or the whole frame, are in
 frame never underruns unless the core stops supplying beats. An underrun ends the frame with an
 error as above and is counted.
 
+Rules for units not yet built
+-----------------------------
+
+Gate control lists, frame preemption and FRER recovery are not built. Their rules are fixed here so
+that the units and their tests follow them.
+
+A frame copy keeps its cells until it has been sent completely. A frame that waits in a TX FIFO for
+its start permit and whose gate window closes before it can start is withdrawn, and its copy returns
+to the head of its queue, so the other classes of the MAC keep their windows. A preempted remainder
+whose gate stays closed beyond its window is abandoned, and its copy is sent again whole in a later
+window.
+
+FRER recovery keeps its history per stream and egress port. A sequence number is recorded only for
+the ports to which the frame was admitted. A later member stream's frame with the same number is
+sent to the ports that still lack it and discarded for the others.
+
 Timestamps
 ----------
 

@@ -19,7 +19,7 @@ localparam bit [31:0] CsrIdValue = 32'h5453_4E00;
 localparam int unsigned CsrAgePeriodReset = 533_333;
 
 function automatic bit [31:0] csr_port_ctrl(bit enable, bit learn, bit ingress_filter, int pcp,
-                                              int pvid);
+                                            int pvid);
   return {4'h0, 12'(pvid), 9'h0, 3'(pcp), 1'b0, ingress_filter, learn, enable};
 endfunction
 
@@ -38,7 +38,8 @@ endtask
 task automatic csr_expect(bit [15:0] addr, bit [31:0] want, string what);
   bit [31:0] value;
   csr_read(addr, value);
-  if (value != want) sb.fail($sformatf("%s: 0x%04h reads 0x%08h, expected 0x%08h", what, addr, value, want));
+  if (value != want)
+    sb.fail($sformatf("%s: 0x%04h reads 0x%08h, expected 0x%08h", what, addr, value, want));
 endtask
 
 // init_done after the table walk
@@ -72,8 +73,7 @@ task automatic regs_configure();
   csr_expect(CsrPortCtrl + 16'(4 * HostPort), 32'h0001_0002, "host port control reset value");
   for (int p = 0; p < NumLine; p++) tsn_dpi_set_port(p, 1, 1, 0, 1, 0);
   tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);
-  if (host_enable != 0)
-    csr_write(CsrPortCtrl + 16'(4 * HostPort), csr_port_ctrl(1, 1, 0, 0, 1));
+  if (host_enable != 0) csr_write(CsrPortCtrl + 16'(4 * HostPort), csr_port_ctrl(1, 1, 0, 0, 1));
   tsn_dpi_set_aging(1, CsrAgePeriodReset);
   for (int pcp = 0; pcp < 8; pcp++) tsn_dpi_set_pcp_class(pcp, pcp);
   csr_write(CsrScratch, 32'hA5A5_0000 | 32'(seed & 16'hFFFF));
@@ -85,29 +85,229 @@ endtask
 task automatic regs_first_access();
   bit [31:0] value;
   bit [1:0] resp;
-  realtime t0 = $realtime;
-  csr.read(CsrScratch, value, resp);
+  int edges;
+  int handshake = -1;
+  int response = -1;
+  fork
+    while (response < 0 && edges < 64) begin
+      @(posedge clk_core);
+      edges++;
+      if (handshake < 0 && axil.arvalid && axil.arready) handshake = edges;
+      else if (handshake >= 0 && axil.rvalid) response = edges;
+    end
+    csr.read(CsrScratch, value, resp);
+  join
   if (resp != 2'b00 || value != 0)
     sb.fail($sformatf("first read after the core reset: scratch 0x%08h response %0d", value, resp));
-  if (($realtime - t0) > 10 * CorePs)
-    sb.fail($sformatf("first read after the core reset took %0.1f ns", ($realtime - t0) / 1000.0));
+  // the release passes the two-stage synchronizer, so the handshake is at edge 2, 3 or 4
+  if (handshake < 2 || handshake > 4)
+    sb.fail($sformatf(
+            "first read after the core reset: AR handshake at clock edge %0d after the release",
+            handshake
+            ));
+  if (response != handshake + 4)
+    sb.fail($sformatf(
+            "first read after the core reset: rvalid %0d cycles after the AR handshake, expected 4",
+            response - handshake
+            ));
+  if (verbose > 0)
+    $display(
+        "[%0t] first read after the core reset: AR at edge %0d, rvalid at edge %0d",
+        $realtime,
+        handshake,
+        response
+    );
 endtask
 
-// the tables that hold the counters and the free cell count are not specified yet
-function automatic bit counters_specified();
-  return 0;
+// ready and valid signals while the core reset is asserted, sampled at a clock edge
+function automatic void regs_check_reset_outputs();
+  if (axil.awready || axil.wready || axil.arready || axil.bvalid || axil.rvalid)
+    sb.fail($sformatf(
+            "in core reset: awready %0b wready %0b arready %0b bvalid %0b rvalid %0b",
+            axil.awready,
+            axil.wready,
+            axil.arready,
+            axil.bvalid,
+            axil.rvalid
+            ));
 endfunction
 
-task automatic regs_check_counters();
-  if (counters_specified()) return;
-  if ($test$plusargs("no_counters"))
-    $display("note: receive counters not checked, their table layout is not specified");
-  else sb.fail("receive counters cannot be read: their table layout is not specified");
+// table window
+localparam bit [15:0] CsrTblAddr = 16'h0800;
+localparam bit [15:0] CsrTblData = 16'h0810;
+localparam bit [31:0] CsrTblStart = 32'h1;
+localparam bit [31:0] CsrTblBusy = 32'h1;
+localparam bit [31:0] CsrTblDone = 32'h2;
+localparam bit [31:0] CsrTblError = 32'h4;
+localparam bit [31:0] CsrTblTimeout = 32'h8;
+localparam int RegsTblBuffer = 2;
+localparam int RegsTblEgress = 3;
+localparam int RegsTblArbiter = 7;
+localparam int RegsDropEmpty = 0;
+localparam int RegsDropRxError = 1;
+localparam int RegsDropLength = 2;
+localparam int RegsDropFiltered = 3;
+localparam int RegsDropAdmission = 4;
+localparam int RegsDropRecovery = 5;
+localparam int RegsDropAbandoned = 6;
+localparam int RegsDropWithdrawn = 7;
+
+// frames a test sent that may be counted as abandoned (a start without the previous end)
+int regs_abandon_allowed[NumLine + 1];
+
+task automatic regs_table_read(input int port, input int select, input int index,
+                               output bit [127:0] entry, output bit ok);
+  bit [31:0] status;
+  int polls;
+  entry = '0;
+  ok = 0;
+  do begin
+    csr_read(CsrTblCmd, status);
+    polls++;
+  end while ((status & CsrTblBusy) != 0 && polls < 2000);
+  csr_write(CsrTblAddr, (32'(port) << 24) | (32'(select) << 16) | 32'(index & 16'hFFFF));
+  csr_write(CsrTblCmd, CsrTblStart);
+  polls = 0;
+  do begin
+    csr_read(CsrTblCmd, status);
+    polls++;
+  end while ((status & CsrTblBusy) != 0 && polls < 2000);
+  if ((status & (CsrTblBusy | CsrTblError | CsrTblTimeout)) != 0 || (status & CsrTblDone) == 0) begin
+    sb.fail($sformatf(
+            "table read port %0d select %0d index %0d: TBL_CMD 0x%08h", port, select, index, status
+            ));
+    return;
+  end
+  for (int n = 0; n < 4; n++) csr_read(CsrTblData + 16'(4 * n), entry[32*n+:32]);
+  ok = 1;
 endtask
 
-task automatic regs_check_no_loss();
-  if (counters_specified()) return;
-  if ($test$plusargs("no_counters"))
-    $display("note: free cells, drops and underruns not checked, their table layout is not specified");
-  else sb.fail("free cells, drop and underrun counters cannot be read: table layout not specified");
+// receive and transmit counters against the model's counts since the last reset
+task automatic regs_check_counters();
+  bit [127:0] e;
+  bit ok;
+  for (int p = 0; p <= NumLine; p++) begin
+    longint passed = tsn_dpi_counter(
+        p, CntRxOk
+    ) + tsn_dpi_counter(
+        p, CntRxFilter
+    ) + tsn_dpi_counter(
+        p, CntRxAdmission
+    );
+    longint errored = tsn_dpi_counter(
+        p, CntRxFcs
+    ) + tsn_dpi_counter(
+        p, CntRxError
+    ) + tsn_dpi_counter(
+        p, CntRxCut
+    );
+    longint length = tsn_dpi_counter(p, CntRxLength);
+    longint sent = tsn_dpi_counter(p, CntTxOk) + tsn_dpi_counter(p, CntTxError);
+    regs_table_read(RegsTblArbiter, 0, p, e, ok);
+    if (ok && (e[31:0] != 32'(passed) || e[63:32] != 32'(sb.rx_passed_bytes[p]) ||
+               e[79:64] != 16'(errored) || e[95:80] != 16'(length) || e[111:96] != 0 ||
+               int'(e[127:112]) > regs_abandon_allowed[p]))
+      sb.fail($sformatf(
+              {
+                "port %0d receive counters: %0d frames, %0d bytes, %0d errors, %0d length, ",
+                "%0d disabled, %0d abandoned; model %0d, %0d, %0d, %0d, 0, at most %0d"
+              },
+              p,
+              e[31:0],
+              e[63:32],
+              e[79:64],
+              e[95:80],
+              e[111:96],
+              e[127:112],
+              passed,
+              sb.rx_passed_bytes[p],
+              errored,
+              length,
+              regs_abandon_allowed[p]
+              ));
+    regs_table_read(RegsTblEgress, 0, p, e, ok);
+    if (ok && e[31:0] != 32'(sent))
+      sb.fail(
+          $sformatf(
+          "port %0d transmit counter: %0d frames started, %0d seen on the port", p, e[31:0], sent));
+  end
+endtask
+
+// resets: 0 none, 1 receive, 2 transmit, 3 core (the counters restart with the core)
+task automatic regs_check_no_loss(int resets = 0);
+  bit [127:0] e;
+  bit ok;
+  longint drops[8];
+  longint filtered, errored, length, admission;
+  int abandon_allowed;
+  regs_table_read(RegsTblBuffer, 0, 0, e, ok);
+  if (ok && (e[15:0] != 16'(Cfg.num_cells) || e[31:16] != 16'(Cfg.num_copies) || e[47:32] != 0 ||
+             e[63:48] != 0 || !e[64]))
+    sb.fail($sformatf(
+            {
+              "idle buffer status: %0d free cells, %0d free copies, %0d cells in use, ",
+              "%0d copies reserved, drops returned %0b; expected %0d, %0d, 0, 0, 1"
+            },
+            e[15:0],
+            e[31:16],
+            e[47:32],
+            e[63:48],
+            e[64],
+            Cfg.num_cells,
+            Cfg.num_copies
+            ));
+  for (int r = 0; r < 8; r++) begin
+    regs_table_read(RegsTblBuffer, 2, r, e, ok);
+    drops[r] = ok ? longint'(e[31:0]) : -1;
+  end
+  for (int p = 0; p <= NumLine; p++) begin
+    filtered += tsn_dpi_counter(p, CntRxFilter);
+    errored += tsn_dpi_counter(
+        p, CntRxFcs
+    ) + tsn_dpi_counter(
+        p, CntRxError
+    ) + tsn_dpi_counter(
+        p, CntRxCut
+    );
+    length += tsn_dpi_counter(p, CntRxLength);
+    admission += tsn_dpi_counter(p, CntRxAdmission);
+    abandon_allowed += regs_abandon_allowed[p];
+  end
+  if (drops[RegsDropAdmission] != admission)
+    sb.fail($sformatf(
+            "%0d frames dropped by admission, model %0d", drops[RegsDropAdmission], admission));
+  // frames dropped before the buffer never reach these counters, so the model is an upper bound
+  if (drops[RegsDropRxError] > errored || drops[RegsDropLength] > length)
+    sb.fail($sformatf(
+            "buffer drops: %0d receive error, %0d length; model at most %0d, %0d",
+            drops[RegsDropRxError],
+            drops[RegsDropLength],
+            errored,
+            length
+            ));
+  if (resets == 0) begin
+    if (drops[RegsDropEmpty] + drops[RegsDropFiltered] != filtered)
+      sb.fail($sformatf(
+              "buffer drops: %0d empty egress set, %0d filtered; model %0d in all",
+              drops[RegsDropEmpty],
+              drops[RegsDropFiltered],
+              filtered
+              ));
+    if (drops[RegsDropRecovery] != 0 || drops[RegsDropWithdrawn] != 0 ||
+        drops[RegsDropAbandoned] > abandon_allowed)
+      sb.fail($sformatf(
+              "buffer drops without a reset: %0d recovery, %0d abandoned, %0d withdrawn",
+              drops[RegsDropRecovery],
+              drops[RegsDropAbandoned],
+              drops[RegsDropWithdrawn]
+              ));
+  end
+  for (int p = 0; p <= NumLine; p++) begin
+    regs_table_read(RegsTblEgress, 0, p, e, ok);
+    if (!ok) continue;
+    if (resets != 2 && e[63:32] != 0)
+      sb.fail($sformatf("port %0d: %0d transmit underruns", p, e[63:32]));
+    if (e[95:64] != 0)
+      sb.fail($sformatf("port %0d: %0d frames dropped by the editor", p, e[95:64]));
+  end
 endtask

@@ -71,6 +71,7 @@ task automatic test_bad_frames();
   int ports[2] = '{0, NumXg};
   int kinds = 9;
   max_cycles = core_cycles + 300_000;
+  regs_abandon_allowed[0] = 1;  // the endless frame of kind 4
   learn_stations(1);
   for (int i = 0; i < 2; i++) begin
     automatic int port = ports[i];
@@ -236,7 +237,7 @@ task automatic test_reset_domain(int which);
   wait (traffic_running == 0);
   drain(60_000);
   final_checks(which == 0);
-  regs_check_no_loss();
+  regs_check_no_loss(which + 1);
   finish($sformatf(", %0d frames forbidden by the reset, %0d optional", sb.forbidden_rx,
                    sb.optional_rx));
 endtask
@@ -251,6 +252,7 @@ task automatic core_reset_mid_traffic();
   t0 = $realtime;
   rst_core_n = 0;
   tsn_dpi_core_reset();
+  foreach (sb.rx_passed_bytes[p]) sb.rx_passed_bytes[p] = 0;
   sb.core_reset_from = t0;
   sb.core_reset_to = 0;
   sb.core_accept_from = t0 + 1.0e12;
@@ -260,6 +262,7 @@ task automatic core_reset_mid_traffic();
   end
   wait_ns(200);
   @(posedge clk_core);
+  regs_check_reset_outputs();
   #1 rst_core_n = 1;
   sb.core_reset_to = $realtime;
   // an access in the first cycle after the reset

@@ -209,8 +209,10 @@ localparam int VlanSelect = 1;
 localparam int GroupSelect = 2;
 localparam int StaticWay = 3;
 
+// +no_counters turns the missing layouts into notes, as in the register checks of tb_top
 function automatic void format_missing(string what);
-  sb.fail({what, ": entry layout not given in the register chapter"});
+  if ($test$plusargs("no_counters")) $display("note: %s: entry layout not given in the register chapter", what);
+  else sb.fail({what, ": entry layout not given in the register chapter"});
 endfunction
 
 localparam bit HaveUnitLayouts = 1;
@@ -304,15 +306,53 @@ task automatic tx_counters_check();
   end
 endtask
 
+// receive counters of the ingress arbiter against the model's counts since reset
 task automatic regs_compare_rx_counters();
-  format_missing("receive counters");
+  entry_t e;
+  for (int p = 0; p < NumLine; p++) begin
+    longint passed = tsn_dpi_counter(p, CntRxOk) + tsn_dpi_counter(p, CntRxFilter) +
+        tsn_dpi_counter(p, CntRxAdmission);
+    longint errored = tsn_dpi_counter(p, CntRxFcs) + tsn_dpi_counter(p, CntRxError) +
+        tsn_dpi_counter(p, CntRxCut);
+    tbl_read(TblArb, 0, p, e);
+    if (e[31:0] != 32'(passed) || e[79:64] != 16'(errored) ||
+        e[95:80] != 16'(tsn_dpi_counter(p, CntRxLength)) || e[111:96] != 0)
+      sb.fail($sformatf("port %0d receive counters %0d passed, %0d errors, %0d length, %0d disabled; model %0d, %0d, %0d, 0",
+                        p, e[31:0], e[79:64], e[95:80], e[111:96], passed, errored,
+                        tsn_dpi_counter(p, CntRxLength)));
+  end
+endtask
+
+// frames released without a queued copy, by reason
+task automatic read_drops(output int drops[8]);
+  entry_t e;
+  for (int r = 0; r < 8; r++) begin
+    tbl_read(TblBufmgr, 2, r, e);
+    drops[r] = int'(e[31:0]);
+  end
 endtask
 
 // free cells and copies from the buffer manager status entry
 task automatic read_free(output int cells, output int copies);
-  cells = -1;
-  copies = -1;
-  format_missing("buffer manager free counts");
+  entry_t e;
+  tbl_read(TblBufmgr, 0, 0, e);
+  cells = int'(e[15:0]);
+  copies = int'(e[31:16]);
+  if (cells == buffer_cells && copies == buffer_copies && (e[47:32] != 0 || e[63:48] != 0 || !e[64]))
+    sb.fail($sformatf("buffer idle but status reads %0d cells in use, %0d copies reserved, drops idle %0d",
+                      e[47:32], e[63:48], e[64]));
+endtask
+
+// cells counted against a port and its queues
+task automatic port_cells(input int port, output int cells, output int queue_sum);
+  entry_t e;
+  tbl_read(TblBufmgr, 3, port, e);
+  cells = int'(e[15:0]);
+  queue_sum = 0;
+  for (int c = 0; c < NumClasses; c++) begin
+    tbl_read(TblBufmgr, 1, 8 * port + c, e);
+    queue_sum += int'(e[63:48]);
+  end
 endtask
 
 task automatic wait_idle_buffer(string where, real max_ns = 20_000);
@@ -477,6 +517,7 @@ task automatic test_fdb_learn_forward();
   expect_ports("entry before aging", f[8], 1 << 4);
   expect_ports("entry after aging", f[9], all_line_ports() & ~1);
   if (HaveUnitLayouts) expect_ports("static entry after aging", f[10], 1 << 3);
+  regs_compare_rx_counters();
   tx_counters_check();
   final_checks();
   core_finish($sformatf(", sweep period %0.2f us", sweep / 1000.0));
@@ -522,6 +563,7 @@ task automatic test_flood_multicast();
     expect_same_bytes($sformatf("frame %0d", i), f[i]);
   end
   wait_idle_buffer("after the floods");
+  regs_compare_rx_counters();
   tx_counters_check();
   final_checks();
   core_finish("");
@@ -647,6 +689,15 @@ task automatic test_vlan_filter();
                         tx_tap[1].frames[i].data.size()));
   capture_check("vlan_filter", copies);
   regs_compare_rx_counters();
+  begin
+    int drops[8];
+    longint filtered = 0;
+    for (int p = 0; p < NumLine; p++) filtered += tsn_dpi_counter(p, CntRxFilter);
+    read_drops(drops);
+    if (drops[0] + drops[3] != filtered)
+      sb.fail($sformatf("%0d frames counted filtered or with an empty egress set, the model filtered %0d",
+                        drops[0] + drops[3], filtered));
+  end
   tx_counters_check();
   final_checks();
   core_finish($sformatf(", %0d copies checked by tshark and zlib", copies));
@@ -1046,12 +1097,14 @@ task automatic test_fault_lines();
 
   // an acknowledge held high leaves a one-cycle pulse for the next event
   fault_ack[FaultCorrected] = 1;
-  read_injected(one, status, c0);
   high = 0;
-  repeat (64) begin
-    @(posedge clk_core);
-    if (fault_line[FaultCorrected]) high++;
-  end
+  fork
+    read_injected(one, status, c0);
+    repeat (400) begin
+      @(posedge clk_core);
+      if (fault_line[FaultCorrected]) high++;
+    end
+  join
   fault_ack[FaultCorrected] = 0;
   if (high != 1) sb.fail($sformatf("held acknowledge: the line was high for %0d cycles, expected 1", high));
 
@@ -1092,8 +1145,10 @@ task automatic test_fault_lines();
   taken = fault_seen.size();
   safety_status(e);
   lost = int'(e[15:0]);
-  if (taken + lost != n_burst)
-    sb.fail($sformatf("%0d records taken and %0d counted lost of %0d events", taken, lost, n_burst));
+  // the write that renews the injected error may add an event of its own
+  if (taken + lost < n_burst || lost == 0)
+    sb.fail($sformatf("%0d records taken and %0d counted lost of at least %0d events", taken, lost,
+                      n_burst));
   if (taken < 66 || taken > 67) sb.fail($sformatf("%0d records taken after the overflow, expected 66 (or 67 with the holding register)", taken));
   foreach (fault_seen[i])
     if (fault_seen[i].fault_class != FaultCorrected || fault_seen[i].unit != UnitFwd) begin
@@ -1139,7 +1194,7 @@ endtask
 // a 1518-byte frame holds 12 cells of one 1G queue while it is sent (12.3 us), and a burst of
 // 64-byte frames arrives behind it on a 10G port, so the queue and port counts only grow during
 // the burst; want[i] is 1 for admitted, 0 for refused, -1 for either
-task automatic admission_case(input string name, input int queue_cells, input int port_cells,
+task automatic admission_case(input string name, input int queue_cells, input int port_limit,
                               input int total_cells, input int classes[$], input int want[$],
                               input int want_lo, input int want_hi, inout string figures);
   int g0 = NumXg;
@@ -1148,8 +1203,11 @@ task automatic admission_case(input string name, input int queue_cells, input in
   int sent = 0;
   realtime t_burst_end, t_big_start;
   int freed_max;
-  set_limits(queue_cells, port_cells, total_cells, 16);
+  int drops0[8], drops1[8];
+  int left_port, left_queues;
+  set_limits(queue_cells, port_limit, total_cells, 16);
   taps_keep(1);
+  read_drops(drops0);
   big = make_frame(0, 0, g0, 1518);
   send_frame(0, big);
   optional_from_now(1 << g0, 0);
@@ -1182,6 +1240,17 @@ task automatic admission_case(input string name, input int queue_cells, input in
   figures = {figures, $sformatf(", %s %0d of %0d", name, sent, burst_frames.size())};
   set_limits(2048, 4096, total_limit_reset(), 16);
   wait_idle_buffer(name);
+  read_drops(drops1);
+  if (drops1[4] - drops0[4] != burst_frames.size() - sent + (count_serial(g0, frame_serial(big)) == 0))
+    sb.fail($sformatf("%s: %0d admission drops counted, %0d frames refused; drops by reason %0d %0d %0d %0d %0d %0d %0d %0d",
+                      name, drops1[4] - drops0[4], burst_frames.size() - sent,
+                      drops1[0] - drops0[0], drops1[1] - drops0[1], drops1[2] - drops0[2],
+                      drops1[3] - drops0[3], drops1[4] - drops0[4], drops1[5] - drops0[5],
+                      drops1[6] - drops0[6], drops1[7] - drops0[7]));
+  port_cells(g0, left_port, left_queues);
+  if (left_port != 0 || left_queues != 0)
+    sb.fail($sformatf("%s: %0d cells still counted against port %0d, %0d against its queues", name,
+                      left_port, g0, left_queues));
 endtask
 
 task automatic test_admission_limits();
@@ -1307,6 +1376,7 @@ task automatic test_copy_exhaustion();
                       admitted, refused));
   set_limits(2048, 4096, total_limit_reset(), 16);
   wait_idle_buffer("after the copy limit");
+  regs_compare_rx_counters();
   tx_counters_check();
   final_checks();
   core_finish($sformatf(", %0d of %0d frames admitted, at least %0d copies outstanding at an admission",
@@ -1373,6 +1443,13 @@ endtask
 // clock table of the time unit; cycle is core_cycles when the command's write response arrived,
 // a fixed distance from the request cycle
 realtime clock_read_at;
+real clock_map_sim;
+real clock_map_ptp;
+
+// clock value at a simulated time, from the last clock read and 1.875 ns a cycle
+function automatic real clock_at(real sim_ns);
+  return clock_map_ptp + (sim_ns - clock_map_sim);
+endfunction
 
 task automatic clock_read(output real t_ns, output longint cycle, output entry_t e);
   bit [31:0] status;
@@ -1484,6 +1561,8 @@ task automatic test_timestamp_sweep();
   core_write(CoreRegTimeIncrFrac, 32'hE000_0000);
 
   // egress records under swept transmit clock phases
+  clock_read(clock_map_ptp, c0, e);
+  clock_map_sim = clock_read_at / 1000.0;
   learn_stations(1, 'b11 | (3 << NumXg));
   drain(5_000);
   do tbl_read(TblTime, 2, 0, e); while (e[127]);
@@ -1506,10 +1585,10 @@ task automatic test_timestamp_sweep();
       if (!e[127]) break;
       records++;
       port = int'(e[88:85]);
-      ts = real'({e[79:64], e[63:32]}) * 1.0e9 + real'(e[31:0]);
+      ts = real'(e[47:32]) * 1.0e9 + real'(e[31:0]);
       if (port < NumLine && start_tap[port].frames.size() > 0) begin
         tb_frame f = start_tap[port].frames.pop_front();
-        real d = ts - sfd_ns(port, f);
+        real d = ts - clock_at(sfd_ns(port, f));
         int speed = port < NumXg ? 0 : 1;
         if (d < offset_min[speed]) offset_min[speed] = d;
         if (d > offset_max[speed]) offset_max[speed] = d;
@@ -1532,6 +1611,7 @@ endtask
 
 // the caller's finish would print a second result line, so this process stops here
 task automatic core_finish(string figures = "");
+  if (sb.errors != 0 || csr.errors != 0) $display("figures of %s:%s", test_name, figures);
   finish(figures);
   wait (0);
 endtask

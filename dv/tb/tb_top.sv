@@ -248,6 +248,7 @@ module tb_top;
     string first_error;
     int rx_frames[NumLine + 1];
     int rx_drops[NumLine + 1];
+    longint rx_passed_bytes[NumLine + 1];  // frames the model passes to classification
     int tx_frames[NumLine + 1];
     int tx_errored[NumLine + 1];
     int forbidden_rx;
@@ -318,6 +319,9 @@ module tb_top;
       id = tsn_dpi_rx(port, dpi_buf, f.len(), flags, f.t_last / 1000.0, drop, egress, tclass);
       rx_frames[port]++;
       if (drop != ModelDropNone) rx_drops[port]++;
+      if ((flags & RxfForbidden) == 0 &&
+          (drop == ModelDropNone || drop == ModelDropFilter || drop == ModelDropAdmission))
+        rx_passed_bytes[port] += f.len();
       if (port < NumLine && window_on) ingress_wire[port] += real'(f.wire_len + 20);
       if (verbose > 1)
         $display("[%0t] rx p%0d id %0d len %0d drop %0d egress %h class %0d flags %0d", $realtime,
@@ -603,6 +607,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_10g";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("out=%s", out_dir)) out_dir = "build/dv";
+    if ($system({"mkdir -p ", out_dir}) != 0) $display("FAIL cannot create %s", out_dir);
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("host=%d", host_enable)) host_enable = 0;
     if (!$value$plusargs("run_us=%f", run_ns)) run_ns = 0;
