@@ -364,7 +364,9 @@ Resets of one domain
      - Effect
    * - a port's receive domain
      - the frame being received on that port is discarded with its cells; no part of it is
-       forwarded; the port receives again from the first start after the reset ends
+       forwarded; the reset ends inside the block
+       at the second rising edge of the receive clock after the pin is released, and the port
+       receives again from the first start after that edge
    * - a port's transmit domain
      - the port is treated as link down: the copy being sent is abandoned, both TX FIFOs are
        emptied and every queued copy of the port is released without being sent; frames are not

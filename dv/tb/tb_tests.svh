@@ -168,16 +168,20 @@ task automatic rx_reset_one(int port);
   wait_port_idle(port);
   n = tsn_dpi_gen_frame(port, dpi_buf);
   b = from_dpi(n);
+  // the reset ends inside the block two receive clock edges after the pin is released, and the
+  // start is placed in the first cycle after that
   if (port < NumXg) begin
-    @(negedge xg_rx_clk[port]);
-    xg_drv[port].queue_frame(b, o);
     @(posedge xg_rx_clk[port]);
     #1 xg_rx_rst_n[port] = 1;
+    repeat (2) @(posedge xg_rx_clk[port]);
+    @(negedge xg_rx_clk[port]);
+    xg_drv[port].queue_frame(b, o);
   end else begin
-    @(negedge g_rx_clk[port-NumXg]);
-    g_drv[port-NumXg].queue_frame(b, o);
     @(posedge g_rx_clk[port-NumXg]);
     #1 g_rx_rst_n[port-NumXg] = 1;
+    repeat (2) @(posedge g_rx_clk[port-NumXg]);
+    @(negedge g_rx_clk[port-NumXg]);
+    g_drv[port-NumXg].queue_frame(b, o);
   end
   sb.rx_reset_to[port] = $realtime;
   $display("[%0t] receive reset of port %0d from %0t", $realtime, port, t0);
@@ -302,7 +306,8 @@ task automatic test_latency();
   max_cycles = core_cycles + 300_000;
   tsn_dpi_gen_exclude(32'h3);
   tsn_dpi_gen_init(seed, PatUniform, 4, 64, 1522);
-  learn_stations(1);
+  // every background station is learned, so no background frame floods onto the probe's egress
+  learn_stations(4);
   sb.lat_in = 0;
   sb.lat_out = 1;
   sb.lat_max = 0;

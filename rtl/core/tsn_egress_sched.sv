@@ -45,6 +45,7 @@ module tsn_egress_sched #(
     input  logic [NP-1:0]           tx_underrun,
     input  logic [NP-1:0]           tx_clear,
     input  logic [NP-1:0]           port_up,
+    output logic [NP-1:0]           port_flush,
 
     // gate engine, shapers and preemption control
     input  logic [                NP-1:0][7:0]                gate_open,
@@ -168,6 +169,14 @@ module tsn_egress_sched #(
     end
   end
 
+  // a port stays down after a transmit reset or link loss until every copy queued for it is
+  // released, because a short reset leaves no time to walk its queues
+  logic [NP-1:0] drain_q;
+  logic [NP-1:0] down;
+
+  assign down = ~up_q | drain_q;
+  assign port_flush = drain_q;
+
   // context state
   ctx_state_e [NC-1:0] st_q, st_d;
   logic [NC-1:0] flush_q, flush_d;
@@ -235,7 +244,7 @@ module tsn_egress_sched #(
       logic can;
       p = ctx_port(c);
       m = ctx_mac(c);
-      want_flush_d[c] = !up_q[p];
+      want_flush_d[c] = down[p];
       for (int unsigned k = 0; k < 8; k++) begin
         if (want_flush_d[c]) begin
           classes[k] = nonempty_q[p*8+k];
@@ -380,7 +389,7 @@ module tsn_egress_sched #(
 
   assign d5_port  = ctx_port(32'(d5_ctx_q));
   assign d5_mac   = ctx_mac(32'(d5_ctx_q));
-  assign d5_flush = deq_flush_q[d5_ctx_q] || !up_q[d5_port];
+  assign d5_flush = deq_flush_q[d5_ctx_q] || down[d5_port];
 
   // read slot arbitration: precompute per context
   logic [NC-1:0][InflightW:0] free_q;
@@ -751,7 +760,7 @@ module tsn_egress_sched #(
 
     // link down: abandon the copy being read, a close marker ends what the fifo holds
     for (int unsigned c = 0; c < NC; c++) begin
-      if (!up_q[ctx_port(
+      if (down[ctx_port(
               c
           )] && (st_q[c] == CtxActive) && !flush_q[c] && (issued_d[c] < cells_q[c])) begin
         flush_d[c] = 1'b1;
@@ -806,7 +815,7 @@ module tsn_egress_sched #(
         if (started_q[p][m] && tokens_d[p][m] != '0) begin
           tokens_d[p][m] = tokens_d[p][m] - 2'd1;
         end
-        if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && up_q[p] &&
+        if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && !down[p] &&
             !clear_q[p] && start_allowed(
                 gate_q[p][pending_class_q[p][m]]
             )) begin
@@ -883,6 +892,33 @@ module tsn_egress_sched #(
       holdoff_q <= holdoff_d;
       credit_q <= credit_d;
       tx_permit[NL][1] <= 1'b0;
+    end
+  end
+
+  // port drain: set while down, cleared once the port is up with nothing queued or in flight
+  logic [NP-1:0] drain_busy;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      drain_busy[p] = (nonempty_q[p*NumClasses+:NumClasses] != '0) || deq_busy_q[p];
+      for (int unsigned c = 2 * p; c < 2 * p + 2 && c < NC; c++) begin
+        drain_busy[p] = drain_busy[p] || (st_q[c] != CtxIdle) || close_due_q[c] ||
+            (inflight_q[c] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (!up_q[p] || clear_q[p]) begin
+          drain_q[p] <= 1'b1;
+        end else if (!drain_busy[p]) begin
+          drain_q[p] <= 1'b0;
+        end
+      end
     end
   end
 

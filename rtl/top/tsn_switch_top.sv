@@ -113,6 +113,8 @@ module tsn_switch_top
   logic       [NumLine-1:0]            link_up_async;
   logic       [NumLine-1:0]            link_up;
   logic       [MaxPorts-1:0]           port_up;
+  logic       [MaxPorts-1:0]           port_ready;
+  logic       [NumPorts-1:0]           sched_port_flush;
 
   assign link_up_async = {g_link_up, xg_link_up};
 
@@ -202,10 +204,13 @@ module tsn_switch_top
       .q     (link_up)
   );
 
+  // forwarding waits for the scheduler to release what was queued before a port went down
   always_comb begin
     port_up = '0;
+    port_ready = '0;
     for (int port = 0; port < NumLine; port++) begin
       port_up[port] = link_up[port] && !tx_in_reset[port];
+      port_ready[port] = port_up[port] && !sched_port_flush[port];
     end
   end
 
@@ -409,7 +414,7 @@ module tsn_switch_top
       .out_ready (fwd_ready),
       .out_desc  (fwd_desc),
       .csr_cfg   (csr_cfg),
-      .port_up   (port_up),
+      .port_up   (port_ready),
       .tbl_req   (tbl_req[TblFwd]),
       .tbl_rsp   (tbl_rsp[TblFwd]),
       .fault     (fault[UnitFwd]),
@@ -511,6 +516,7 @@ module tsn_switch_top
       .tx_underrun     (sched_tx_underrun),
       .tx_clear        (sched_tx_clear),
       .port_up         (port_up[NumPorts-1:0]),
+      .port_flush      (sched_port_flush),
       .gate_open       ('1),
       .gate_left       ('1),
       .shaper_ok       ('1),

@@ -98,7 +98,7 @@ print `KNOWN` and do not fail the suite.
 | Throughput target | egress utilization below 99.5% (table above) |
 | Latency target | 1,326 ns with background load against 400 ns |
 | Timestamp target | ingress timestamps are not observable until the host port exists |
-| Receive and transmit resets in mid-traffic | a frame finished 300 ns before a receive reset is lost, and copies queued before a short transmit reset are sent after it |
+| Receive reset | the receive FIFO is emptied by a receive reset, so a frame that has fully arrived but still waits in the port's crossing FIFO is lost with the frame in progress |
 | 1G egress behind a long frame | frames queued behind a long frame on a 1G port are lost without being counted |
 | Aging after a change of ``AGE_PERIOD`` | no aging visit is seen in the top-level test |
 | Clock and register access | the clock reads one second after reset in the top-level test, and a table address write after two clock reads got no response |
