@@ -30,14 +30,14 @@ all: lint test elab
 # lint
 lint: $(addprefix lint-,$(CONFIGS))
 
-lint-%:
+$(addprefix lint-,$(CONFIGS)): lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module tsn_switch_top
 	slang -q -Werror -f rtl/$*.f --top tsn_switch_top
 
 # elaboration checks
 elab: $(addprefix elab-,$(CONFIGS))
 
-elab-%:
+$(addprefix elab-,$(CONFIGS)): elab-%:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/$*.f
 

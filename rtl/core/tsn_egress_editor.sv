@@ -28,6 +28,7 @@ module tsn_egress_editor #(
   `include "tsn_crc32_residue.svh"
 
   localparam int unsigned NC = num_sources(Cfg);
+  localparam int unsigned CtxW = $clog2(NC);
   localparam int unsigned ResBytes = BeatBytes - 1;
   localparam int unsigned ResW = 8 * ResBytes;
   localparam int unsigned HeadBytes = BeatBytes + 4;
@@ -180,7 +181,7 @@ module tsn_egress_editor #(
 
     emitted = b_pass_q.first ? '0 : emitted_tbl_q[b_pass_q.context_id];
     resv = b_pass_q.first ? '0 : resv_tbl_q[b_pass_q.context_id];
-    killed = b_pass_q.first ? 1'b0 : killed_tbl_q[b_pass_q.context_id];
+    killed = b_pass_q.first ? 1'b0 : killed_tbl_q[b_pass_q.context_id[CtxW-1:0]];
     open = (emitted != '0) && !killed;
     kill_now = (b_pass_q.kind == PassData) && b_pass_q.bad && !killed;
 
@@ -250,7 +251,7 @@ module tsn_egress_editor #(
       end
       emitted_tbl_q[b_pass_q.context_id] <= emitted_next;
       resv_tbl_q[b_pass_q.context_id] <= resv_next;
-      killed_tbl_q[b_pass_q.context_id] <= killed_next;
+      killed_tbl_q[b_pass_q.context_id[CtxW-1:0]] <= killed_next;
     end
   end
 
@@ -365,7 +366,7 @@ module tsn_egress_editor #(
   logic [BeatBits-1:0] merged;
 
   assign fcs_value = h_ctl_q.pass.data_end ? h_fcs_q : fcs_tbl_q[h_ctl_q.pass.context_id];
-  assign bad_value = h_ctl_q.pass.last_in ? h_bad_q : bad_tbl_q[h_ctl_q.pass.context_id];
+  assign bad_value = h_ctl_q.pass.last_in ? h_bad_q : bad_tbl_q[h_ctl_q.pass.context_id[CtxW-1:0]];
 
   always_comb begin
     logic [PosW-1:0] from_fcs;
@@ -392,7 +393,7 @@ module tsn_egress_editor #(
         fcs_tbl_q[h_ctl_q.pass.context_id] <= h_fcs_q;
       end
       if (h_ctl_q.pass.last_in) begin
-        bad_tbl_q[h_ctl_q.pass.context_id] <= h_bad_q;
+        bad_tbl_q[h_ctl_q.pass.context_id[CtxW-1:0]] <= h_bad_q;
       end
     end
   end
