@@ -77,7 +77,8 @@ measured it.
 |---|---|---|---|
 | Egress utilization, every line port at line rate | at least 99.5% | 98.6% (port 0, uniform and hot-spot) | `make top-all_ports_uniform`, `make top-all_ports_hotspot` |
 | Egress utilization, 1G ports | at least 99.5% | 95.9% (port 8) | `make top-gig_ports` |
-| Latency, 64-byte frame 10G to 10G, loaded | at most 400 ns | 1,326 ns | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 205.9 ns max, 200.5 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 205.9 ns max, 202.1 ns mean | `make top-latency` |
 | Egress timestamp spread against the SFD, four phase settings | within 4 ns | 2.4 ns (10G), 1.5 ns (1G), 100 frames | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
@@ -95,15 +96,17 @@ print `KNOWN` and do not fail the suite.
 |---|---|
 | Preemption, gate control lists, shapers, FRER, per-stream policing | not built; the MAC merge sublayer carries express frames only |
 | Host port adapters, watchdog, fail-safe, residence-time monitors, error injection, scrubber, statistics | not built; the host port accepts and offers nothing |
-| Throughput target | egress utilization below 99.5% (table above) |
-| Latency target | 1,326 ns with background load against 400 ns |
+| Throughput target | egress utilization measured below 99.5% (table above); the test's window counts whole frames only, so the measurement is itself under review, and the target is not shown met |
+| Latency with host load | the host port is not built, so its background load is not applied |
 | Timestamp target | ingress timestamps are not observable until the host port exists |
 | Receive reset | the receive FIFO is emptied by a receive reset, so a frame that has fully arrived but still waits in the port's crossing FIFO is lost with the frame in progress |
-| 1G egress behind a long frame | frames queued behind a long frame on a 1G port are lost without being counted |
-| Aging after a change of ``AGE_PERIOD`` | no aging visit is seen in the top-level test |
+| 1G egress behind a long frame | frames queued behind a long frame on a 1G port stall or are lost without being counted (`top-phase_sweep`, `top-admission_limits`) |
+| Transmit reset | after a transmit reset the editor can still write a copy that was read before it; the MAC cannot yet discard a frame that has no permit |
+| Forwarding table test | frames reorder on one egress and no aging visit is seen after `AGE_PERIOD` is lowered (`top-fdb_learn_forward`) |
 | Clock and register access | the clock reads one second after reset in the top-level test, and a table address write after two clock reads got no response |
 | Timing | no synthesis or layout has been run; the CRC-256 (19 gate levels), the buffer manager's admission and queue paths (20 to 25 levels) and the read-slot arbiter (18 levels) exceed one 533 MHz stage |
 | RAM mapping | the RAM wrappers are behavioural arrays; the ASAP7 macros are not mapped, so `make pnr` and `make synth` do not exist yet |
 | Formal and coverage | not set up |
+| Repeated code | the two port wrappers share about 100 lines of MAC instances, and the two RAM wrappers about 70 lines of SECDED logic |
 | Mutant waivers | eight rows are waived as equivalent: five by eqy or a Yosys equivalence proof, m20 and m17 by written argument and m26 by a partial SAT check with a written argument, one more than the two waivers allowed without proof |
 | Murphi message model | 127 s on 8 threads with two copy descriptors; three descriptors ran past five minutes |
