@@ -49,10 +49,9 @@ module tsn_egress_sched #(
 
     // gate engine, shapers and preemption control
     input  logic [                NP-1:0][7:0]                gate_open,
-    // time left until each gate closes, read by the guard band check once it exists
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_opens,
+    input  logic [                NP-1:0]                     gate_hold,
     input  logic [                NP-1:0][7:0]                shaper_ok,
     input  logic [                NP-1:0][7:0]                class_preempt,
     input  logic [                NP-1:0]                     preempt_active,
@@ -72,10 +71,7 @@ module tsn_egress_sched #(
     input  logic                       [tsn_pkg::ContextW-1:0] tx_context,
     input  logic                                               tx_sof,
 
-    // writes clear a port's counters whatever the data
-    // verilator lint_off UNUSEDSIGNAL
     input  req_t            tbl_req,
-    // verilator lint_on UNUSEDSIGNAL
     output rsp_t            tbl_rsp,
     output tsn_pkg::fault_t fault
 );
@@ -91,6 +87,16 @@ module tsn_egress_sched #(
   localparam int unsigned LeadCycles = 512;
   localparam int unsigned CreditW = $clog2(EditDepth + 1);
   localparam int unsigned WriteLag = 3;
+  localparam int unsigned MarginW = 8;
+  localparam int unsigned LeadW = 10;
+  localparam int unsigned SlopeW = 20;
+  localparam int unsigned BoundW = 16;
+  localparam int unsigned ShaperCreditW = 34;
+
+  // beats the transmit MAC waits for before it starts a frame, as in tsn_tx_mac
+  function automatic int unsigned start_beats(input int unsigned port);
+    return (port < Cfg.num_xg || port >= NL) ? 2 * CellBeats : 2 * CellBeats - 1;
+  endfunction
 
   typedef enum logic [1:0] {
     CtxIdle,
@@ -190,6 +196,10 @@ module tsn_egress_sched #(
   logic [NP-1:0][1:0] pending_q, pending_d;
   logic [NP-1:0][1:0] pending_sof_q, pending_sof_d;
   logic [NP-1:0][1:0][ClassW-1:0] pending_class_q, pending_class_d;
+  logic [NP-1:0][1:0][FrameLenW-1:0] pending_length_q, pending_length_d;
+  logic [NP-1:0][1:0][BeatCountW-1:0] pending_beats_q, pending_beats_d;
+  logic [NP-1:0][1:0][BeatCountW-1:0] written_q, written_d;
+  logic [NP-1:0][1:0] fits;
   logic [NP-1:0][1:0][1:0] tokens_q, tokens_d;
   logic [NP-1:0][1:0] permit_d;
   logic [NP-1:0][1:0][WireW-1:0] est_q, est_d;
@@ -218,6 +228,8 @@ module tsn_egress_sched #(
   end
 
   // dequeue selection
+  logic [NP-1:0][7:0] opens_soon;
+  logic [NP-1:0][7:0] shaper_own;
   logic deq_load;
   logic [CtxIdxW-1:0] deq_grant_idx;
   logic deq_load_flush;
@@ -240,8 +252,8 @@ module tsn_egress_sched #(
       .clk          (clk),
       .rst_n        (rst_n),
       .nonempty     (nonempty_q),
-      .gate         (gate_q),
-      .shaper       (shaper_q),
+      .gate         (gate_q | opens_soon),
+      .shaper       (shaper_q & shaper_own),
       .preempt      (preempt_q),
       .down         (down),
       .pending      (pending_q),
@@ -453,6 +465,9 @@ module tsn_egress_sched #(
     pending_d = pending_q;
     pending_sof_d = pending_sof_q;
     pending_class_d = pending_class_q;
+    pending_length_d = pending_length_q;
+    pending_beats_d = pending_beats_q;
+    written_d = written_q;
     tokens_d = tokens_q;
     permit_d = '0;
     est_add_d = '0;
@@ -499,6 +514,8 @@ module tsn_egress_sched #(
         pending_d[d5_port][d5_mac] = 1'b1;
         pending_sof_d[d5_port][d5_mac] = 1'b0;
         pending_class_d[d5_port][d5_mac] = class_q[d5_ctx_q];
+        pending_length_d[d5_port][d5_mac] = d5_out_len_q;
+        pending_beats_d[d5_port][d5_mac] = d5_desc_q.out_beats;
         est_add_d[d5_port][d5_mac] = d5_wire_q;
         if (d5_mac == 0) begin
           est_add_d[d5_port][1] = d5_wire_q;
@@ -585,6 +602,24 @@ module tsn_egress_sched #(
     if (tx_valid && tx_sof && (32'(tx_context) < NC)) begin
       pending_sof_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] = 1'b1;
     end
+
+    // beats of the head frame written so far, for the start threshold of the MAC
+    if (tx_valid && (32'(tx_context) < NC)) begin
+      if (tx_sof) begin
+        written_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] = BeatCountW'(1);
+      end else if (pending_sof_q[ctx_port(
+              32'(tx_context)
+          )][ctx_mac(
+              32'(tx_context)
+          )] && written_q[ctx_port(
+              32'(tx_context)
+          )][ctx_mac(
+              32'(tx_context)
+          )] != '1) begin
+        written_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] =
+            written_q[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] + BeatCountW'(1);
+      end
+    end
     fin_port = edit_fin.context_id[CtxW-1:1];
     fin_mac  = edit_fin.context_id[0];
     if (edit_fin_valid && !edit_fin.sof_written && (32'(edit_fin.context_id) < NC) &&
@@ -597,7 +632,7 @@ module tsn_egress_sched #(
           tokens_d[p][m] = tokens_d[p][m] - 2'd1;
         end
         if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && !down[p] &&
-            !clear_q[p] && start_allowed(
+            !clear_q[p] && fits[p][m] && start_allowed(
                 gate_q[p][pending_class_q[p][m]]
             )) begin
           permit_d[p][m]  = 1'b1;
@@ -636,6 +671,9 @@ module tsn_egress_sched #(
       pending_q <= '0;
       pending_sof_q <= '0;
       pending_class_q <= '0;
+      pending_length_q <= '0;
+      pending_beats_q <= '0;
+      written_q <= '0;
       tokens_q <= '0;
       tx_permit <= '0;
       est_q <= '0;
@@ -664,6 +702,9 @@ module tsn_egress_sched #(
       pending_q <= pending_d;
       pending_sof_q <= pending_sof_d;
       pending_class_q <= pending_class_d;
+      pending_length_q <= pending_length_d;
+      pending_beats_q <= pending_beats_d;
+      written_q <= written_d;
       tokens_q <= tokens_d;
       tx_permit <= permit_d;
       est_q <= est_d;
@@ -702,22 +743,132 @@ module tsn_egress_sched #(
     end
   end
 
-  assign hold = '0;
+  // guard band, permit timing and hold
+  logic [NP-1:0][1:0] head_waiting;
+  logic [NP-1:0][1:0] head_ready;
+  logic [NP-1:0][1:0] permit_issue;
+  logic [NP-1:0][MarginW-1:0] permit_margin;
+  logic [NP-1:0][LeadW-1:0] hold_lead;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        head_waiting[p][m] = pending_q[p][m] && pending_sof_q[p][m];
+        head_ready[p][m] = (written_q[p][m] >= pending_beats_q[p][m]) ||
+            (written_q[p][m] >= BeatCountW'(start_beats(p)));
+        permit_issue[p][m] = permit_d[p][m];
+      end
+    end
+  end
+
+  tsn_egress_permit #(
+      .Cfg      (Cfg),
+      .GateLeftW(GateLeftW)
+  ) u_permit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gate          (gate_q),
+      .gate_left     (gate_left),
+      .gate_opens    (gate_opens),
+      .gate_hold     (gate_hold),
+      .preempt       (preempt_q),
+      .active        (active_q),
+      .margin        (permit_margin),
+      .hold_lead     (hold_lead),
+      .pending       (head_waiting),
+      .pending_class (pending_class_q),
+      .pending_length(pending_length_q),
+      .pending_ready (head_ready),
+      .started       (started_q),
+      .granted       (permit_issue),
+      .fits          (fits),
+      .opens_soon    (opens_soon),
+      .hold          (hold)
+  );
 
   // selection events for the shapers
+  logic [WireW-1:0] sent_wire;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_valid  <= 1'b0;
       sent_port   <= '0;
       sent_class  <= '0;
       sent_length <= '0;
+      sent_wire   <= '0;
     end else begin
       sent_valid  <= d5_valid_q && !d5_flush;
       sent_port   <= PortW'(d5_port);
       sent_class  <= class_q[d5_ctx_q];
       sent_length <= d5_out_len_q;
+      sent_wire   <= d5_wire_q;
     end
   end
+
+  logic [NP-1:0][1:0] shaper_enable;
+  logic [NP-1:0][1:0][ClassW-1:0] shaper_class;
+  logic [NP-1:0][1:0][SlopeW-1:0] idle_slope;
+  logic [NP-1:0][1:0][SlopeW-1:0] send_slope;
+  logic [NP-1:0][1:0][BoundW-1:0] hi_credit;
+  logic [NP-1:0][1:0][BoundW-1:0] lo_credit;
+  logic [NP-1:0][1:0][ShaperCreditW-1:0] shaper_credit;
+
+  tsn_egress_shaper #(
+      .Cfg  (Cfg),
+      .WireW(WireW)
+  ) u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .nonempty    (nonempty_q),
+      .gate        (gate_q),
+      .enable      (shaper_enable),
+      .shaped_class(shaper_class),
+      .idle_slope  (idle_slope),
+      .send_slope  (send_slope),
+      .hi_credit   (hi_credit),
+      .lo_credit   (lo_credit),
+      .sent_valid  (sent_valid),
+      .sent_port   (sent_port),
+      .sent_class  (sent_class),
+      .sent_wire   (sent_wire),
+      .credit      (shaper_credit),
+      .shaper_ok   (shaper_own)
+  );
+
+  // table port: counters at select 0, shapers and port timing above
+  req_t counter_req;
+  req_t cfg_req;
+  rsp_t counter_rsp;
+  rsp_t cfg_rsp;
+
+  always_comb begin
+    counter_req = tbl_req;
+    cfg_req = tbl_req;
+    counter_req.valid = tbl_req.valid && (tbl_req.table_sel == 4'd0);
+    cfg_req.valid = tbl_req.valid && (tbl_req.table_sel != 4'd0);
+  end
+
+  assign tbl_rsp = counter_rsp | cfg_rsp;
+
+  tsn_egress_sched_cfg #(
+      .Cfg  (Cfg),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tbl_req      (cfg_req),
+      .tbl_rsp      (cfg_rsp),
+      .shaper_enable(shaper_enable),
+      .shaper_class (shaper_class),
+      .idle_slope   (idle_slope),
+      .send_slope   (send_slope),
+      .hi_credit    (hi_credit),
+      .lo_credit    (lo_credit),
+      .credit       (shaper_credit),
+      .margin       (permit_margin),
+      .hold_lead    (hold_lead)
+  );
 
   // per port counters
   tsn_egress_counters #(
@@ -731,8 +882,8 @@ module tsn_egress_sched #(
       .underrun  (underrun_q),
       .drop_valid(edit_fin_valid && edit_fin.drop),
       .drop_port (fin_port),
-      .tbl_req   (tbl_req),
-      .tbl_rsp   (tbl_rsp)
+      .tbl_req   (counter_req),
+      .tbl_rsp   (counter_rsp)
   );
 
   // faults: a response nobody waits for, or more beats returned than reserved

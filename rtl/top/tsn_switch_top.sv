@@ -534,6 +534,8 @@ module tsn_switch_top
       .port_flush     (sched_port_flush),
       .gate_open      ('1),
       .gate_left      ('1),
+      .gate_opens     ('1),
+      .gate_hold      ('0),
       .shaper_ok      ('1),
       .class_preempt  ('0),
       .preempt_active ('0),

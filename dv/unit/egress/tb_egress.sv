@@ -64,6 +64,8 @@ module tb_egress;
   logic [NP-1:0] port_up;
   logic [NP-1:0][7:0] gate_open;
   logic [NP-1:0][7:0][15:0] gate_left;
+  logic [NP-1:0][7:0][15:0] gate_opens;
+  logic [NP-1:0] gate_hold;
   logic [NP-1:0][7:0] shaper_ok;
   logic [NP-1:0][7:0] class_preempt;
   logic [NP-1:0] preempt_active;
@@ -112,6 +114,8 @@ module tb_egress;
       .port_up        (port_up),
       .gate_open      (gate_open),
       .gate_left      (gate_left),
+      .gate_opens     (gate_opens),
+      .gate_hold      (gate_hold),
       .shaper_ok      (shaper_ok),
       .class_preempt  (class_preempt),
       .preempt_active (preempt_active),
@@ -860,6 +864,8 @@ module tb_egress;
     port_up = '1;
     gate_open = '1;
     gate_left = '1;
+    gate_opens = '1;
+    gate_hold = '0;
     shaper_ok = '1;
     class_preempt = '0;
     preempt_active = '0;

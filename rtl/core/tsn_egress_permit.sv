@@ -1,0 +1,271 @@
+module tsn_egress_permit #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    parameter int unsigned GateLeftW = 16,
+    localparam int unsigned NP = tsn_pkg::num_ports(Cfg),
+    localparam int unsigned MarginW = 8,
+    localparam int unsigned LeadW = 10
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // gate engine, registered by the caller except for the times
+    input logic [NP-1:0][7:0]                gate,
+    input logic [NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    input logic [NP-1:0][7:0][GateLeftW-1:0] gate_opens,
+    input logic [NP-1:0]                     gate_hold,
+    input logic [NP-1:0][7:0]                preempt,
+    input logic [NP-1:0]                     active,
+
+    // configuration per port, in byte times
+    input logic [NP-1:0][MarginW-1:0] margin,
+    input logic [NP-1:0][  LeadW-1:0] hold_lead,
+
+    // head of each tx fifo shadow
+    input logic [NP-1:0][1:0]                         pending,
+    input logic [NP-1:0][1:0][   tsn_pkg::ClassW-1:0] pending_class,
+    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] pending_length,
+    input logic [NP-1:0][1:0]                         pending_ready,
+    input logic [NP-1:0][1:0]                         started,
+    input logic [NP-1:0][1:0]                         granted,
+
+    output logic [NP-1:0][1:0] fits,
+    output logic [NP-1:0][7:0] opens_soon,
+    output logic [NP-1:0]      hold
+);
+
+  import tsn_pkg::*;
+
+  localparam int unsigned NL = line_ports(Cfg);
+  localparam int unsigned NumXg = Cfg.num_xg;
+  localparam int unsigned ByteW = GateLeftW + 2;
+  localparam int unsigned FracW = 8;
+  localparam int unsigned RunW = 14 + FracW;
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleW = 2;
+
+  // byte times per core cycle with 8 fraction bits, rounded down so that a remaining time is
+  // never underestimated
+  localparam logic [RunW-1:0] RateFast = RunW'(600);
+  localparam logic [RunW-1:0] RateSlow = RunW'(60);
+  localparam logic [RunW-1:0] RateHost = RunW'(32 << FracW);
+
+  // preamble and start delimiter ahead of the frame, plus the gap behind it
+  localparam int unsigned HeadBytes = 8;
+  localparam int unsigned GapBytes = 12;
+
+  // a resumed fragment adds its own preamble, fragment count, mcrc and gap
+  localparam int unsigned ResumeBytes = 24;
+
+  // express frames wait for the next fragment boundary of a preemptable frame
+  localparam int unsigned FragBytes = 148;
+
+  // the check sees gate_left about six core cycles before the permit reaches the crossing
+  localparam int unsigned StageFast = 15;
+  localparam int unsigned StageSlow = 2;
+
+  // start delay of a frame whose first two cells are not yet written
+  localparam int unsigned ReadSlackFast = 640;
+  localparam int unsigned ReadSlackSlow = 64;
+
+  localparam int unsigned SelectLeadNs = 1024;
+
+  function automatic logic [ByteW-1:0] to_bytes(input logic [GateLeftW-1:0] ns,
+                                                input int unsigned port);
+    if (port < NumXg || port >= NL) begin
+      return ByteW'(ns) + ByteW'(ns >> 2);
+    end
+    return ByteW'(ns >> 3);
+  endfunction
+
+  function automatic logic [RunW-1:0] rate_of(input int unsigned port);
+    if (port >= NL) begin
+      return RateHost;
+    end
+    return (port < NumXg) ? RateFast : RateSlow;
+  endfunction
+
+  // time left and time to open in byte times
+  logic [NP-1:0][7:0][GateLeftW-1:0] left_ns_q;
+  logic [NP-1:0][7:0][GateLeftW-1:0] opens_ns_q;
+  logic [NP-1:0][7:0][ByteW-1:0] left_q;
+  logic [NP-1:0][7:0][ByteW-1:0] opens_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_ns_q <= '0;
+      opens_ns_q <= '1;
+      left_q <= '0;
+      opens_q <= '1;
+      opens_soon <= '0;
+    end else begin
+      left_ns_q  <= gate_left;
+      opens_ns_q <= gate_opens;
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned k = 0; k < 8; k++) begin
+          left_q[p][k] <= to_bytes(left_ns_q[p][k], p);
+          opens_q[p][k] <= to_bytes(opens_ns_q[p][k], p);
+          opens_soon[p][k] <= (opens_ns_q[p][k] <= GateLeftW'(SelectLeadNs));
+        end
+      end
+    end
+  end
+
+  // frames on the wire: remaining byte times until each MAC may start again
+  logic [NP-1:0][1:0][RunW-1:0] run_q;
+  logic [NP-1:0][1:0][FrameLenW-1:0] granted_length_q;
+  logic [NP-1:0][ClassW-1:0] granted_class_q;
+  logic [NP-1:0][ClassW-1:0] sending_class_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+      granted_length_q <= '0;
+      granted_class_q <= '0;
+      sending_class_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          logic [RunW-1:0] run;
+          run = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
+          if (started[p][m]) begin
+            run = RunW'(granted_length_q[p][m] + FrameLenW'(HeadBytes + GapBytes)) << FracW;
+          end
+          // an express frame pushes back the preemptable frame it interrupts
+          if (m == 1 && started[p][0] && active[p] && run_q[p][1] != '0) begin
+            run = run + (RunW'(granted_length_q[p][0] + FrameLenW'(HeadBytes + GapBytes +
+                                                                    ResumeBytes)) << FracW);
+          end
+          run_q[p][m] <= run;
+          if (granted[p][m]) begin
+            granted_length_q[p][m] <= pending_length[p][m];
+          end
+        end
+        if (granted[p][1]) begin
+          granted_class_q[p] <= pending_class[p][1];
+        end
+        if (started[p][1]) begin
+          sending_class_q[p] <= granted_class_q[p];
+        end
+      end
+    end
+  end
+
+  // guard band: latest start plus the frame and margin against the time left in its window
+  logic [NP-1:0][1:0][ByteW-1:0] ahead_q;
+  logic [NP-1:0][1:0][ByteW-1:0] need_q;
+  logic [NP-1:0][1:0][ClassW-1:0] class_q;
+  logic [NP-1:0][1:0][ByteW-1:0] total_q;
+  logic [NP-1:0][1:0][ByteW-1:0] window_q;
+  logic [NP-1:0][1:0] fits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q  <= '0;
+      need_q   <= '0;
+      class_q  <= '0;
+      total_q  <= '0;
+      window_q <= '0;
+      fits_q   <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          logic [ RunW-1:0] own;
+          logic [ RunW-1:0] other;
+          logic [ByteW-1:0] need;
+          own   = run_q[p][m];
+          other = run_q[p][1-m];
+          if (m == 0 && active[p] && other > RunW'(FragBytes << FracW)) begin
+            other = RunW'(FragBytes << FracW);
+          end
+          if (other > own) begin
+            own = other;
+          end
+          // round the fraction up
+          ahead_q[p][m] <= ByteW'(own >> FracW) + ByteW'(own[FracW-1:0] != '0);
+
+          need = ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) + ByteW'(margin[p]);
+          if (p < NumXg || p >= NL) begin
+            need = need + ByteW'(StageFast) + (pending_ready[p][m] ? '0 : ByteW'(ReadSlackFast));
+          end else begin
+            need = need + ByteW'(StageSlow) + (pending_ready[p][m] ? '0 : ByteW'(ReadSlackSlow));
+          end
+          need_q[p][m]   <= need;
+          class_q[p][m]  <= pending_class[p][m];
+
+          total_q[p][m]  <= ahead_q[p][m] + need_q[p][m];
+          window_q[p][m] <= left_q[p][class_q[p][m]];
+
+          fits_q[p][m]   <= (total_q[p][m] <= window_q[p][m]);
+        end
+      end
+    end
+  end
+
+  // the result is used only once it was computed from the current head and start events
+  logic [NP-1:0][1:0] pending_q;
+  logic [NP-1:0][1:0][SettleW-1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      for (int unsigned p = 0; p < NP; p++) begin
+        settle_q[p] <= {2{SettleW'(SettleCycles)}};
+      end
+    end else begin
+      pending_q <= pending;
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          if (started[p] != '0 || granted[p][m] || (pending[p][m] && !pending_q[p][m])) begin
+            settle_q[p][m] <= SettleW'(SettleCycles);
+          end else if (settle_q[p][m] != '0) begin
+            settle_q[p][m] <= settle_q[p][m] - SettleW'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        fits[p][m] = fits_q[p][m] && (settle_q[p][m] == '0);
+      end
+    end
+  end
+
+  // hold ahead of an express window and ahead of the close of the preemptable class in
+  // transmission, whose remainder would not end before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        logic express_soon;
+        logic close_soon;
+        logic [ByteW-1:0] remain;
+        express_soon = 1'b0;
+        for (int unsigned k = 0; k < 8; k++) begin
+          if (!preempt[p][k] && !gate[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p]))) begin
+            express_soon = 1'b1;
+          end
+        end
+        remain = ByteW'(run_q[p][1] >> FracW);
+        close_soon = (run_q[p][1] != '0) &&
+            (left_q[p][sending_class_q[p]] <= ByteW'(hold_lead[p])) &&
+            (remain > left_q[p][sending_class_q[p]]);
+        hold[p] <= gate_hold[p] || (active[p] && (express_soon || close_soon));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_check
+    for (genvar m = 0; m < 2; m++) begin : g_mac
+      assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> fits[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> pending[p][m]);
+    end
+  end
+
+endmodule
