@@ -92,6 +92,8 @@ module tsn_egress_permit #(
   logic [NP-1:0][7:0][GateLeftW-1:0] opens_ns_q;
   logic [NP-1:0][7:0][ByteW-1:0] left_q;
   logic [NP-1:0][7:0][ByteW-1:0] opens_q;
+  logic [NP-1:0][7:0] gate_ns_q;
+  logic [NP-1:0][7:0] gate_bytes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,9 +102,13 @@ module tsn_egress_permit #(
       left_q <= '0;
       opens_q <= '1;
       opens_soon <= '0;
+      gate_ns_q <= '0;
+      gate_bytes_q <= '0;
     end else begin
-      left_ns_q  <= gate_left;
+      left_ns_q <= gate_left;
       opens_ns_q <= gate_opens;
+      gate_ns_q <= gate;
+      gate_bytes_q <= gate_ns_q;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned k = 0; k < 8; k++) begin
           left_q[p][k] <= to_bytes(left_ns_q[p][k], p);
@@ -231,12 +237,13 @@ module tsn_egress_permit #(
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
       for (int unsigned m = 0; m < 2; m++) begin
-        fits[p][m] = fits_q[p][m] && (settle_q[p][m] == '0);
+        fits[p][m] = fits_q[p][m] && (settle_q[p][m] == '0) && (started[p] == '0) &&
+            !(pending[p][m] && !pending_q[p][m]);
       end
     end
   end
 
-  // hold ahead of an express window and ahead of the close of the preemptable class in
+  // hold ahead of an express window, with the gate states delayed to match the times and ahead of the close of the preemptable class in
   // transmission, whose remainder would not end before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,7 +255,8 @@ module tsn_egress_permit #(
         logic [ByteW-1:0] remain;
         express_soon = 1'b0;
         for (int unsigned k = 0; k < 8; k++) begin
-          if (!preempt[p][k] && !gate[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p]))) begin
+          if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p])))
+          begin
             express_soon = 1'b1;
           end
         end

@@ -1,0 +1,198 @@
+Egress scheduling
+-----------------
+
+Gates are enforced at the MAC. The scheduler keeps a shadow of the frames in each TX FIFO and
+sends a start permit for the frame at the head only when that frame can start and end inside the
+window of its class. A permit is a token for one frame. The gate engine drives the gate states
+ahead of the MII by the fixed latency of the permit crossing, so a time that the scheduler reads
+refers to the moment its permit arrives at the MAC. Selection keeps strict priority between the
+eligible classes. A class is eligible when it has a queued copy, its gate is open or opens within
+1,024 ns, and its credit-based shapers allow it.
+
+Gate engine interface
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gate_open``
+     - 13 x 8
+     - gate state of each class
+   * - ``gate_left``
+     - 13 x 8 x 16
+     - time until the open gate of the class closes, in ns, saturating at 65,535
+   * - ``gate_opens``
+     - 13 x 8 x 16
+     - time until the closed gate of the class opens, in ns, saturating at 65,535
+   * - ``gate_hold``
+     - 13
+     - set-and-hold request of the port's gate control list
+   * - ``hold``
+     - 13
+     - hold request to the MAC merge sublayer
+
+Both times look across a pending list change into the admin list. A saturated ``gate_left`` is
+taken as a close beyond every frame. The top level ties ``gate_open``, ``gate_left`` and
+``gate_opens`` high and ``gate_hold`` low until the gate engine is connected. The host port has
+no gate list and its inputs stay open.
+
+Guard band
+~~~~~~~~~~
+
+A frame at the head of a TX FIFO gets its permit when its gate is open and
+
+   *A* + *L* + 8 + *M* + *S* + *R* <= *B*
+
+where every term is in byte times of the port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - *B*
+     - ``gate_left`` of the frame's class *t* in bytes, *t* + *t* / 4 at 10G and *t* / 8 at 1G,
+       each division rounded down
+   * - *A*
+     - latest start of the frame, rounded up (see "Permit timing")
+   * - *L*
+     - frame length with FCS, after the editor's tag changes and padding to 64 bytes
+   * - 8
+     - preamble and start delimiter
+   * - *M*
+     - permit margin of the port, 16 after reset (table select 2)
+   * - *S*
+     - 15 at 10G and 2 at 1G, for the six core cycles from the sampled ``gate_left`` to the permit
+       leaving the core
+   * - *R*
+     - 0 once the MAC's start threshold of the frame is written (two cells, seven beats on 1G
+       ports, or the whole frame), else 640 at 10G and 64 at 1G for the rest of the read path
+
+The rule is the same for express frames and for preemptable frames, with or without active
+preemption. A preemptable frame is counted whole, without the holds and express frames that may
+interrupt it. If these leave part of it unsent when its gate closes, the remainder is abandoned as
+described in "Frame preemption".
+
+Permit timing
+~~~~~~~~~~~~~
+
+A MAC has at most one frame in its TX FIFO without a permit and at most one unused permit. The
+next permit is sent once the MAC reports the start of the frame ahead, so it is normally issued
+while that frame is on the wire. The latest start *A* is then the remaining wire time of the
+frames in progress on the port, taken from their start events:
+
+* for either MAC, the remaining time of its own frame, gap included
+* for the express MAC, also the remaining time of the preemptable frame, limited to 148 bytes
+  while preemption is active (its next fragment boundary)
+* for the preemptable MAC, also the remaining time of the express frame
+
+An express frame that starts during a preemptable frame on a link with active preemption adds
+its own wire time and 24 bytes of resume overhead to the preemptable frame's remaining time.
+Remaining times fall by 600/256 bytes per core cycle at 10G and 60/256 at 1G, slightly slower
+than the wire, so they are never underestimated. A start event reaches the core after the start
+itself, which errs on the same side. The check is pipelined over three cycles, and its result is
+used three cycles after the head frame changed or a start event arrived.
+
+Wire estimate
+~~~~~~~~~~~~~
+
+Selection keeps one wire estimate per MAC, in core cycles until the MAC is idle. A frame is
+selected for a MAC when that MAC has no frame waiting for a permit and its estimate is within 512
+cycles. An express frame adds its wire time to both estimates. A preemptable frame adds its wire
+time to the preemptable estimate and, while preemption is active, only one 148-byte fragment to
+the express estimate. An express frame is therefore selected as if the preemptable frame in
+progress ended at its next fragment boundary.
+
+Hold
+~~~~
+
+``hold`` is asserted when the gate engine asserts ``gate_hold``, and while preemption is active
+on the port in two more cases:
+
+* the gate of an express class is closed and opens within the hold lead of the port
+* the remainder of the preemptable frame in progress would not end before the gate of its class
+  closes, and that close is within the hold lead
+
+The hold lead is set per port in bytes (table select 2, 160 after reset). It must cover the
+longest non-preemptable remainder of the MAC merge with its overhead, which grows with
+``add_frag_size``, and the three core cycles from the sampled time to the output. The first case
+ends when the express window opens.
+
+Credit-based shapers
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has two credit-based shapers as defined by IEEE 802.1Q, and each can be assigned to any
+class. Credit is kept in bytes with 16 fraction bits and changes every core cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Credit change
+   * - a frame of the class is on the wire
+     - add the send slope, not below the low credit
+   * - else a copy is queued or the credit is negative, and the gate is open
+     - add the idle slope, not above the high credit
+   * - else no copy is queued and the credit is positive
+     - set to zero
+   * - else (gate closed)
+     - none
+
+A frame is counted on the wire for its wire time in core cycles from its selection. The class is
+eligible while the credit is zero or positive, and a class with two shapers needs both. Slopes are
+in bytes per core cycle of 1.876 ns. The idle slope for a reserved rate of *r* bit/s is
+*r* x 1.876e-9 / 8, and the send slope is the idle slope minus the port rate (2.345 bytes per
+cycle at 10G and 0.2345 at 1G).
+
+Table port 3
+~~~~~~~~~~~~
+
+Select 0 holds the transmit counters described under "Tables". Entries of selects 1 and 2 are
+read and written whole. An index out of range gives an error response.
+
+.. list-table:: Shaper, select 1, index = port x 2 + shaper
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+   * - 0
+     - enable
+     - 0
+   * - 3:1
+     - class
+     - 0
+   * - 23:4
+     - idle slope, unsigned, 16 fraction bits
+     - 0
+   * - 43:24
+     - send slope, two's complement, 16 fraction bits
+     - 0
+   * - 59:44
+     - high credit in bytes, unsigned
+     - 0
+   * - 75:60
+     - low credit in bytes, two's complement
+     - 0
+   * - 127:94
+     - credit, two's complement, 16 fraction bits (read only)
+     - 0
+
+.. list-table:: Port timing, select 2, index = port
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+   * - 7:0
+     - permit margin *M* in bytes
+     - 16
+   * - 25:16
+     - hold lead in bytes
+     - 160
+
+A disabled shaper keeps its credit at zero. The configuration is held in flip-flops without
+SECDED.

@@ -1,0 +1,749 @@
+module tb_sched;
+
+  import tsn_pkg::*;
+
+  localparam cfg_t Cfg = CfgFull;
+  localparam int NP = num_ports(Cfg);
+  localparam int NQ = num_queues(Cfg);
+  localparam int NumXg = Cfg.num_xg;
+  localparam real CycleNs = 1.876;
+  localparam int WatchdogCycles = 3_000_000;
+  localparam int FastPort = 0;
+  localparam int SlowPort = NumXg;
+
+  // values the specification gives for the guard band and the hold
+  localparam int HeadBytes = 8;
+  localparam int MarginReset = 16;
+  localparam int LeadReset = 160;
+  localparam int StageFast = 15;
+  localparam int StageSlow = 2;
+  localparam int SlackFast = 640;
+  localparam int SlackSlow = 64;
+  localparam int FragBytes = 148;
+
+  int errors;
+  int cycle;
+
+  task automatic fail(input string msg);
+    $display("FAIL %s at cycle %0d", msg, cycle);
+    errors++;
+    if (errors > 20) $finish;
+  endtask
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #938 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // design under test
+  logic [NP-1:0][7:0] gate;
+  logic [NP-1:0][7:0][15:0] gate_left;
+  logic [NP-1:0][7:0][15:0] gate_opens;
+  logic [NP-1:0] gate_hold;
+  logic [NP-1:0][7:0] preempt;
+  logic [NP-1:0] active;
+  logic [NP-1:0][7:0] margin;
+  logic [NP-1:0][9:0] hold_lead;
+  logic [NP-1:0][1:0] pending;
+  logic [NP-1:0][1:0][ClassW-1:0] pending_class;
+  logic [NP-1:0][1:0][FrameLenW-1:0] pending_length;
+  logic [NP-1:0][1:0] pending_ready;
+  logic [NP-1:0][1:0] started;
+  logic [NP-1:0][1:0] granted;
+  logic [NP-1:0][1:0] fits;
+  logic [NP-1:0][7:0] opens_soon;
+  logic [NP-1:0] hold;
+  logic [NQ-1:0] nonempty;
+  logic [NP-1:0][1:0] shaper_enable;
+  logic [NP-1:0][1:0][ClassW-1:0] shaper_class;
+  logic [NP-1:0][1:0][19:0] idle_slope;
+  logic [NP-1:0][1:0][19:0] send_slope;
+  logic [NP-1:0][1:0][15:0] hi_credit;
+  logic [NP-1:0][1:0][15:0] lo_credit;
+  logic [NP-1:0][1:0][33:0] credit;
+  logic [NP-1:0][7:0] shaper_ok;
+  logic sent_valid;
+  logic [PortW-1:0] sent_port;
+  logic [ClassW-1:0] sent_class;
+  logic [15:0] sent_wire;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+
+  tsn_egress_permit #(
+      .Cfg(Cfg)
+  ) u_permit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gate          (gate),
+      .gate_left     (gate_left),
+      .gate_opens    (gate_opens),
+      .gate_hold     (gate_hold),
+      .preempt       (preempt),
+      .active        (active),
+      .margin        (margin),
+      .hold_lead     (hold_lead),
+      .pending       (pending),
+      .pending_class (pending_class),
+      .pending_length(pending_length),
+      .pending_ready (pending_ready),
+      .started       (started),
+      .granted       (granted),
+      .fits          (fits),
+      .opens_soon    (opens_soon),
+      .hold          (hold)
+  );
+
+  tsn_egress_shaper #(
+      .Cfg(Cfg)
+  ) u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .nonempty    (nonempty),
+      .gate        (gate),
+      .enable      (shaper_enable),
+      .shaped_class(shaper_class),
+      .idle_slope  (idle_slope),
+      .send_slope  (send_slope),
+      .hi_credit   (hi_credit),
+      .lo_credit   (lo_credit),
+      .sent_valid  (sent_valid),
+      .sent_port   (sent_port),
+      .sent_class  (sent_class),
+      .sent_wire   (sent_wire),
+      .credit      (credit),
+      .shaper_ok   (shaper_ok)
+  );
+
+  tsn_egress_sched_cfg #(
+      .Cfg(Cfg)
+  ) u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp),
+      .shaper_enable(shaper_enable),
+      .shaper_class (shaper_class),
+      .idle_slope   (idle_slope),
+      .send_slope   (send_slope),
+      .hi_credit    (hi_credit),
+      .lo_credit    (lo_credit),
+      .credit       (credit),
+      .margin       (margin),
+      .hold_lead    (hold_lead)
+  );
+
+  // gate windows in ns of testbench time, one per class; manual leaves the gate inputs alone
+  real open_ns [NP][8];
+  real close_ns[NP][8];
+  bit  manual;
+
+  function automatic real now_ns();
+    return real'(cycle) * CycleNs;
+  endfunction
+
+  function automatic logic [15:0] clip_ns(input real ns);
+    if (ns >= 65535.0) return 16'hFFFF;
+    if (ns <= 0.0) return 16'h0;
+    return 16'($floor(ns));
+  endfunction
+
+  always @(negedge clk) begin
+    if (!manual) begin
+      for (int p = 0; p < NP; p++) begin
+        for (int k = 0; k < 8; k++) begin
+          real t;
+          t = now_ns();
+          gate[p][k] = (t >= open_ns[p][k]) && (t < close_ns[p][k]);
+          gate_left[p][k] = gate[p][k] ? clip_ns(close_ns[p][k] - t) : 16'h0;
+          gate_opens[p][k] = (t < open_ns[p][k]) ?
+              clip_ns(open_ns[p][k] - t) : (gate[p][k] ? 16'h0 : 16'hFFFF);
+        end
+      end
+    end
+  end
+
+  function automatic bit fast_port(input int p);
+    return p < NumXg;
+  endfunction
+
+  // byte times on the wire_cycles per ns
+  function automatic real byte_rate(input int p);
+    return fast_port(p) ? 1.25 : 0.125;
+  endfunction
+
+  class test_set;
+
+    task automatic step(input int n = 1);
+      repeat (n) @(negedge clk);
+      #2;
+    endtask
+
+    task automatic tbl_access(input bit write, input int table_sel, input int index,
+                              input logic [127:0] wdata, output logic [127:0] rdata);
+      @(negedge clk);
+      #2;
+      tbl_req = '0;
+      tbl_req.valid = 1'b1;
+      tbl_req.write = write;
+      tbl_req.table_sel = 4'(table_sel);
+      tbl_req.index = 16'(index);
+      tbl_req.wdata = wdata;
+      @(negedge clk);
+      #2;
+      tbl_req = '0;
+      if (!tbl_rsp.valid || tbl_rsp.error)
+        fail($sformatf("table access %0d/%0d", table_sel, index));
+      rdata = tbl_rsp.rdata;
+    endtask
+
+    task automatic set_port(input int p, input int margin_bytes, input int lead_bytes);
+      logic [127:0] d;
+      d = '0;
+      d[7:0] = 8'(margin_bytes);
+      d[25:16] = 10'(lead_bytes);
+      tbl_access(1, 2, p, d, d);
+    endtask
+
+    task automatic set_shaper(input int p, input int s, input bit en, input int k, input int idle,
+                              input int send, input int hi, input int lo);
+      logic [127:0] d;
+      d = '0;
+      d[0] = en;
+      d[3:1] = 3'(k);
+      d[23:4] = 20'(idle);
+      d[43:24] = 20'(send);
+      d[59:44] = 16'(hi);
+      d[75:60] = 16'(lo);
+      tbl_access(1, 1, 2 * p + s, d, d);
+    endtask
+
+    task automatic read_credit(input int p, input int s, output real bytes);
+      logic [127:0] d;
+      logic signed [33:0] c;
+      tbl_access(0, 1, 2 * p + s, '0, d);
+      c = d[127:94];
+      bytes = real'(c) / 65536.0;
+    endtask
+
+    task automatic quiet();
+      manual = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        for (int k = 0; k < 8; k++) begin
+          open_ns[p][k]  = 0.0;
+          close_ns[p][k] = 1.0e12;
+        end
+      end
+      pending = '0;
+      pending_ready = '1;
+      started = '0;
+      granted = '0;
+      active = '0;
+      preempt = '0;
+      gate_hold = '0;
+      step(1);
+    endtask
+
+    function automatic int need_bytes(input int p, input int len, input int margin_bytes,
+                                      input bit ready);
+      int n;
+      n = len + HeadBytes + margin_bytes + (fast_port(p) ? StageFast : StageSlow);
+      if (!ready) n += fast_port(p) ? SlackFast : SlackSlow;
+      return n;
+    endfunction
+
+    // smallest time left, in whole ns, whose byte time covers n bytes
+    function automatic int ns_for(input int p, input int n);
+      if (fast_port(p)) return (4 * n + 4) / 5;
+      return 8 * n;
+    endfunction
+
+    // a head frame is offered with a fixed time left; fits must settle to the expected value
+    task automatic offer(input int p, input int m, input int k, input int len, input bit ready,
+                         input int left, input bit expect_fit, input string what);
+      int seen;
+      manual = 1'b1;
+      gate[p] = '1;
+      gate_left[p][k] = 16'(left);
+      pending[p][m] = 1'b1;
+      pending_class[p][m] = 3'(k);
+      pending_length[p][m] = 11'(len);
+      pending_ready[p][m] = ready;
+      step(10);
+      seen = 0;
+      for (int i = 0; i < 20; i++) begin
+        seen += fits[p][m];
+        step(1);
+      end
+      if (expect_fit && seen != 20) fail($sformatf("%s: no permit with %0d ns left", what, left));
+      if (!expect_fit && seen != 0) fail($sformatf("%s: permit with %0d ns left", what, left));
+      pending[p][m] = 1'b0;
+      step(4);
+    endtask
+
+    // just fits and just misses, at 10G and 1G, with and without the first cells written
+    task automatic test_guard_band();
+      int lengths[4] = '{64, 65, 1000, 1522};
+      quiet();
+      set_port(SlowPort, 40, LeadReset);
+      foreach (lengths[i]) begin
+        for (int r = 0; r < 2; r++) begin
+          int n;
+          int left;
+          n = need_bytes(FastPort, lengths[i], MarginReset, r == 1);
+          left = ns_for(FastPort, n);
+          offer(FastPort, 0, 7, lengths[i], r == 1, left, 1, $sformatf("10G %0d fits", lengths[i]));
+          offer(FastPort, 0, 7, lengths[i], r == 1, left - 1, 0, $sformatf(
+                "10G %0d misses", lengths[i]));
+          n = need_bytes(SlowPort, lengths[i], 40, r == 1);
+          left = ns_for(SlowPort, n);
+          offer(SlowPort, 1, 3, lengths[i], r == 1, left, 1, $sformatf("1G %0d fits", lengths[i]));
+          offer(SlowPort, 1, 3, lengths[i], r == 1, left - 1, 0, $sformatf(
+                "1G %0d misses", lengths[i]));
+        end
+      end
+      set_port(SlowPort, MarginReset, LeadReset);
+      $display("guard band: %0d boundary cases checked", 32);
+    endtask
+
+    // an express frame waits only for the next fragment boundary of a preemptable frame
+    task automatic test_express_estimate();
+      int n;
+      int left;
+      for (int a = 0; a < 2; a++) begin
+        quiet();
+        active[FastPort] = 1'(a);
+        preempt[FastPort][1] = 1'b1;
+        pending[FastPort][1] = 1'b1;
+        pending_class[FastPort][1] = 3'd1;
+        pending_length[FastPort][1] = 11'd1522;
+        step(8);
+        if (!fits[FastPort][1]) fail("long preemptable frame without permit");
+        granted[FastPort][1] = 1'b1;
+        step(1);
+        granted[FastPort][1] = 1'b0;
+        pending[FastPort][1] = 1'b0;
+        step(2);
+        started[FastPort][1] = 1'b1;
+        step(1);
+        started[FastPort][1] = 1'b0;
+        n = FragBytes + need_bytes(FastPort, 64, MarginReset, 1);
+        left = ns_for(FastPort, n);
+        offer(FastPort, 0, 7, 64, 1, left, a == 1,
+              a == 1 ? "express behind fragment" : "express behind whole frame");
+      end
+      quiet();
+      $display("express estimate: fragment bound checked with and without active preemption");
+    endtask
+
+    // hold rises a lead ahead of an express window and falls once it is open
+    task automatic test_hold();
+      int leads[2] = '{LeadReset, 400};
+      int ports[2] = '{FastPort, SlowPort};
+      foreach (ports[i]) begin
+        foreach (leads[j]) begin
+          int  p;
+          real lead_ns;
+          real rise;
+          p = ports[i];
+          quiet();
+          set_port(p, MarginReset, leads[j]);
+          lead_ns = real'(leads[j]) / byte_rate(p);
+          preempt[p] = 8'h7F;
+          active[p] = 1'b1;
+          open_ns[p][7] = now_ns() + lead_ns + 2000.0;
+          close_ns[p][7] = open_ns[p][7] + 500.0;
+          rise = -1.0;
+          while (now_ns() < open_ns[p][7] + 50.0) begin
+            step(1);
+            if (hold[p] && rise < 0.0) rise = open_ns[p][7] - now_ns();
+          end
+          // three core cycles of pipeline after the time is seen
+          if (rise > lead_ns + (fast_port(
+                  p
+              ) ? 1.0 : 9.0) || rise < lead_ns - 4.0 * CycleNs - 2.0) begin
+            fail($sformatf(
+                 "hold port %0d lead %0d rose %.1f ns ahead, expected %.1f",
+                 p,
+                 leads[j],
+                 rise,
+                 lead_ns
+                 ));
+          end
+          if (hold[p]) fail("hold still asserted in the express window");
+          // no hold without active preemption
+          active[p] = 1'b0;
+          open_ns[p][7] = now_ns() + 1000.0;
+          close_ns[p][7] = open_ns[p][7] + 500.0;
+          while (now_ns() < open_ns[p][7] + 50.0) begin
+            step(1);
+            if (hold[p]) fail("hold without active preemption");
+          end
+          $display("hold port %0d lead %0d bytes: asserted %.1f ns ahead of the window", p,
+                   leads[j], rise);
+        end
+        set_port(ports[i], MarginReset, LeadReset);
+      end
+
+      // the gate engine's request passes straight through
+      quiet();
+      gate_hold[SlowPort] = 1'b1;
+      step(2);
+      if (!hold[SlowPort]) fail("set-and-hold request not passed");
+      gate_hold[SlowPort] = 1'b0;
+      step(2);
+      if (hold[SlowPort]) fail("set-and-hold release not passed");
+      $display("hold: set-and-hold request passed through");
+    endtask
+
+    // hold before the preemptable class in transmission closes, only if its remainder would cross
+    task automatic test_hold_close();
+      for (int c = 0; c < 2; c++) begin
+        real close;
+        bit  seen;
+        quiet();
+        preempt[FastPort] = 8'h0F;
+        active[FastPort] = 1'b1;
+        close = now_ns() + 1600.0;
+        close_ns[FastPort][2] = close;
+        pending[FastPort][1] = 1'b1;
+        pending_class[FastPort][1] = 3'd2;
+        pending_length[FastPort][1] = (c == 0) ? 11'd1500 : 11'd200;
+        step(8);
+        if (!fits[FastPort][1]) fail("preemptable frame without permit");
+        granted[FastPort][1] = 1'b1;
+        step(1);
+        granted[FastPort][1] = 1'b0;
+        pending[FastPort][1] = 1'b0;
+        started[FastPort][1] = 1'b1;
+        step(1);
+        started[FastPort][1] = 1'b0;
+        // an express frame pushes the long one past its close
+        if (c == 0) begin
+          pending[FastPort][0] = 1'b1;
+          pending_class[FastPort][0] = 3'd7;
+          pending_length[FastPort][0] = 11'd1000;
+          step(8);
+          if (!fits[FastPort][0]) fail("express frame without permit");
+          granted[FastPort][0] = 1'b1;
+          step(1);
+          granted[FastPort][0] = 1'b0;
+          pending[FastPort][0] = 1'b0;
+          started[FastPort][0] = 1'b1;
+          step(1);
+          started[FastPort][0] = 1'b0;
+        end
+        seen = 0;
+        while (now_ns() < close) begin
+          step(1);
+          if (hold[FastPort]) begin
+            real left_bytes;
+            left_bytes = (close - now_ns()) * 1.25;
+            if (!seen && left_bytes > real'(LeadReset) + 10.0) begin
+              fail($sformatf("close hold %.1f bytes ahead", left_bytes));
+            end
+            seen = 1;
+          end
+        end
+        if (c == 0 && !seen) fail("no hold ahead of the close of a pushed back preemptable frame");
+        if (c == 1 && seen) fail("hold ahead of the close for a frame that ends before it");
+      end
+      quiet();
+      $display("hold before close: pushed back remainder held, short frame left alone");
+    endtask
+
+    // random windows for two classes on one MAC: every frame that starts must end in its window
+    task automatic test_windows(input int p);
+      int frames;
+      int shortest;
+      real mac_free;
+      real period_start;
+      int outstanding;
+      int start_delay[$];
+      int start_len[$];
+      int start_class[$];
+      int wait_cycles;
+      int start_due;
+      quiet();
+      frames = 0;
+      shortest = 100000;
+      mac_free = 0.0;
+      outstanding = 0;
+      start_due = -1;
+      period_start = now_ns();
+      for (int w = 0; w < 20; w++) begin
+        real split;
+        real period;
+        period = fast_port(p) ? 4000.0 : 20000.0;
+        split = period * (0.1 + 0.8 * real'($urandom_range(1000)) / 1000.0);
+        open_ns[p][7] = period_start;
+        close_ns[p][7] = period_start + split;
+        open_ns[p][6] = period_start + split;
+        close_ns[p][6] = period_start + period;
+        while (now_ns() < period_start + period) begin
+          // a new head frame, read slowly now and then
+          if (!pending[p][0] && start_due < 0 && outstanding == 0) begin
+            pending[p][0] = 1'b1;
+            pending_class[p][0] = 3'($urandom_range(7, 6));
+            pending_length[p][0] = 11'($urandom_range(1522, 64));
+            pending_ready[p][0] = ($urandom_range(3) != 0);
+            wait_cycles = 0;
+          end
+          #1;
+          granted[p][0] = pending[p][0] && fits[p][0] && gate[p][pending_class[p][0]];
+          if (granted[p][0]) begin
+            real start;
+            real data;
+            start = now_ns() + CycleNs;
+            data  = pending_ready[p][0] ? start : start + real'($urandom_range(500));
+            if (data > start) start = data;
+            if (mac_free > start) start = mac_free;
+            if (start < open_ns[p][pending_class[p][0]] ||
+                start + real'(HeadBytes + 32'(pending_length[p][0])) / byte_rate(
+                    p
+                ) > close_ns[p][pending_class[p][0]]) begin
+              fail($sformatf(
+                   "port %0d class %0d frame of %0d bytes leaves its window",
+                   p,
+                   pending_class[p][0],
+                   pending_length[p][0]
+                   ));
+            end
+            mac_free = start + real'(HeadBytes + 12 + 32'(pending_length[p][0])) / byte_rate(p);
+            // the start event reaches the core a few cycles late
+            start_due = int'($ceil((start - now_ns()) / CycleNs)) + 4;
+            outstanding = 1;
+            frames++;
+            if (32'(pending_length[p][0]) < shortest) shortest = 32'(pending_length[p][0]);
+          end
+          step(1);
+          granted[p][0] = 1'b0;
+          started[p][0] = 1'b0;
+          if (outstanding != 0) pending[p][0] = 1'b0;
+          if (start_due == 0) begin
+            started[p][0] = 1'b1;
+            outstanding   = 0;
+          end
+          if (start_due >= 0) start_due--;
+          if (pending[p][0]) begin
+            wait_cycles++;
+            // the frame's own window has passed: the core would withdraw it
+            if (!gate[p][pending_class[p][0]] && now_ns() > close_ns[p][pending_class[p][0]] - 1.0)
+              pending[p][0] = 1'b0;
+          end
+        end
+        period_start = period_start + period;
+      end
+      step(1);
+      started = '0;
+      if (frames < 20) fail($sformatf("port %0d: only %0d frames in 20 periods", p, frames));
+      $display("windows port %0d: %0d frames started inside their windows", p, frames);
+    endtask
+
+    // credit-based shaper against a model with real arithmetic, one class saturated
+    task automatic test_shaper_rate(input int p, input int s, input int k, input real share,
+                                    input int cycles);
+      real rate;
+      real idle;
+      real sendslope;
+      real model_credit;
+      int model_busy;
+      int model_frames;
+      real model_bytes;
+      int dut_busy;
+      int dut_frames;
+      real dut_bytes;
+      int lengths[$];
+      int next_len;
+      int model_len;
+      quiet();
+      rate = byte_rate(p) * CycleNs;
+      idle = share * rate;
+      sendslope = idle - rate;
+      set_shaper(p, s, 1, k, int'(idle * 65536.0), int'(sendslope * 65536.0), 30000, -30000);
+      nonempty = '0;
+      nonempty[p*8+k] = 1'b1;
+      step(4);
+      model_credit = 0.0;
+      model_busy = 0;
+      model_frames = 0;
+      model_bytes = 0.0;
+      dut_busy = 0;
+      dut_frames = 0;
+      dut_bytes = 0.0;
+      for (int i = 0; i < 4000; i++) lengths.push_back($urandom_range(1522, 64));
+      next_len  = 0;
+      model_len = 0;
+      for (int c = 0; c < cycles; c++) begin
+        int wire_cycles;
+        // design: a frame is selected when the class is eligible and the MAC is free
+        sent_valid = 1'b0;
+        if (dut_busy == 0 && shaper_ok[p][k]) begin
+          wire_cycles = int'($ceil(real'(lengths[next_len] + 20) / rate));
+          sent_valid = 1'b1;
+          sent_port = 4'(p);
+          sent_class = 3'(k);
+          sent_wire = 16'(wire_cycles);
+          dut_busy = wire_cycles;
+          dut_bytes += real'(lengths[next_len] + 20);
+          dut_frames++;
+          next_len++;
+        end else if (dut_busy != 0) begin
+          dut_busy--;
+        end
+
+        // model: the same frames, with credit in real numbers
+        if (model_busy == 0 && model_credit >= 0.0) begin
+          wire_cycles = int'($ceil(real'(lengths[model_len] + 20) / rate));
+          model_busy  = wire_cycles;
+          model_bytes += real'(lengths[model_len] + 20);
+          model_frames++;
+          model_len++;
+        end
+        if (model_busy > 0) begin
+          model_credit += sendslope;
+          model_busy--;
+        end else begin
+          model_credit += idle;
+        end
+        step(1);
+      end
+      sent_valid = 1'b0;
+      begin
+        real dut_share;
+        real model_share;
+        real frame_share;
+        dut_share   = dut_bytes / (real'(cycles) * rate);
+        model_share = model_bytes / (real'(cycles) * rate);
+        // one maximum frame either way at the end of the run
+        frame_share = 1542.0 / (real'(cycles) * rate);
+        if (dut_bytes > model_bytes + 2.0 * 1542.0 || dut_bytes < model_bytes - 2.0 * 1542.0) begin
+          fail($sformatf("shaper port %0d share %.4f, model %.4f", p, dut_share, model_share));
+        end
+        if (model_share > share + 0.01 + frame_share || model_share < share - 0.01 - frame_share)
+        begin
+          fail($sformatf("model share %.4f against idle slope share %.4f", model_share, share));
+        end
+        $display(
+            "shaper port %0d class %0d: share %.4f, model %.4f, idle slope %.4f (%0d/%0d frames)",
+            p, k, dut_share, model_share, share, dut_frames, model_frames);
+      end
+      nonempty = '0;
+      set_shaper(p, s, 0, k, 0, 0, 0, 0);
+    endtask
+
+    // credit bounds, freeze while the gate is closed, reset once the queue empties
+    task automatic test_shaper_credit();
+      real rate;
+      real idle;
+      real c0;
+      real c1;
+      int  p;
+      p = SlowPort;
+      quiet();
+      rate = byte_rate(p) * CycleNs;
+      idle = 0.3 * rate;
+      set_shaper(p, 1, 1, 4, int'(idle * 65536.0), int'((idle - rate) * 65536.0), 500, 16'hFC18);
+      nonempty = '0;
+      nonempty[p*8+4] = 1'b1;
+      // waiting behind other traffic: credit climbs to hi credit and stops
+      step(int'(600.0 / idle) + 100);
+      read_credit(p, 1, c0);
+      if (c0 != 500.0) fail($sformatf("credit %.3f, expected hi credit 500", c0));
+      if (!shaper_ok[p][4]) fail("class not eligible with positive credit");
+      // three long frames: credit falls by the send slope and stops at lo credit
+      sent_valid = 1'b1;
+      sent_port  = 4'(p);
+      sent_class = 3'd4;
+      sent_wire  = 16'(int'($ceil(3.0 * 1542.0 / rate)));
+      step(1);
+      sent_valid = 1'b0;
+      step(int'($ceil(3.0 * 1542.0 / rate)) - 100);
+      read_credit(p, 1, c0);
+      if (c0 != -1000.0) fail($sformatf("credit %.3f, expected lo credit -1000", c0));
+      if (shaper_ok[p][4]) fail("class eligible with negative credit");
+      // gate closed: frozen
+      manual = 1'b1;
+      gate[p][4] = 1'b0;
+      step(200);
+      read_credit(p, 1, c0);
+      step(2000);
+      read_credit(p, 1, c1);
+      if (c1 != c0) fail($sformatf("credit moved from %.3f to %.3f with the gate closed", c0, c1));
+      gate[p][4] = 1'b1;
+      step(2000);
+      read_credit(p, 1, c1);
+      if (c1 < c0 + idle * 1990.0 || c1 > c0 + idle * 2020.0) begin
+        fail($sformatf("credit %.3f after reopening, expected about %.3f", c1, c0 + idle * 2006.0));
+      end
+      // queue empty with positive credit: reset
+      step(int'(1200.0 / idle));
+      nonempty[p*8+4] = 1'b0;
+      step(5);
+      read_credit(p, 1, c1);
+      if (c1 != 0.0) fail($sformatf("credit %.3f with the queue empty", c1));
+      set_shaper(p, 1, 0, 4, 0, 0, 0, 0);
+      manual = 1'b0;
+      $display("shaper credit: hi and lo bounds, freeze and reset checked");
+    endtask
+
+  endclass
+
+  initial begin
+    test_set t;
+    errors = 0;
+    cycle = 0;
+    manual = 1'b0;
+    rst_n = 1'b0;
+    gate = '1;
+    gate_left = '1;
+    gate_opens = '1;
+    gate_hold = '0;
+    preempt = '0;
+    active = '0;
+    pending = '0;
+    pending_class = '0;
+    pending_length = '0;
+    pending_ready = '1;
+    started = '0;
+    granted = '0;
+    nonempty = '0;
+    sent_valid = 1'b0;
+    sent_port = '0;
+    sent_class = '0;
+    sent_wire = '0;
+    tbl_req = '0;
+    for (int p = 0; p < NP; p++) begin
+      for (int k = 0; k < 8; k++) begin
+        open_ns[p][k]  = 0.0;
+        close_ns[p][k] = 1.0e12;
+      end
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    t = new();
+    t.test_guard_band();
+    t.test_express_estimate();
+    t.test_hold();
+    t.test_hold_close();
+    t.test_windows(FastPort);
+    t.test_windows(SlowPort);
+    t.test_shaper_rate(FastPort, 0, 5, 0.25, 300_000);
+    t.test_shaper_rate(SlowPort, 1, 2, 0.5, 400_000);
+    t.test_shaper_credit();
+    if (errors == 0) $display("PASS tb_sched");
+    else $display("FAIL tb_sched: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
