@@ -196,3 +196,31 @@ read and written whole. An index out of range gives an error response.
 
 A disabled shaper keeps its credit at zero. The configuration is held in flip-flops without
 SECDED.
+
+Results
+~~~~~~~
+
+Measured by ``make unit-sched`` with seed 1. The share is the wire time of the shaped class over
+the run, against the idle slope as a share of the port rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Design
+     - Model or limit
+   * - shaper share, 10G, idle slope 0.25
+     - 0.2506
+     - 0.2506
+   * - shaper share, 1G, idle slope 0.5
+     - 0.5041
+     - 0.5041
+   * - hold ahead of an express window, 10G, lead 160 and 400 bytes
+     - 122.6 and 314.6 ns
+     - 128 and 320 ns
+   * - hold ahead of an express window, 1G, lead 160 and 400 bytes
+     - 1,282.1 and 3,202.1 ns
+     - 1,280 and 3,200 ns
+   * - frames started in 20 random gate cycles, 10G and 1G
+     - 66 and 29, none past its close
+     - no frame past its close

@@ -64,6 +64,13 @@ Unit testbenches
        padding to 64 bytes (R-3), uncorrectable cells, a corrupted stored FCS, an upset forced into
        the shift register during a tag insertion (DR-11), strict priority, one permit per frame,
        flush on link down, read-slot order after a common open
+   * - ``unit-sched``
+     - scheduler permits, hold and shapers
+     - the guard band at every boundary for 64 to 1,522-byte frames at 10G and 1G (one ns less
+       fails), the fragment bound of the express estimate with and without active preemption, the
+       hold lead against express windows and preemptable closes, 20 random gate cycles per port in
+       which every started frame must end before its close, and two shapers against a model of the
+       credit-based shaper in real arithmetic (rate, high and low credit, freeze while closed)
    * - ``unit-csr``
      - CSR, time unit, fault aggregation
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command

@@ -243,8 +243,9 @@ module tsn_egress_permit #(
     end
   end
 
-  // hold ahead of an express window, with the gate states delayed to match the times and ahead of the close of the preemptable class in
-  // transmission, whose remainder would not end before it
+  // hold ahead of an express window, and ahead of the close of the preemptable class in
+  // transmission when its remainder would not end before it; the gate states are delayed to
+  // match the times
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= '0;
