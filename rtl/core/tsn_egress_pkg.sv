@@ -16,7 +16,7 @@ package tsn_egress_pkg;
     return c % 2;
   endfunction
 
-  // start check at the MAC; the length-aware guard band against gate_left joins here
+  // gate part of the start check, the guard band is added by tsn_egress_permit
   function automatic logic start_allowed(input logic open);
     return open;
   endfunction
