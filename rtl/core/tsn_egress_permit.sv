@@ -124,6 +124,24 @@ module tsn_egress_permit #(
   logic [NP-1:0][1:0][FrameLenW-1:0] granted_length_q;
   logic [NP-1:0][ClassW-1:0] granted_class_q;
   logic [NP-1:0][ClassW-1:0] sending_class_q;
+  logic [NP-1:0][1:0][RunW-1:0] run_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        run_d[p][m] = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
+        if (started[p][m]) begin
+          run_d[p][m] = RunW'(granted_length_q[p][m] + FrameLenW'(HeadBytes + GapBytes)) << FracW;
+        end
+        // an express frame pushes back the preemptable frame it interrupts
+        if (m == 1 && started[p][0] && active[p] && run_q[p][1] != '0) begin
+          run_d[p][m] = run_d[p][m] + (RunW'(granted_length_q[p][0] +
+                                             FrameLenW'(HeadBytes + GapBytes + ResumeBytes)) <<
+                                       FracW);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,19 +150,9 @@ module tsn_egress_permit #(
       granted_class_q <= '0;
       sending_class_q <= '0;
     end else begin
+      run_q <= run_d;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          logic [RunW-1:0] run;
-          run = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
-          if (started[p][m]) begin
-            run = RunW'(granted_length_q[p][m] + FrameLenW'(HeadBytes + GapBytes)) << FracW;
-          end
-          // an express frame pushes back the preemptable frame it interrupts
-          if (m == 1 && started[p][0] && active[p] && run_q[p][1] != '0) begin
-            run = run + (RunW'(granted_length_q[p][0] + FrameLenW'(HeadBytes + GapBytes +
-                                                                    ResumeBytes)) << FracW);
-          end
-          run_q[p][m] <= run;
           if (granted[p][m]) begin
             granted_length_q[p][m] <= pending_length[p][m];
           end
@@ -167,6 +175,37 @@ module tsn_egress_permit #(
   logic [NP-1:0][1:0][ByteW-1:0] window_q;
   logic [NP-1:0][1:0] fits_q;
 
+  logic [NP-1:0][1:0][ByteW-1:0] ahead_d;
+  logic [NP-1:0][1:0][ByteW-1:0] need_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        logic [RunW-1:0] own;
+        logic [RunW-1:0] other;
+        own   = run_q[p][m];
+        other = run_q[p][1-m];
+        if (m == 0 && active[p] && other > RunW'(FragBytes << FracW)) begin
+          other = RunW'(FragBytes << FracW);
+        end
+        if (other > own) begin
+          own = other;
+        end
+        // round the fraction up
+        ahead_d[p][m] = ByteW'(own >> FracW) + ByteW'(own[FracW-1:0] != '0);
+
+        need_d[p][m]  = ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) + ByteW'(margin[p]);
+        if (p < NumXg || p >= NL) begin
+          need_d[p][m] = need_d[p][m] + ByteW'(StageFast) +
+              (pending_ready[p][m] ? '0 : ByteW'(ReadSlackFast));
+        end else begin
+          need_d[p][m] = need_d[p][m] + ByteW'(StageSlow) +
+              (pending_ready[p][m] ? '0 : ByteW'(ReadSlackSlow));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q  <= '0;
@@ -176,34 +215,13 @@ module tsn_egress_permit #(
       window_q <= '0;
       fits_q   <= '0;
     end else begin
+      ahead_q <= ahead_d;
+      need_q  <= need_d;
+      class_q <= pending_class;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          logic [ RunW-1:0] own;
-          logic [ RunW-1:0] other;
-          logic [ByteW-1:0] need;
-          own   = run_q[p][m];
-          other = run_q[p][1-m];
-          if (m == 0 && active[p] && other > RunW'(FragBytes << FracW)) begin
-            other = RunW'(FragBytes << FracW);
-          end
-          if (other > own) begin
-            own = other;
-          end
-          // round the fraction up
-          ahead_q[p][m] <= ByteW'(own >> FracW) + ByteW'(own[FracW-1:0] != '0);
-
-          need = ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) + ByteW'(margin[p]);
-          if (p < NumXg || p >= NL) begin
-            need = need + ByteW'(StageFast) + (pending_ready[p][m] ? '0 : ByteW'(ReadSlackFast));
-          end else begin
-            need = need + ByteW'(StageSlow) + (pending_ready[p][m] ? '0 : ByteW'(ReadSlackSlow));
-          end
-          need_q[p][m]   <= need;
-          class_q[p][m]  <= pending_class[p][m];
-
           total_q[p][m]  <= ahead_q[p][m] + need_q[p][m];
           window_q[p][m] <= left_q[p][class_q[p][m]];
-
           fits_q[p][m]   <= (total_q[p][m] <= window_q[p][m]);
         end
       end
@@ -246,27 +264,32 @@ module tsn_egress_permit #(
   // hold ahead of an express window, and ahead of the close of the preemptable class in
   // transmission when its remainder would not end before it; the gate states are delayed to
   // match the times
+  logic [NP-1:0] hold_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      logic express_soon;
+      logic close_soon;
+      logic [ByteW-1:0] remain;
+      express_soon = 1'b0;
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p]))) begin
+          express_soon = 1'b1;
+        end
+      end
+      remain = ByteW'(run_q[p][1] >> FracW);
+      close_soon = (run_q[p][1] != '0) &&
+          (left_q[p][sending_class_q[p]] <= ByteW'(hold_lead[p])) &&
+          (remain > left_q[p][sending_class_q[p]]);
+      hold_d[p] = gate_hold[p] || (active[p] && (express_soon || close_soon));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= '0;
     end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        logic express_soon;
-        logic close_soon;
-        logic [ByteW-1:0] remain;
-        express_soon = 1'b0;
-        for (int unsigned k = 0; k < 8; k++) begin
-          if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p])))
-          begin
-            express_soon = 1'b1;
-          end
-        end
-        remain = ByteW'(run_q[p][1] >> FracW);
-        close_soon = (run_q[p][1] != '0) &&
-            (left_q[p][sending_class_q[p]] <= ByteW'(hold_lead[p])) &&
-            (remain > left_q[p][sending_class_q[p]]);
-        hold[p] <= gate_hold[p] || (active[p] && (express_soon || close_soon));
-      end
+      hold <= hold_d;
     end
   end
 

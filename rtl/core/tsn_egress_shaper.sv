@@ -104,39 +104,61 @@ module tsn_egress_shaper #(
   // with its gate open, frozen while the gate is closed
   credit_t [NP-1:0][1:0] credit_q;
   logic [NP-1:0][1:0][WireW-1:0] busy_q;
+  logic [NP-1:0][1:0][WireW-1:0] busy_d;
+  logic [NP-1:0][1:0] queued;
+  logic [NP-1:0][1:0] open;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        logic [WireW:0] busy;
+        queued[p][s] = nonempty[p*NumClasses+32'(shaped_class[p][s])];
+        open[p][s] = gate[p][shaped_class[p][s]];
+        busy = {1'b0, busy_q[p][s]};
+        if (busy_q[p][s] != '0) begin
+          busy = busy - (WireW + 1)'(1);
+        end
+        if (event_q && (event_port_q == PortW'(p)) && (event_class_q == shaped_class[p][s])) begin
+          busy = busy + (WireW + 1)'(event_wire_q);
+        end
+        busy_d[p][s] = busy[WireW] ? '1 : busy[WireW-1:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
       busy_q   <= '0;
     end else begin
+      busy_q <= busy_d;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned s = 0; s < 2; s++) begin
-          logic [ClassW-1:0] k;
-          logic queued;
-          logic [WireW:0] busy;
-          k = shaped_class[p][s];
-          queued = nonempty[p*NumClasses+32'(k)];
-
-          busy = {1'b0, busy_q[p][s]};
-          if (busy_q[p][s] != '0) begin
-            busy = busy - (WireW + 1)'(1);
-          end
-          if (event_q && (event_port_q == PortW'(p)) && (event_class_q == k)) begin
-            busy = busy + (WireW + 1)'(event_wire_q);
-          end
-          busy_q[p][s] <= busy[WireW] ? '1 : busy[WireW-1:0];
-
           if (!enable[p][s]) begin
             credit_q[p][s] <= '0;
           end else if (busy_q[p][s] != '0) begin
             credit_q[p][s] <= (credit_q[p][s] < lo_step_q[p][s]) ? lo_q[p][s] :
                 credit_q[p][s] + send_q[p][s];
-          end else if ((queued || credit_q[p][s] < 0) && gate[p][k]) begin
+          end else if ((queued[p][s] || credit_q[p][s] < 0) && open[p][s]) begin
             credit_q[p][s] <= (credit_q[p][s] > hi_step_q[p][s]) ? hi_q[p][s] :
                 credit_q[p][s] + idle_q[p][s];
-          end else if (!queued && credit_q[p][s] > 0) begin
+          end else if (!queued[p][s] && credit_q[p][s] > 0) begin
             credit_q[p][s] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  logic [NP-1:0][7:0] ok_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned k = 0; k < 8; k++) begin
+        ok_d[p][k] = 1'b1;
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (enable[p][s] && (shaped_class[p][s] == ClassW'(k)) && (credit_q[p][s] < 0)) begin
+            ok_d[p][k] = 1'b0;
           end
         end
       end
@@ -147,18 +169,7 @@ module tsn_egress_shaper #(
     if (!rst_n) begin
       shaper_ok <= '1;
     end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned k = 0; k < 8; k++) begin
-          logic ok;
-          ok = 1'b1;
-          for (int unsigned s = 0; s < 2; s++) begin
-            if (enable[p][s] && (shaped_class[p][s] == ClassW'(k)) && (credit_q[p][s] < 0)) begin
-              ok = 1'b0;
-            end
-          end
-          shaper_ok[p][k] <= ok;
-        end
-      end
+      shaper_ok <= ok_d;
     end
   end
 
