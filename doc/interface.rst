@@ -506,3 +506,4 @@ Ordering where requests meet
 .. include:: tables.rst
 .. include:: psfp.rst
 .. include:: safety.rst
+.. include:: egress.rst
