@@ -87,7 +87,7 @@ test: top unit
 
 # planted faults against the unit tests that pass
 MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \
-	unit-frer
+	unit-frer unit-sched
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)
