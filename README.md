@@ -38,7 +38,8 @@ checked again on the way out.
 | Transmit FIFO flush on link loss and transmit reset | built |
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
 | Frame preemption (802.3br/802.1Qbu) | not built |
-| Gate control lists (802.1Qbv), credit-based shapers | not built |
+| Length-aware start permits with hold, two credit-based shapers per port | built |
+| Gate control lists (802.1Qbv) | not built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built; R-TAG insertion at egress is not built |
 | Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
@@ -106,7 +107,7 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption, gate control lists, shapers | not built; the MAC merge sublayer carries express frames only, gates are open and permits ignore gate times. The MAC merge link is specified and model-checked (`make model`) |
+| Preemption, gate control lists | not built; the MAC merge sublayer carries express frames only and the gates are tied open, so the permit's guard band and the hold output are exercised by `unit-sched` only. The MAC merge link is specified and model-checked (`make model`) |
 | Host port adapters | not built; the host port accepts and offers nothing |
 | FRER at egress | recovery, sequence generation and replication lists are built, but the egress editor does not insert an R-TAG, so a generated sequence number never reaches the wire; the top-level FRER tests against the reference model are not in the suite yet |
 | Per-stream policing | the internal priority value of a stream gate travels in the descriptor but forwarding does not apply it; the stream gates are tied open because the gate list engine is not built; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
