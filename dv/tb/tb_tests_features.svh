@@ -1,3 +1,5 @@
+`include "tb_tests_faults.svh"
+
 task automatic run_feature_test(string name);
   bit handled = 1'b0;
   run_preempt_test(name, handled);
@@ -7,5 +9,6 @@ task automatic run_feature_test(string name);
   if (!handled) run_frer_test(name, handled);
   if (!handled) run_safety_test(name, handled);
   if (!handled) run_host_test(name, handled);
+  if (!handled) run_faults_test(name, handled);
   if (!handled) run_rate_test(name);
 endtask

@@ -1,0 +1,304 @@
+// single-bit upsets in stored words under traffic
+
+localparam int UpsetBound = 64;
+localparam int UpsetScrubSelect = 5;
+
+typedef struct {
+  fault_rec_t rec;
+  longint event_cycle;
+  bit claimed;
+} upset_record_t;
+
+upset_record_t upset_records[$];
+bit [NumFaultClasses-1:0] upset_lines[longint];
+bit upset_watch;
+
+function automatic bit path_has(string path, string part);
+  for (int i = 0; i + part.len() <= path.len(); i++)
+    if (path.substr(i, i + part.len() - 1) == part) return 1;
+  return 0;
+endfunction
+
+// the unit that reports a fault in the storage at path
+function automatic int upset_unit(string path);
+  if (path_has(path, ".u_csr.")) return UnitCsr;
+  if (path_has(path, ".u_ingress_arb.")) return UnitArb;
+  if (path_has(path, ".u_stream_id.")) return UnitStreamId;
+  if (path_has(path, ".u_psfp.")) return UnitPsfp;
+  if (path_has(path, ".u_fwd.")) return UnitFwd;
+  if (path_has(path, ".u_bufmgr.")) return UnitBufmgr;
+  if (path_has(path, ".u_frer.")) return UnitFrer;
+  if (path_has(path, ".u_egress_sched.")) return UnitSched;
+  if (path_has(path, ".u_egress_editor.")) return UnitEditor;
+  if (path_has(path, ".u_time.")) return UnitTime;
+  if (path_has(path, ".u_safety.")) return UnitSafety;
+  return -1;
+endfunction
+
+function automatic longint ptp_ns(bit [PtpW-1:0] stamp);
+  return longint'(stamp[PtpW-1:32]) * 64'd1_000_000_000 + longint'(stamp[31:0]);
+endfunction
+
+// Records and class lines are sampled on the falling edge. With every acknowledge held high a
+// line is high for exactly the cycle after each event of its class.
+task automatic upset_monitor();
+  fork
+    forever begin
+      @(posedge clk_core);
+      #1;
+      tb_upset_pkg::cycle = core_cycles;
+    end
+    forever begin
+      @(negedge clk_core);
+      if (upset_watch) begin
+        if (fault_line != 0) upset_lines[core_cycles] = fault_line;
+        if (fault_rec_valid) begin
+          upset_record_t r;
+          r.rec = fault_rec;
+          r.event_cycle = -1;
+          r.claimed = 0;
+          upset_records.push_back(r);
+        end
+      end
+    end
+  join_none
+endtask
+
+// The time unit advances 1.875 ns per core cycle with its reset increment, so the record time
+// gives the event cycle once one record has been tied to its line. The first few lines of the
+// first record's class are tried as the anchor, and the time is rounded to within one cycle.
+function automatic int upset_place(longint anchor_cycle, bit apply);
+  longint anchor_ns = ptp_ns(upset_records[0].rec.time_stamp);
+  int unmatched = 0;
+  foreach (upset_records[i]) begin
+    longint delta = ptp_ns(upset_records[i].rec.time_stamp) - anchor_ns;
+    longint c = anchor_cycle + (delta * 16 + 15) / 30;
+    int cls = upset_records[i].rec.fault_class;
+    longint placed = -1;
+    for (longint d = 0; d <= 2 && placed < 0; d++) begin
+      if (upset_lines.exists(c + d) && upset_lines[c+d][cls]) placed = c + d;
+      else if (upset_lines.exists(c - d) && upset_lines[c-d][cls]) placed = c - d;
+    end
+    if (placed < 0) begin
+      unmatched++;
+      placed = c;
+    end
+    if (apply) upset_records[i].event_cycle = placed;
+  end
+  return unmatched;
+endfunction
+
+task automatic upset_event_cycles(output int unmatched);
+  longint best = -1;
+  int tried = 0;
+  unmatched = upset_records.size();
+  if (upset_records.size() == 0) return;
+  foreach (upset_lines[c])
+    if (upset_lines[c][upset_records[0].rec.fault_class] && tried < 8) begin
+      int n = upset_place(c, 0);
+      tried++;
+      if (best < 0 || n < unmatched) begin
+        best = c;
+        unmatched = n;
+      end
+    end
+  if (best < 0) begin
+    sb.fail("no class line for the first fault record");
+    return;
+  end
+  unmatched = upset_place(best, 1);
+endtask
+
+function automatic string upset_seen(int unit, longint used);
+  string s = "";
+  int n = 0;
+  foreach (upset_records[i]) begin
+    upset_record_t r = upset_records[i];
+    if (r.event_cycle < used - 16 || r.event_cycle > used + 4 * UpsetBound) continue;
+    if (r.rec.fault_class != FaultCorrected && r.rec.fault_class != FaultUncorrectable) continue;
+    if (n < 4)
+      s = {s, $sformatf(" [class %0d unit %0d index 0x%04h at %0d]", r.rec.fault_class,
+                        r.rec.unit, r.rec.index, r.event_cycle - used)};
+    n++;
+  end
+  if (n == 0) s = " no corrected or uncorrectable record";
+  else if (n > 4) s = {s, $sformatf(" and %0d more", n - 4)};
+  for (longint c = used; c <= used + UpsetBound; c++)
+    if (upset_lines.exists(c) && (upset_lines[c][FaultCorrected] || upset_lines[c][FaultUncorrectable])) begin
+      s = {s, $sformatf(", corrected or uncorrectable line at %0d", c - used)};
+      break;
+    end
+  return s;
+endfunction
+
+task automatic test_fault_campaign();
+  int count;
+  int gap;
+  int mask = (1 << NumLine) - 1;
+  int targets;
+  int injected = 0;
+  int used = 0, corrected = 0, uncorrectable = 0, missed = 0, overwritten = 0, never_read = 0;
+  int index_other = 0, unmatched = 0;
+  int escaped;
+  int lost;
+  int first[int];
+  int pending[longint];
+  int by_unit[int][$];
+  int missed_at[string];
+  int order[$];
+  real percent;
+  entry_t e;
+  longint start_cycle;
+
+  if (!$value$plusargs("upsets=%d", count)) count = 10_000;
+  if (!$value$plusargs("upset_gap=%d", gap)) gap = 32;
+  max_cycles = core_cycles + longint'(count) * gap + 1_500_000;
+
+  targets = tb_upset_pkg::target_path.size();
+  $display("%0d storage instances take upsets", targets);
+  for (int t = 0; t < targets; t++) begin
+    if (upset_unit(tb_upset_pkg::target_path[t]) < 0)
+      sb.fail($sformatf("no fault source known for %s", tb_upset_pkg::target_path[t]));
+    if (verbose > 0)
+      $display("  %s: %0d words of %0d bits", tb_upset_pkg::target_path[t],
+               tb_upset_pkg::target_depth[t], tb_upset_pkg::target_width[t]);
+  end
+
+  // setup, traffic and the scrubber
+  core_setup();
+  learn_stations(4, mask);
+  e = '0;
+  e[0] = 1'b1;
+  e[31:16] = 16'd64;
+  tbl_write(TblSafety, UpsetScrubSelect, 0, e);
+  @(negedge clk_core);
+  fault_ack = '1;
+  repeat (8) @(posedge clk_core);
+  upset_monitor();
+  @(negedge clk_core);
+  upset_watch = 1;
+  start_cycle = core_cycles;
+  escaped = sb.errors;
+  stop_traffic = 0;
+  traffic(mask, $realtime + 1.0e12);
+  wait_ns(5_000);
+
+  // one upset every gap cycles, each on a word that holds no other
+  while (injected < count) begin
+    int t = rand_below(targets);
+    int word = rand_below(tb_upset_pkg::target_depth[t]);
+    longint key = (longint'(t) << 32) | longint'(word);
+    tb_upset_pkg::upset_t u;
+    if (tb_upset_pkg::request[t] >= 0) begin
+      @(posedge clk_core);
+      continue;
+    end
+    if (pending.exists(key)) begin
+      if (tb_upset_pkg::upsets[pending[key]].state != tb_upset_pkg::UpsetArmed) pending.delete(key);
+      continue;
+    end
+    u.target = t;
+    u.word = word;
+    u.bit_index = rand_below(tb_upset_pkg::target_width[t]);
+    u.expected_index = -1;
+    u.injected = -1;
+    u.used = -1;
+    u.state = tb_upset_pkg::UpsetQueued;
+    tb_upset_pkg::upsets.push_back(u);
+    pending[key] = tb_upset_pkg::upsets.size() - 1;
+    tb_upset_pkg::request[t] = tb_upset_pkg::upsets.size() - 1;
+    injected++;
+    repeat (gap) @(posedge clk_core);
+  end
+
+  // a scrub pass for the words that traffic did not read
+  repeat (120_000) @(posedge clk_core);
+  stop_traffic = 1;
+  wait (traffic_running == 0);
+  drain(100_000);
+  wait_ns(2_000);
+  upset_watch = 0;
+  escaped = sb.errors - escaped;
+  lost = tsn_dpi_pending_all();
+
+  // event cycles of the records, grouped by unit
+  upset_event_cycles(unmatched);
+  foreach (upset_records[i]) by_unit[upset_records[i].rec.unit].push_back(i);
+
+  // judge each upset at its next use, in order of use
+  foreach (tb_upset_pkg::upsets[i]) begin
+    if (tb_upset_pkg::upsets[i].state == tb_upset_pkg::UpsetOverwritten) overwritten++;
+    else if (tb_upset_pkg::upsets[i].state != tb_upset_pkg::UpsetUsed) never_read++;
+    else order.push_back(i);
+  end
+  order.sort() with (tb_upset_pkg::upsets[item].used);
+  foreach (order[j]) begin
+    tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[order[j]];
+    string path = tb_upset_pkg::target_path[u.target];
+    int unit = upset_unit(path);
+    int found = -1;
+    used++;
+    if (!first.exists(unit)) first[unit] = 0;
+    while (first[unit] < by_unit[unit].size() &&
+           upset_records[by_unit[unit][first[unit]]].event_cycle < u.used - UpsetBound)
+      first[unit]++;
+    for (int k = first[unit]; k < by_unit[unit].size(); k++) begin
+      upset_record_t r = upset_records[by_unit[unit][k]];
+      if (r.event_cycle > u.used + UpsetBound) break;
+      if (r.claimed || r.event_cycle < u.used) continue;
+      if (r.rec.fault_class != FaultCorrected && r.rec.fault_class != FaultUncorrectable) continue;
+      if (found < 0 || (r.rec.index == 16'(u.expected_index) &&
+                        upset_records[found].rec.index != 16'(u.expected_index)))
+        found = by_unit[unit][k];
+    end
+    if (found >= 0) begin
+      upset_records[found].claimed = 1;
+      if (upset_records[found].rec.fault_class == FaultCorrected) corrected++;
+      else uncorrectable++;
+      if (upset_records[found].rec.index != 16'(u.expected_index)) index_other++;
+    end else begin
+      missed++;
+      if (missed_at.exists(path)) missed_at[path]++;
+      else missed_at[path] = 1;
+      if (missed <= 50)
+        $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
+                 path, u.word, u.bit_index, u.injected, u.used,
+                 real'(u.used) * CorePs / 1000.0, upset_seen(unit, u.used));
+    end
+  end
+  foreach (missed_at[p]) $display("  misses in %s: %0d", p, missed_at[p]);
+
+  // result
+  percent = used > 0 ? 100.0 * real'(corrected + uncorrectable) / real'(used) : 0.0;
+  $display("fault campaign, seed %0d, cycles %0d to %0d", seed, start_cycle, core_cycles);
+  $display("  %-26s %8d", "upsets injected", injected);
+  $display("  %-26s %8d", "used", used);
+  $display("  %-26s %8d", "corrected", corrected);
+  $display("  %-26s %8d", "reported uncorrectable", uncorrectable);
+  $display("  %-26s %8d", "missed", missed);
+  $display("  %-26s %8d", "not used", overwritten + never_read);
+  $display("  %-26s %8d", "escaped frames", escaped);
+  $display("  %-26s %8.2f %%", "handled in bound", percent);
+  $display("not used: %0d overwritten before a read, %0d never read; %0d records with another index; %0d lost frames; %0d of %0d records without their class line",
+           overwritten, never_read, index_other, lost, unmatched, upset_records.size());
+  safety_status(e);
+  if (e[15:0] != 0) $display("%0d fault records were lost to a full record FIFO", e[15:0]);
+
+  if (unmatched != 0)
+    sb.fail($sformatf("%0d fault records have no class line in their event cycle", unmatched));
+  if (used == 0) sb.fail("no upset was used");
+  if (percent < 99.0)
+    sb.fail($sformatf("%0.2f %% of used upsets corrected or reported within %0d cycles, below 99 %%",
+                      percent, UpsetBound));
+  if (escaped != 0) sb.fail($sformatf("%0d frames escaped", escaped));
+  final_checks();
+  finish($sformatf(", %0d upsets, %0d used, %0.2f %% handled in bound", injected, used, percent));
+endtask
+
+task automatic run_faults_test(string name, output bit handled);
+  handled = 1'b1;
+  case (name)
+    "fault_campaign": test_fault_campaign();
+    default: handled = 1'b0;
+  endcase
+endtask
