@@ -80,6 +80,14 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 
 top: $(addprefix top-,$(TOP_TESTS))
 
+# The upset campaign simulates about a millisecond under traffic on every port, longer than the
+# suite's time limit allows, so it has its own target and is not in TOP_TESTS.
+UPSETS ?= 10000
+
+top-fault_campaign: $(TOP_BIN)
+	TEST_TIMEOUT=5400 $(RUN) top-fault_campaign $(BUILD)/top/fault_campaign.log $(TOP_BIN) \
+		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) +out=$(BUILD)/top/fault_campaign
+
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) +out=$(BUILD)/top/$*
 

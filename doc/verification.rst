@@ -178,6 +178,38 @@ on the full build.
    * - ``top-timestamp_sweep``
      - egress timestamps against the SFD times seen by the monitors
 
+Single-bit upset campaign
+-------------------------
+
+``make top-fault_campaign`` measures the fault handling target. A checker is bound into every
+instance of the two RAM wrappers and into the CSR register block (``dv/tb/tb_upset.sv``). On
+request it flips one stored bit of one word, check bits included, through the wrapper's backdoor
+or in the register codeword, and records the first later read of that word as its next use. A
+write of the word before any read removes the upset, which is then counted as not used, and so is
+an upset whose word is never read in the run. A register codeword is decoded in every cycle, so
+its next use is the following clock edge.
+
+While every line port carries random line-rate traffic that the model scoreboards, the test
+injects one upset every 32 core cycles (``+upset_gap``) until ``UPSETS`` (10,000 by default)
+are in. The instance, word and bit are drawn uniformly from the seed's generator, and a word
+holds at most one upset at a time. The scrubber runs at its reset interval, and the traffic
+continues for 120,000 cycles after the last injection (``+upset_tail``), more than one pass over
+the scrubbed tables. Every fault acknowledge is held high, so a class line is high in exactly the
+cycle after each event of its class.
+
+An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
+storage has its event at most 64 core cycles after the next use. The event cycle of a record is
+computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
+class line of the first record, and every record must land on a cycle in which its class line is
+high. A record is credited to one upset only, preferably to one whose word address (for a
+register, its byte offset) equals the record index. Each miss is printed with the instance, word,
+bit, the cycle of the next use and the records and lines seen around it. Frames that the
+scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
+the used upsets are handled in bound or when a frame escapes.
+
+The campaign simulates about 0.8 ms and takes longer than the time limit of the suite, so it is
+not part of ``make test``.
+
 Release path models
 -------------------
 

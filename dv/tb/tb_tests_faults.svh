@@ -134,6 +134,7 @@ endfunction
 task automatic test_fault_campaign();
   int count;
   int gap;
+  int tail;
   int mask = (1 << NumLine) - 1;
   int targets;
   int injected = 0;
@@ -152,7 +153,8 @@ task automatic test_fault_campaign();
 
   if (!$value$plusargs("upsets=%d", count)) count = 10_000;
   if (!$value$plusargs("upset_gap=%d", gap)) gap = 32;
-  max_cycles = core_cycles + longint'(count) * gap + 1_500_000;
+  if (!$value$plusargs("upset_tail=%d", tail)) tail = 120_000;
+  max_cycles = core_cycles + longint'(count) * gap + tail + 1_500_000;
 
   targets = tb_upset_pkg::target_path.size();
   $display("%0d storage instances take upsets", targets);
@@ -212,7 +214,7 @@ task automatic test_fault_campaign();
   end
 
   // a scrub pass for the words that traffic did not read
-  repeat (120_000) @(posedge clk_core);
+  repeat (tail) @(posedge clk_core);
   stop_traffic = 1;
   wait (traffic_running == 0);
   drain(100_000);
@@ -223,7 +225,7 @@ task automatic test_fault_campaign();
 
   // event cycles of the records, grouped by unit
   upset_event_cycles(unmatched);
-  foreach (upset_records[i]) by_unit[upset_records[i].rec.unit].push_back(i);
+  foreach (upset_records[i]) by_unit[int'(upset_records[i].rec.unit)].push_back(i);
 
   // judge each upset at its next use, in order of use
   foreach (tb_upset_pkg::upsets[i]) begin
@@ -238,6 +240,7 @@ task automatic test_fault_campaign();
     int unit = upset_unit(path);
     int found = -1;
     used++;
+    if (!by_unit.exists(unit)) by_unit[unit] = {};
     if (!first.exists(unit)) first[unit] = 0;
     while (first[unit] < by_unit[unit].size() &&
            upset_records[by_unit[unit][first[unit]]].event_cycle < u.used - UpsetBound)

@@ -1,3 +1,5 @@
+`timescale 1ps / 1ps
+
 package tb_upset_pkg;
 
   typedef enum int {
