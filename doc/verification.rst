@@ -207,8 +207,41 @@ bit, the cycle of the next use and the records and lines seen around it. Frames 
 scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
 the used upsets are handled in bound or when a frame escapes.
 
-The campaign simulates about 0.8 ms and takes longer than the time limit of the suite, so it is
-not part of ``make test``.
+The campaign simulates about 0.9 ms and takes about 11 minutes, longer than the time limit of
+the suite, so it is not part of ``make test``. The figures below were measured at seed 1.
+
+.. list-table:: ``make top-fault_campaign``, seed 1
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - upsets injected
+     - 10,000
+   * - used
+     - 3,775
+   * - corrected
+     - 3,356
+   * - reported uncorrectable
+     - 102
+   * - missed
+     - 317
+   * - not used (2,857 overwritten before a read, 3,368 never read)
+     - 6,225
+   * - escaped frames
+     - 0
+   * - handled in bound
+     - 91.60%
+
+The target of 99% is not met. Of the misses, 271 are in the stream identification ways. Many of
+them are two upsets of one set that are read in the same cycle, which raises one record, so the
+second upset is counted as missed. Another 34 are in the buffer link RAM, and in the printed
+misses no record of the buffer manager follows the read. During the run 143,567 records were
+written and 691 were lost to a full record FIFO. The records around the misses are mostly repeated
+reports of the policing unit for the same indexes (for example 0x0400), whose cause has not been
+analysed. Records are matched by unit, class and time. The index is not required to match,
+because the index of most units is not the RAM word address, so a repeated report of an older
+error can be credited to a later upset of the same unit.
 
 Release path models
 -------------------
