@@ -193,8 +193,9 @@ While every line port carries random line-rate traffic that the model scoreboard
 injects one upset every 32 core cycles (``+upset_gap``) until ``UPSETS`` (10,000 by default)
 are in. The instance, word and bit are drawn uniformly from the seed's generator, and a word
 holds at most one upset at a time. The scrubber runs at its reset interval, and the traffic
-continues for 120,000 cycles after the last injection (``+upset_tail``), more than one pass over
-the scrubbed tables. Every fault acknowledge is held high, so a class line is high in exactly the
+continues for 120,000 cycles after the last injection (``+upset_tail``). That is longer than one
+scrub pass of an idle switch, but a pass under traffic can take longer, and the test does not
+check that a pass ended in that time. Every fault acknowledge is held high, so a class line is high in exactly the
 cycle after each event of its class.
 
 An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
@@ -202,8 +203,9 @@ storage has its event at most 64 core cycles after the next use. The event cycle
 computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
 class line of the first record, and every record must land on a cycle in which its class line is
 high. A record is credited to one upset only, preferably to one whose word address (for a
-register, its byte offset) equals the record index. Each miss is printed with the instance, word,
-bit, the cycle of the next use and the records and lines seen around it. Frames that the
+register, its byte offset) equals the record index. The first 50 misses are printed with the
+instance, word, bit, the cycle of the next use and the records and lines seen around it, and
+every miss is counted per instance. Frames that the
 scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
 the used upsets are handled in bound or when a frame escapes.
 
