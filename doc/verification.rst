@@ -178,6 +178,73 @@ on the full build.
    * - ``top-timestamp_sweep``
      - egress timestamps against the SFD times seen by the monitors
 
+Single-bit upset campaign
+-------------------------
+
+``make top-fault_campaign`` measures the fault handling target. A checker is bound into every
+instance of the two RAM wrappers and into the CSR register block (``dv/tb/tb_upset.sv``). On
+request it flips one stored bit of one word, check bits included, through the wrapper's backdoor
+or in the register codeword, and records the first later read of that word as its next use. A
+write of the word before any read removes the upset, which is then counted as not used, and so is
+an upset whose word is never read in the run. A register codeword is decoded in every cycle, so
+its next use is the following clock edge.
+
+While every line port carries random line-rate traffic that the model scoreboards, the test
+injects one upset every 32 core cycles (``+upset_gap``) until ``UPSETS`` (10,000 by default)
+are in. The instance, word and bit are drawn uniformly from the seed's generator, and a word
+holds at most one upset at a time. The scrubber runs at its reset interval, and the traffic
+continues for 120,000 cycles after the last injection (``+upset_tail``). That is longer than one
+scrub pass of an idle switch, but a pass under traffic can take longer, and the test does not
+check that a pass ended in that time. Every fault acknowledge is held high, so a class line is high in exactly the
+cycle after each event of its class.
+
+An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
+storage has its event at most 64 core cycles after the next use. The event cycle of a record is
+computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
+class line of the first record, and every record must land on a cycle in which its class line is
+high. A record is credited to one upset only, preferably to one whose word address (for a
+register, its byte offset) equals the record index. The first 50 misses are printed with the
+instance, word, bit, the cycle of the next use and the records and lines seen around it, and
+every miss is counted per instance. Frames that the
+scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
+the used upsets are handled in bound or when a frame escapes.
+
+The campaign simulates about 0.9 ms and takes about 11 minutes, longer than the time limit of
+the suite, so it is not part of ``make test``. The figures below were measured at seed 1.
+
+.. list-table:: ``make top-fault_campaign``, seed 1
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - upsets injected
+     - 10,000
+   * - used
+     - 3,775
+   * - corrected
+     - 3,356
+   * - reported uncorrectable
+     - 102
+   * - missed
+     - 317
+   * - not used (2,857 overwritten before a read, 3,368 never read)
+     - 6,225
+   * - escaped frames
+     - 0
+   * - handled in bound
+     - 91.60%
+
+The target of 99% is not met. Of the misses, 271 are in the stream identification ways. Many of
+them are two upsets of one set that are read in the same cycle, which raises one record, so the
+second upset is counted as missed. Another 34 are in the buffer link RAM, and in the printed
+misses no record of the buffer manager follows the read. During the run 143,567 records were
+written and 691 were lost to a full record FIFO. The records around the misses are mostly repeated
+reports of the policing unit for the same indexes (for example 0x0400), whose cause has not been
+analysed. Records are matched by unit, class and time. The index is not required to match,
+because the index of most units is not the RAM word address, so a repeated report of an older
+error can be credited to a later upset of the same unit.
+
 Release path models
 -------------------
 
