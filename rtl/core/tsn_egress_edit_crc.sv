@@ -1,6 +1,6 @@
 module tsn_egress_edit_crc #(
     parameter int unsigned NumContexts = 25,
-    localparam int unsigned HeadW = 8 * (tsn_pkg::BeatBytes + 4)
+    localparam int unsigned HeadW = 8 * tsn_egress_pkg::HeadBytes
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -29,13 +29,17 @@ module tsn_egress_edit_crc #(
   `include "tsn_crc32_residue.svh"
 
   localparam int unsigned NC = NumContexts;
+  localparam int unsigned LowBytes = HeadBytes - BeatBytes;
 
   localparam logic [31:0] Ones22 = crc_ones_after_zeros(22);
   localparam logic [31:0] Ones26 = crc_ones_after_zeros(26);
   localparam logic [31:0] Ones28 = crc_ones_after_zeros(28);
   localparam logic [31:0] Ones30 = crc_ones_after_zeros(30);
   localparam logic [31:0] Ones32 = crc_ones_after_zeros(32);
+  localparam logic [31:0] Ones34 = crc_ones_after_zeros(34);
   localparam logic [31:0] Ones36 = crc_ones_after_zeros(36);
+  localparam logic [31:0] Ones38 = crc_ones_after_zeros(38);
+  localparam logic [31:0] Ones42 = crc_ones_after_zeros(42);
 
   // crc state after the edited first beat, by its length
   function automatic logic [31:0] ones_after(input logic [5:0] bytes);
@@ -44,7 +48,10 @@ module tsn_egress_edit_crc #(
       6'd26:   return Ones26;
       6'd28:   return Ones28;
       6'd30:   return Ones30;
+      6'd34:   return Ones34;
       6'd36:   return Ones36;
+      6'd38:   return Ones38;
+      6'd42:   return Ones42;
       default: return Ones32;
     endcase
   endfunction
@@ -65,14 +72,14 @@ module tsn_egress_edit_crc #(
 
   tsn_crc32_256 u_head_low (
       .crc_i(32'd0),
-      .data ({224'd0, head[31:0]}),
-      .count(6'd4),
+      .data ({(BeatBits - 8 * LowBytes)'(0), head[8*LowBytes-1:0]}),
+      .count(6'(LowBytes)),
       .crc_o(head_low)
   );
 
   tsn_crc32_256 u_d_head (
       .crc_i(32'd0),
-      .data (head[HeadW-1:32]),
+      .data (head[HeadW-1:8*LowBytes]),
       .count(6'd32),
       .crc_o(d_head)
   );

@@ -31,7 +31,6 @@ module tsn_egress_editor #(
   localparam int unsigned CtxW = $clog2(NC);
   localparam int unsigned ResBytes = BeatBytes - 1;
   localparam int unsigned ResW = 8 * ResBytes;
-  localparam int unsigned HeadBytes = BeatBytes + 4;
   localparam int unsigned HeadW = 8 * HeadBytes;
   localparam int unsigned PosW = FrameLenW + 1;
 
@@ -41,25 +40,37 @@ module tsn_egress_editor #(
   localparam logic [15:0] FaultOutputIndex = 16'h0300;
   localparam logic [15:0] FaultBufferIndex = 16'h0400;
 
-  // the first beat with the tag inserted and the tag and r-tag removed, left aligned
-  function automatic logic [HeadW-1:0] edit_head(
-      input logic [BeatBits-1:0] beat, input logic insert, input logic vlan_strip,
-      input logic rtag_strip, input logic [4:0] rtag_offset, input logic [15:0] tci);
+  // the first beat with its tags inserted or removed, left aligned
+  function automatic logic [HeadW-1:0] edit_head(input logic [BeatBits-1:0] beat,
+                                                 input edit_desc_t desc);
     logic [HeadW-1:0] bytes;
     logic [6:0] index;
+    logic [6:0] rtag_at;
+    rtag_at = {2'b00, desc.rtag_offset};
     for (int unsigned j = 0; j < HeadBytes; j++) begin
       if (j < 12) begin
         bytes[8*j+:8] = beat[8*j+:8];
-      end else if (insert && j < 16) begin
+      end else if (desc.insert && j < 16) begin
         case (j)
           12: bytes[8*j+:8] = 8'h81;
           13: bytes[8*j+:8] = 8'h00;
-          14: bytes[8*j+:8] = tci[15:8];
-          default: bytes[8*j+:8] = tci[7:0];
+          14: bytes[8*j+:8] = desc.tci[15:8];
+          default: bytes[8*j+:8] = desc.tci[7:0];
+        endcase
+      end else if (desc.rtag_insert && 7'(j) >= rtag_at && 7'(j) < rtag_at + 7'd6) begin
+        case (7'(j) - rtag_at)
+          7'd0: bytes[8*j+:8] = 8'hF1;
+          7'd1: bytes[8*j+:8] = 8'hC1;
+          7'd4: bytes[8*j+:8] = desc.seq[15:8];
+          7'd5: bytes[8*j+:8] = desc.seq[7:0];
+          default: bytes[8*j+:8] = 8'h00;
         endcase
       end else begin
-        index = 7'(j) - (insert ? 7'd4 : 7'd0) + (vlan_strip ? 7'd4 : 7'd0);
-        if (rtag_strip && index >= {2'b00, rtag_offset}) begin
+        index = 7'(j) - (desc.insert ? 7'd4 : 7'd0) + (desc.vlan_strip ? 7'd4 : 7'd0);
+        if (desc.rtag_insert && 7'(j) >= rtag_at) begin
+          index = index - 7'd6;
+        end
+        if (desc.rtag_strip && index >= {2'b00, desc.rtag_offset}) begin
           index = index + 7'd6;
         end
         bytes[8*j+:8] = (index < 7'(BeatBytes)) ? beat[8*index[4:0]+:8] : 8'h00;
@@ -149,14 +160,7 @@ module tsn_egress_editor #(
   logic killed_next;
   logic kill_event;
 
-  assign head_shift = edit_head(
-      b_data_q,
-      b_pass_q.desc.insert,
-      b_pass_q.desc.vlan_strip,
-      b_pass_q.desc.rtag_strip,
-      b_pass_q.desc.rtag_offset,
-      b_pass_q.desc.tci
-  );
+  assign head_shift = edit_head(b_data_q, b_pass_q.desc);
   assign residue = b_pass_q.desc.head_bytes[4:0];
   assign head_full = (b_pass_q.desc.head_bytes >= 6'(BeatBytes));
   assign carry_mask = (BeatBits'(1) << {residue, 3'b000}) - BeatBits'(1);
@@ -164,12 +168,7 @@ module tsn_egress_editor #(
 
   // the new fcs sees the edited first beat through its own copy of the edit, right aligned
   assign head_crc = edit_head(
-      b_data_q,
-      b_pass_q.desc.insert,
-      b_pass_q.desc.vlan_strip,
-      b_pass_q.desc.rtag_strip,
-      b_pass_q.desc.rtag_offset,
-      b_pass_q.desc.tci
+      b_data_q, b_pass_q.desc
   ) << {6'(HeadBytes) - b_pass_q.desc.head_bytes, 3'b000};
 
   always_comb begin

@@ -12,7 +12,7 @@ module tsn_egress_frame_info #(
     input logic vlan_aware,
     input logic in_valid,
     input logic [CtxIdxW-1:0] in_ctx,
-    // the timestamp, stream and sequence fields are not used on the way out
+    // the timestamp and stream fields are not used on the way out
     // verilator lint_off UNUSEDSIGNAL
     input tsn_pkg::deq_rsp_t in_rsp,
     // verilator lint_on UNUSEDSIGNAL
@@ -47,6 +47,7 @@ module tsn_egress_frame_info #(
   logic d1_insert_q;
   logic d1_vlan_strip_q;
   logic d1_rtag_strip_q;
+  logic d1_rtag_insert_q;
 
   logic [PortW-1:0] in_port;
 
@@ -60,6 +61,7 @@ module tsn_egress_frame_info #(
       d1_insert_q <= 1'b0;
       d1_vlan_strip_q <= 1'b0;
       d1_rtag_strip_q <= 1'b0;
+      d1_rtag_insert_q <= 1'b0;
     end else begin
       d1_valid_q <= in_valid;
       if (in_valid) begin
@@ -70,6 +72,7 @@ module tsn_egress_frame_info #(
         // the r-tag must lie in the first beat and after the addresses
         d1_rtag_strip_q <= in_rsp.frame.rtag_in && in_rsp.frame.rtag_strip_mask[in_port] &&
             (in_rsp.frame.rtag_offset >= 7'd12) && (in_rsp.frame.rtag_offset <= 7'd26);
+        d1_rtag_insert_q <= !in_rsp.frame.rtag_in && in_rsp.frame.rtag_insert_mask[in_port];
       end
     end
   end
@@ -85,7 +88,7 @@ module tsn_egress_frame_info #(
 
   assign len = d1_rsp_q.frame.length;
   assign delta = FrameLenW'(d1_insert_q ? 4 : 0) - FrameLenW'(d1_vlan_strip_q ? 4 : 0) -
-      FrameLenW'(d1_rtag_strip_q ? 6 : 0);
+      FrameLenW'(d1_rtag_strip_q ? 6 : 0) + FrameLenW'(d1_rtag_insert_q ? 6 : 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,11 +104,19 @@ module tsn_egress_frame_info #(
         d2_rsp_q <= d1_rsp_q;
         d2_edit_len_q <= len + delta;
         d2_desc_q <= '0;
-        d2_desc_q.edited <= d1_insert_q || d1_vlan_strip_q || d1_rtag_strip_q;
+        d2_desc_q.edited <= d1_insert_q || d1_vlan_strip_q || d1_rtag_strip_q || d1_rtag_insert_q;
         d2_desc_q.insert <= d1_insert_q;
         d2_desc_q.vlan_strip <= d1_vlan_strip_q;
         d2_desc_q.rtag_strip <= d1_rtag_strip_q;
-        d2_desc_q.rtag_offset <= d1_rsp_q.frame.rtag_offset[4:0];
+        // an inserted r-tag is placed after the vlan tag that leaves with the frame
+        if (d1_rtag_insert_q) begin
+          d2_desc_q.rtag_offset <= (d1_insert_q || (d1_rsp_q.frame.tag_in && !d1_vlan_strip_q)) ?
+              5'd16 : 5'd12;
+        end else begin
+          d2_desc_q.rtag_offset <= d1_rsp_q.frame.rtag_offset[4:0];
+        end
+        d2_desc_q.rtag_insert <= d1_rtag_insert_q;
+        d2_desc_q.seq <= d1_rsp_q.frame.seq;
         d2_desc_q.tci <= {d1_rsp_q.frame.pcp, 1'b0, d1_rsp_q.frame.vid};
         d2_desc_q.ts_req <= d1_rsp_q.frame.ts_req;
         d2_desc_q.head_bytes <= 6'(32 + 6'(delta));

@@ -4,6 +4,9 @@ package tsn_egress_pkg;
   localparam int unsigned EditDepth = 8;
   localparam int unsigned BeatCountW = 6;
 
+  // first output beat with a VLAN tag and an R-TAG inserted, in bytes
+  localparam int unsigned HeadBytes = tsn_pkg::BeatBytes + 10;
+
   // beats reserved in a TX FIFO by reads not yet written
   localparam int unsigned InflightW = 7;
 
@@ -32,7 +35,10 @@ package tsn_egress_pkg;
     logic insert;
     logic vlan_strip;
     logic rtag_strip;
+    // received r-tag for a strip, output position for an insert
     logic [4:0] rtag_offset;
+    logic rtag_insert;
+    logic [15:0] seq;
     logic [15:0] tci;
     logic ts_req;
     logic [5:0] head_bytes;

@@ -229,16 +229,20 @@ module tb_egress;
     bit insert;
     bit vstrip;
     bit rstrip;
+    bit rinsert;
     int len;
     int roff;
+    int rtag_at;
     logic [31:0] fcs;
     len = f.bytes.size();
     roff = f.rec.rtag_offset;
     insert = csr_cfg.vlan_aware && !f.rec.tag_in && !f.rec.untag_mask[port];
     vstrip = csr_cfg.vlan_aware && f.rec.tag_in && f.rec.untag_mask[port];
     rstrip = f.rec.rtag_in && f.rec.rtag_strip_mask[port] && roff >= 12 && roff <= 26;
+    rinsert = !f.rec.rtag_in && f.rec.rtag_insert_mask[port];
+    rtag_at = (insert || (f.rec.tag_in && !vstrip)) ? 16 : 12;
     out = {};
-    if (!insert && !vstrip && !rstrip) begin
+    if (!insert && !vstrip && !rstrip && !rinsert) begin
       out = f.bytes;
       return;
     end
@@ -250,6 +254,14 @@ module tb_egress;
       out.push_back(f.rec.vid[7:0]);
     end
     for (int i = 12; i < len - 4; i++) begin
+      if (rinsert && out.size() == rtag_at) begin
+        out.push_back(8'hF1);
+        out.push_back(8'hC1);
+        out.push_back(8'h00);
+        out.push_back(8'h00);
+        out.push_back(f.rec.seq[15:8]);
+        out.push_back(f.rec.seq[7:0]);
+      end
       if (vstrip && i >= 12 && i < 16) continue;
       if (rstrip && i >= roff && i < roff + 6) continue;
       out.push_back(f.bytes[i]);
@@ -263,7 +275,8 @@ module tb_egress;
   task automatic send(input int len, input bit is_tagged, input int rtag_off, input int ports[$],
                       input int tclass, input logic [MaxPorts-1:0] untag,
                       input logic [MaxPorts-1:0] rstrip, input int bad_cell = -1,
-                      input bit bad_fcs = 0, input bit upset = 0);
+                      input bit bad_fcs = 0, input bit upset = 0,
+                      input logic [MaxPorts-1:0] rinsert = '0);
     frame_c f;
     logic [31:0] fcs;
     int ncells;
@@ -295,6 +308,8 @@ module tb_egress;
     f.rec.rtag_in = (rtag_off >= 0);
     f.rec.rtag_offset = (rtag_off >= 0) ? 7'(rtag_off) : 7'd0;
     f.rec.rtag_strip_mask = rstrip;
+    f.rec.rtag_insert_mask = rinsert;
+    f.rec.seq = 16'($urandom);
     f.rec.ts_req = 1'($urandom);
     f.bad_cell = bad_cell;
     f.bad_fcs = bad_fcs;
@@ -751,14 +766,16 @@ module tb_egress;
     end
   endtask
 
-  // upset in the shift register during a tag insertion
+  // upset in the shift register during a vlan tag or r-tag insertion
+  bit upset_rtag;
   bit upset_armed;
   bit upset_done;
   logic [BeatBits-1:0] upset_value;
 
   task automatic upset_step();
     if (upset_armed && !upset_done && u_editor.c_valid_q && u_editor.c_ctl_q.emit &&
-        u_editor.c_ctl_q.sof && u_editor.c_ctl_q.pass.desc.insert) begin
+        u_editor.c_ctl_q.sof && (upset_rtag ? u_editor.c_ctl_q.pass.desc.rtag_insert :
+        u_editor.c_ctl_q.pass.desc.insert)) begin
       upset_value = u_editor.shift_q;
       upset_value[8*20+3] = ~upset_value[8*20+3];
       force u_editor.shift_q = upset_value;
@@ -915,26 +932,55 @@ module tb_egress;
     drain();
     $display("edits: %0d frames checked", frames_ok);
 
+    // r-tag insertion after the vlan tag that leaves, and removal, at both length limits
+    for (int n = 0; n < 4; n++) begin
+      int len;
+      int good_before;
+      len = (n == 0) ? 64 : (n == 1) ? 1522 : $urandom_range(64, 1522);
+      good_before = frames_ok;
+      send(len, 0, -1, '{0}, 1, bit_of(0), '0, -1, 0, 0, bit_of(0));
+      send(len, 0, -1, '{1}, 2, '0, '0, -1, 0, 0, bit_of(1));
+      send(len, 1, -1, '{2}, 3, '0, '0, -1, 0, 0, bit_of(2));
+      send(len, 1, -1, '{3}, 4, bit_of(3), '0, -1, 0, 0, bit_of(3));
+      send(len, 0, 12, '{4}, 5, bit_of(4), bit_of(4));
+      send(len, 1, 16, '{5}, 6, '0, bit_of(5));
+      send(len, 1, 16, '{6}, 0, bit_of(6), bit_of(6));
+      send(len, 1, 16, '{7}, 7, '0, '0, -1, 0, 0, bit_of(7));
+      send(len, 0, -1, '{8, 9, 10, NL}, 2, bit_of(9), '0, -1, 0, 0, bit_of(8) | bit_of(9));
+      drain();
+      if (frames_ok - good_before != 12) begin
+        fail($sformatf("r-tag edits of %0d bytes: %0d frames good", len, frames_ok - good_before));
+      end
+    end
+    $display("r-tag edits: %0d frames checked", frames_ok);
+
     // uncorrectable cells, a bad stored fcs and an upset in the shift register
     send(300, 0, -1, '{2}, 1, '0, '0, 0);
     send(700, 1, -1, '{2}, 1, '0, '0, 3);
     send(64, 0, -1, '{3}, 1, '0, '0, -1, 1);
     send(1000, 1, 16, '{4}, 1, bit_of(4), bit_of(4), -1, 1);
     send(200, 0, -1, '{5}, 1, '0, '0);
+    send(500, 1, -1, '{7}, 1, '0, '0, -1, 1, 0, bit_of(7));
     expected_cell_faults = 2;
-    expected_fcs_faults = 2;
+    expected_fcs_faults = 3;
     expect_drops[2] = 2;
     expect_drops[3] = 1;
     expect_drops[4] = 1;
+    expect_drops[7] = 1;
     drain();
     upset_armed = 1;
     send(300, 0, -1, '{6}, 1, '0, '0, -1, 0, 1);
     drain();
-    upset_armed = 0;
     if (!upset_done) fail("upset never forced");
+    upset_done = 0;
+    upset_rtag = 1;
+    send(300, 0, -1, '{6}, 1, bit_of(6), '0, -1, 0, 1, bit_of(6));
+    drain();
+    upset_armed = 0;
+    if (!upset_done) fail("upset never forced into an r-tag insertion");
     if (faults_cell != expected_cell_faults) fail($sformatf("cell_id faults %0d", faults_cell));
     if (faults_fcs != expected_fcs_faults) fail($sformatf("fcs faults %0d", faults_fcs));
-    if (faults_output != 1) fail($sformatf("output check faults %0d", faults_output));
+    if (faults_output != 2) fail($sformatf("output check faults %0d", faults_output));
 
     // strict priority: everything queued behind closed gates, then opened
     gate_open[11] = '0;
