@@ -11,7 +11,7 @@ TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency ti
 	reset_core tx_reset_midframe reset_pulses rx_reset_count first_access random_init_walk \
 	reset_rx admission_limits reset_tx link_down_shared pcap_cases flood_multicast \
 	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
-	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched \
+	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv \
 	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence \
 	safety_watchdog safety_inject
 

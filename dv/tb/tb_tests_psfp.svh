@@ -329,6 +329,92 @@ task automatic test_psfp_unmatched();
   finish("");
 endtask
 
+// forwarding result of the tagged frames from port 0: priority 1 passes the stream gate and takes
+// its ipv as the class, priority 2 keeps the class of its pcp
+int psfp_ipv_seen;
+int psfp_ipv_wrong;
+bit psfp_ipv_on;
+
+task automatic psfp_ipv_probe(int ipv);
+  frame_desc_t d;
+  while (psfp_ipv_on) begin
+    @(posedge clk_core);
+    if (!(dut.u_fwd.out_valid && dut.u_fwd.out_ready)) continue;
+    d = dut.u_fwd.out_desc;
+    if (d.drop != DropNone || d.in_port != PortW'(0) || !d.parse.vlan_valid) continue;
+    psfp_ipv_seen++;
+    if (d.tclass != ClassW'(d.parse.pcp == 3'd1 ? ipv : d.parse.pcp) || d.pcp != d.parse.pcp) begin
+      psfp_ipv_wrong++;
+      if (psfp_ipv_wrong <= 4)
+        sb.fail($sformatf("pcp %0d ipv %0d/%0d left forwarding with class %0d pcp %0d",
+                          d.parse.pcp, d.ipv_valid, d.ipv, d.tclass, d.pcp));
+    end
+  end
+endtask
+
+// the internal priority value of an open stream gate selects the class of every copy, and the
+// tag keeps its pcp
+task automatic test_psfp_ipv();
+  localparam int Gate = 5;
+  localparam int GateList = 13 + Gate;
+  localparam int Ipv = 6;
+  entry_t e;
+  int row[8];
+  max_cycles = core_cycles + 600_000;
+  core_setup();
+  psfp_start();
+
+  // stream gate list: one entry, always open, with an ipv
+  e = '0;
+  e[31:0] = 32'd20_000;
+  e[32] = 1'b1;
+  e[45:42] = {1'b1, 3'(Ipv)};
+  tbl_write(TblGate, 0, GateList << 8, e);
+  e = '0;
+  e[31:0] = 32'd20_000;
+  e[72:64] = 9'd1;
+  tbl_write(TblGate, 3, GateList << 8, e);
+  tbl_write(TblGate, 2, GateList << 8, '0);
+  tbl_write(TblGate, 4, GateList << 8, '0);
+  for (int k = 0; k < 50; k++) begin
+    tbl_read(TblGate, 4, GateList << 8, e);
+    if (e[82]) break;
+    wait_ns(2_000);
+  end
+  if (!e[82]) sb.fail("stream gate list not running");
+
+  // priority 1 through the gate, priority 2 matches no filter
+  psfp_filter(3, 0, 0, -1);
+  tbl_read(TblPsfp, PsfpSelFilter, 3, e);
+  e[17] = 1'b1;
+  e[23:18] = 6'(Gate);
+  tbl_write(TblPsfp, PsfpSelFilter, 3, e);
+  foreach (row[p]) row[p] = -1;
+  row[1] = 3;
+  psfp_wildcard(row);
+
+  // class of each frame leaving forwarding; the PCP_CLASS map is the identity
+  psfp_ipv_seen = 0;
+  psfp_ipv_wrong = 0;
+  psfp_ipv_on = 1;
+  fork
+    psfp_ipv_probe(Ipv);
+  join_none
+
+  for (int k = 0; k < 30; k++) begin
+    int pcp = (k % 3 == 2) ? 2 : 1;
+    longint da = (k % 5 == 4) ? 48'hFFFF_FFFF_FFFF : -1;
+    send_on(0, make_frame(0, 0, 1 + k % 4, 64 + rand_below(1459), 1, pcp, 1, da));
+  end
+  wait_port_idle(0);
+  drain(20_000);
+  psfp_ipv_on = 0;
+  if (psfp_ipv_seen != 30)
+    sb.fail($sformatf("%0d of 30 tagged frames from port 0 left forwarding", psfp_ipv_seen));
+  final_checks();
+  finish($sformatf(", %0d frames classed by the stream gate ipv", psfp_ipv_seen - psfp_ipv_wrong));
+endtask
+
 task automatic run_psfp_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
@@ -336,6 +422,7 @@ task automatic run_psfp_test(string name, output bit handled);
     "psfp_max_sdu": test_psfp_max_sdu();
     "psfp_isolation": test_psfp_isolation();
     "psfp_unmatched": test_psfp_unmatched();
+    "psfp_ipv": test_psfp_ipv();
     default: handled = 1'b0;
   endcase
 endtask

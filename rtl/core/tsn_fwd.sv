@@ -107,6 +107,8 @@ module tsn_fwd #(
     logic has_tag;
     logic [VidW-1:0] tag_vid;
     logic [2:0] tag_pcp;
+    logic ipv_valid;
+    logic [2:0] ipv;
     logic [VidW-1:0] vid;
     logic [2:0] pcp;
     logic [ClassW-1:0] tclass;
@@ -258,6 +260,8 @@ module tsn_fwd #(
     captured.has_tag = in_desc.parse.vlan_valid;
     captured.tag_vid = in_desc.parse.vid;
     captured.tag_pcp = in_desc.parse.pcp;
+    captured.ipv_valid = in_desc.ipv_valid;
+    captured.ipv = in_desc.ipv;
     captured.repl_read = repl_re;
   end
 
@@ -287,7 +291,9 @@ module tsn_fwd #(
       s1_next.key_vid = '0;
     end
     s1_next.pcp = s1.has_tag ? s1.tag_pcp : csr_cfg.default_pcp[s1.port];
-    s1_next.tclass = csr_cfg.pcp_class[s1_next.pcp];
+    // the stream gate's internal priority value replaces the priority for the class only, the
+    // tag keeps its pcp
+    s1_next.tclass = csr_cfg.pcp_class[s1.ipv_valid?s1.ipv : s1_next.pcp];
     s1_next.da_set = fdb_hash(s1.dmac, s1_next.key_vid);
     s1_next.sa_set = fdb_hash(s1.smac, s1_next.key_vid);
     s1_next.broadcast = &s1.dmac;

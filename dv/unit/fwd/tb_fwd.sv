@@ -91,6 +91,7 @@ module tb_fwd;
     bit touched_set[int unsigned];
 
     int stats_flood;
+    int stats_ipv;
     int stats_unicast;
     int stats_group;
     int stats_filtered;
@@ -235,7 +236,9 @@ module tb_fwd;
       end
       e.vid = vid;
       e.pcp = pcp;
-      e.tclass = cfg.pcp_class[pcp];
+      // a valid internal priority value from the stream gate selects the class of every copy
+      e.tclass = cfg.pcp_class[d.ipv_valid ? d.ipv : pcp];
+      if (d.ipv_valid && d.ipv != pcp) stats_ipv++;
       e.port_mask = mask;
       e.untag_mask = untag;
       e.rtag_strip_mask = '0;
@@ -1288,12 +1291,32 @@ module tb_fwd;
     csr_cfg.vlan_aware = 1'b0;
     csr_cfg.ingress_filter = '0;
 
+    // internal priority values: every class reached through the ipv, against the pcp of a tagged
+    // flood and of an untagged unicast frame
+    for (int c = 0; c < NumClasses; c++) csr_cfg.pcp_class[c] = ClassW'(NumClasses - 1 - c);
+    for (int n = 0; n < 32; n++) begin
+      frame_desc_t d;
+      d = fwd_model::random_desc(n % 4);
+      d.parse.smac = station_mac[n%48];
+      d.parse.smac[40] = 1'b0;
+      d.parse.dmac = (n % 2 == 0) ? '1 : station_mac[(n+7)%48];
+      d.parse.vlan_valid = n % 2 == 0;
+      d.parse.vid = VidW'(1);
+      d.parse.pcp = 3'(n / 4);
+      d.ipv_valid = n % 3 != 2;
+      d.ipv = 3'(7 - n / 4);
+      send(d, $urandom_range(0, 2));
+    end
+    quiesce();
+    for (int c = 0; c < NumClasses; c++) csr_cfg.pcp_class[c] = ClassW'($urandom());
+
     // a final burst under backpressure
     out_ready_percent = 50;
     random_traffic(300, 1, 0, no_vids);
     check_touched();
 
-    if (model.stats_unicast == 0 || model.stats_group == 0 || model.stats_filtered == 0 || model.stats_flood == 0)
+    if (model.stats_unicast == 0 || model.stats_group == 0 || model.stats_filtered == 0 ||
+        model.stats_flood == 0 || model.stats_ipv < 20)
       fail("a forwarding case was never exercised");
     if (errors == 0) begin
       $display(
