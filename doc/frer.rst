@@ -56,8 +56,23 @@ The R-TAG of a copy is handled by the rule of its egress port (table select 6):
    * - 3
      - as 0
 
-The egress editor does not insert an R-TAG yet, so rule 2 leaves a copy as received although
-``rtag_insert_mask`` names its port.
+The rule applies per egress port and per frame. The insert rule acts only on a frame whose
+number was generated here, and the strip rule only on a frame that arrived with an R-TAG, so a
+frame is never given a second R-TAG. The egress editor does the work in the first 32-byte beat of
+the copy:
+
+* An inserted R-TAG is 6 bytes: EtherType 0xF1C1, 2 reserved bytes of zero and the 16-bit
+  sequence number, most significant byte first. It is placed after the VLAN tag that leaves with
+  the frame (at byte 16), or after the source address when the frame leaves untagged (at byte
+  12). A VLAN tag that the port inserts comes first, and a VLAN tag that the port removes does
+  not count. A frame with two VLAN tags gets the R-TAG after the outer one.
+* A received R-TAG is removed only when it begins between bytes 12 and 26.
+
+The new FCS is computed from the buffered bytes, with the R-TAG fed in at its position, while the
+stored FCS is checked. A copy that loses its R-TAG and would leave shorter than 64 bytes is padded
+with zeros to 64 bytes. The length used for wire time and guard bands is the length on the wire,
+R-TAG and padding included, so a 1,522-byte frame leaves with 1,528 bytes, or 1,532 bytes when
+the port also inserts a VLAN tag.
 
 Recovery, generation and the egress rule use one sequence number per frame, which is the generated
 number or the number of the received R-TAG. ``seq_valid`` and ``parse.seq`` of the descriptor

@@ -79,11 +79,15 @@ meter. A matched frame goes through these checks in order, and the first that fa
    blocked state, which is left only when software clears it through the status select.
 #. Stream gate. When ``gate_enable`` is set, the frame fails if its gate is closed. When the gate
    is open and its IPV is valid, the frame leaves with ``ipv_valid`` set and ``ipv`` taken from
-   the gate. The forwarding unit does not yet use the IPV.
+   the gate.
 #. Flow meter. When ``meter_enable`` is set, the frame is metered and fails if the meter
    discards it.
 
 The closed-due-to-invalid-receive and closed-due-to-octets-exceeded gate states are not built.
+
+When ``ipv_valid`` is set, the forwarding unit uses ``ipv`` in place of the frame's priority to
+find its traffic class in ``PCP_CLASS``, and every copy of the frame is queued in that class. The
+PCP of the frame's tag, and of a tag inserted at egress, is not changed.
 
 Flow meters
 ~~~~~~~~~~~

@@ -60,9 +60,10 @@ Unit testbenches
        read behind the ports and checked against the code (R-10)
    * - ``unit-egress``
      - scheduler and editor
-     - every frame's bytes and FCS for unedited frames, tag insertion, tag and R-TAG removal with
-       padding to 64 bytes (R-3), uncorrectable cells, a corrupted stored FCS, an upset forced into
-       the shift register during a tag insertion (DR-11), strict priority, one permit per frame,
+     - every frame's bytes and FCS for unedited frames, tag and R-TAG insertion at 64 and 1,522
+       bytes with and without a VLAN tag, tag and R-TAG removal with padding to 64 bytes (R-3),
+       uncorrectable cells, a corrupted stored FCS, an upset forced into the shift register during
+       a tag insertion and an R-TAG insertion (DR-11), strict priority, one permit per frame,
        flush on link down, read-slot order after a common open
    * - ``unit-sched``
      - scheduler permits, hold and shapers

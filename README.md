@@ -40,7 +40,7 @@ checked again on the way out.
 | Frame preemption (802.3br/802.1Qbu) | not built |
 | Gate control lists (802.1Qbv), credit-based shapers | not built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
-| FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built; R-TAG insertion at egress is not built |
+| FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
 | Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
 | Host port adapters, release of cells on the MAC's sent report, frame withdrawal | not built |
 
@@ -108,8 +108,8 @@ print `KNOWN` and do not fail the suite.
 |---|---|
 | Preemption, gate control lists, shapers | not built; the MAC merge sublayer carries express frames only, gates are open and permits ignore gate times. The MAC merge link is specified and model-checked (`make model`) |
 | Host port adapters | not built; the host port accepts and offers nothing |
-| FRER at egress | recovery, sequence generation and replication lists are built, but the egress editor does not insert an R-TAG, so a generated sequence number never reaches the wire; the top-level FRER tests against the reference model are not in the suite yet |
-| Per-stream policing | the internal priority value of a stream gate travels in the descriptor but forwarding does not apply it; the stream gates are tied open because the gate list engine is not built; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
+| FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, and the top-level FRER tests against the reference model are not in the suite yet |
+| Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the stream gates are tied open because the gate list engine is not built; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because the R-TAG egress rule and preemption are not built |
 | Latency with host load | the host port is not built, so its background load is not applied |
