@@ -138,7 +138,8 @@ from reset; a window of 0 never ends). When a count reaches its nonzero threshol
 enabled for isolation, the port is isolated: ``port_isolated`` of the port is set, a stream fault
 with the port number as its index is raised, and every frame from the port is discarded before
 filtering and is not counted. The port stays isolated until software releases it, which also
-clears its counts.
+clears its counts. The release takes effect in the cycle after the table write, so every frame
+of the port that reaches the unit after the write has been answered is filtered as usual.
 
 Table port 8
 ~~~~~~~~~~~~

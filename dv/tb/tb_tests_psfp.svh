@@ -292,10 +292,12 @@ task automatic test_psfp_isolation();
   fault_ack[FaultStream] = 1'b1;
   wait_ns(20);
   fault_ack[FaultStream] = 1'b0;
+
+  // the frames after the release are required, so the drain waits for them
+  tsn_dpi_set_optional_mask(0);
   for (int k = 0; k < 5; k++) send_on(6, make_frame(6, 0, 7, 64 + rand_below(1459)));
   wait_port_idle(6);
   drain(20_000);
-  tsn_dpi_set_optional_mask(0);
   if (sb.tx_frames[7] - tx_before != 10)
     sb.fail($sformatf("port 7 sent %0d frames, 10 expected after the release",
                       sb.tx_frames[7] - tx_before));

@@ -464,6 +464,10 @@ task automatic test_safety_stats();
   fault_monitor();
   core_setup();
   learn_stations(2);
+
+  // the learning floods are still queued on the 1G ports when the senders go idle, and a frame
+  // is counted when the scheduler selects it, so the counters are cleared only once they are out
+  drain(40_000);
   taps_keep(1);
   for (int p = 0; p < NumLine; p++)
     for (int k = 0; k < 9; k++) tbl_write(TblStats, 0, p * StatsKinds + k, '0);
