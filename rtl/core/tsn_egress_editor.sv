@@ -41,8 +41,11 @@ module tsn_egress_editor #(
   localparam logic [15:0] FaultBufferIndex = 16'h0400;
 
   // the first beat with its tags inserted or removed, left aligned
+  // verilator lint_off UNUSEDSIGNAL
+  // only the edit fields of the descriptor are read
   function automatic logic [HeadW-1:0] edit_head(input logic [BeatBits-1:0] beat,
                                                  input edit_desc_t desc);
+    // verilator lint_on UNUSEDSIGNAL
     logic [HeadW-1:0] bytes;
     logic [6:0] index;
     logic [6:0] rtag_at;
