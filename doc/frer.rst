@@ -56,7 +56,7 @@ The R-TAG of a copy is handled by the rule of its egress port (table select 6):
    * - 3
      - as 0
 
-The rule applies per egress port and per frame. The insert rule acts only on a frame whose
+The rule is set per egress port and acts on each copy. The insert rule acts only on a frame whose
 number was generated here, and the strip rule only on a frame that arrived with an R-TAG, so a
 frame is never given a second R-TAG. The egress editor does the work in the first 32-byte beat of
 the copy:
@@ -71,8 +71,8 @@ the copy:
 The new FCS is computed from the buffered bytes, with the R-TAG fed in at its position, while the
 stored FCS is checked. A copy that loses its R-TAG and would leave shorter than 64 bytes is padded
 with zeros to 64 bytes. The length used for wire time and guard bands is the length on the wire,
-R-TAG and padding included, so a 1,522-byte frame leaves with 1,528 bytes, or 1,532 bytes when
-the port also inserts a VLAN tag.
+R-TAG and padding included. The longest frame that can leave is 1,532 bytes, a 1,522-byte frame
+given both a VLAN tag and an R-TAG.
 
 Recovery, generation and the egress rule use one sequence number per frame, which is the generated
 number or the number of the received R-TAG. ``seq_valid`` and ``parse.seq`` of the descriptor
