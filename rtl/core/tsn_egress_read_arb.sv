@@ -113,10 +113,15 @@ module tsn_egress_read_arb #(
     end
   end
 
-  // best priority group on even slots, round robin on odd slots
+  // best priority group and a round robin pick inside each group of contexts on even slots,
+  // round robin between the groups on odd slots
+  localparam int unsigned GroupW = 5;
+  localparam int unsigned NumGroups = (NC + GroupW - 1) / GroupW;
+  localparam int unsigned PadW = NumGroups * GroupW;
+
   logic slot_q;
   logic [NC-1:0] elig;
-  logic [NC-1:0] masked_q;
+  logic [NC-1:0] masked;
   logic [NC-1:0] grant;
   logic any;
   logic rd_valid_q;
@@ -148,28 +153,75 @@ module tsn_egress_read_arb #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_q   <= 1'b0;
-      masked_q <= '0;
-    end else begin
-      slot_q <= !slot_q;
-      if (!slot_q) begin
-        for (int unsigned c = 0; c < NC; c++) begin
-          masked_q[c] <= elig[c] && ((prio_q[c] & group_best) != '0);
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      masked[c] = elig[c] && ((prio_q[c] & group_best) != '0);
+    end
+  end
+
+  // first level, one pick per group of contexts
+  logic [PadW-1:0] masked_pad;
+  logic [NumGroups-1:0][GroupW-1:0] above_q;
+  logic [NumGroups-1:0][GroupW-1:0] pick_d;
+  logic [NumGroups-1:0][CtxIdxW-1:0] pick_ctx_d;
+  logic [NumGroups-1:0][GroupW-1:0] pick_q;
+  logic [NumGroups-1:0][CtxIdxW-1:0] pick_ctx_q;
+  logic [NumGroups-1:0] pick_any_q;
+  logic [NumGroups-1:0] group_grant;
+
+  assign masked_pad = PadW'(masked);
+
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      logic [GroupW-1:0] request;
+      logic [GroupW-1:0] upper;
+      logic [GroupW-1:0] from;
+      request = masked_pad[g*GroupW+:GroupW];
+      upper = request & above_q[g];
+      from = (|upper) ? upper : request;
+      pick_d[g] = from & (~from + GroupW'(1));
+      pick_ctx_d[g] = '0;
+      for (int unsigned i = 0; i < GroupW; i++) begin
+        if (pick_d[g][i]) begin
+          pick_ctx_d[g] = CtxIdxW'(g * GroupW + i);
         end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= 1'b0;
+      pick_q <= '0;
+      pick_ctx_q <= '0;
+      pick_any_q <= '0;
+      above_q <= '1;
+    end else begin
+      slot_q <= !slot_q;
+      if (!slot_q) begin
+        pick_q <= pick_d;
+        pick_ctx_q <= pick_ctx_d;
+        for (int unsigned g = 0; g < NumGroups; g++) begin
+          pick_any_q[g] <= |masked_pad[g*GroupW+:GroupW];
+        end
+      end
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        if (load && group_grant[g]) begin
+          above_q[g] <= ~((pick_q[g] - GroupW'(1)) | pick_q[g]);
+        end
+      end
+    end
+  end
+
+  // second level, between the groups
   tsn_ingress_rr #(
-      .Width(NC)
+      .Width(NumGroups)
   ) u_rd_rr (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (masked_q),
+      .req    (pick_any_q),
       .advance(load),
-      .grant  (grant),
+      .grant  (group_grant),
       .any    (any)
   );
 
@@ -177,10 +229,11 @@ module tsn_egress_read_arb #(
 
   always_comb begin
     load_ctx = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      load_ctx = load_ctx | (group_grant[g] ? pick_ctx_q[g] : '0);
+    end
     for (int unsigned c = 0; c < NC; c++) begin
-      if (grant[c]) begin
-        load_ctx = CtxIdxW'(c);
-      end
+      grant[c] = group_grant[c/GroupW] && pick_q[c/GroupW][c%GroupW];
     end
   end
 
@@ -210,5 +263,6 @@ module tsn_egress_read_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> $stable(rd_req));
   assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(grant));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_grant));
 
 endmodule
