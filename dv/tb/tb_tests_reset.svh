@@ -420,6 +420,66 @@ task automatic tx_pulse_case(int port, real pulse_ns);
   end
 endtask
 
+// A frame from before a core reset may still leave whole if its last word had left the
+// transmit MAC by the third transmit clock edge of the reset. Such a frame is matched here
+// as stale and accepted; every later one goes on to the scoreboard, which fails it.
+class core_reset_tail extends frame_sink;
+  frame_sink inner;
+  scoreboard sb;
+  int port;
+  realtime from;
+  realtime limit;  // 0 until the last edge has passed
+
+  function new(frame_sink inner, scoreboard sb, int port, realtime from);
+    this.inner = inner;
+    this.sb = sb;
+    this.port = port;
+    this.from = from;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    int r;
+    if (f.t_start < from && !f.err && !f.no_end && !f.bad_preamble &&
+        (limit == 0 || f.t_last <= limit)) begin
+      to_dpi(f.data);
+      if (tsn_dpi_fcs_ok(dpi_buf, f.len()) != 0) begin
+        r = tsn_dpi_tx(port, dpi_buf, f.len(), 0, f.t_last / 1000.0);
+        sb.tx_frames[port]++;
+        if (r != MatchStale)
+          sb.fail($sformatf("%s at %0t, ending within the core reset", tsn_dpi_message(),
+                            $realtime));
+        $display("[%0t] port %0d sent a frame from before the core reset whole, last word at %0t",
+                 $realtime, port, f.t_last);
+        return;
+      end
+    end
+    if (inner != null) inner.put(f);
+  endfunction
+endclass
+
+// Edges from the core reset to the last data word at the monitor: three until the MAC sees it,
+// then on XGMII the merge hold and output words, the encoder register, a carried half word and
+// the monitor's sample, and on GMII three words of eight bytes, the output register and the
+// monitor's sample.
+function automatic int tail_edges(int port);
+  return port < NumXg ? 3 + 5 : 3 + 3 * 8 + 2;
+endfunction
+
+function automatic frame_sink tx_sink(int port);
+  return port < NumXg ? xg_tx_mon[port].sink : g_tx_mon[port-NumXg].sink;
+endfunction
+
+// the frame sink stays in place after the limit and passes on every frame that ends later
+function automatic void set_tx_sink(int port, frame_sink sink);
+  if (port < NumXg) xg_tx_mon[port].sink = sink;
+  else g_tx_mon[port-NumXg].sink = sink;
+endfunction
+
+task automatic core_reset_tail_watch(core_reset_tail tail);
+  repeat (tail_edges(tail.port)) tx_edge(tail.port);
+  tail.limit = $realtime;
+endtask
+
 // core reset under traffic; the clocks of index list stop before it and run again later
 task automatic core_reset_event(real width_ns, int stopped[$], real stop_ns);
   realtime t0;
@@ -427,6 +487,13 @@ task automatic core_reset_event(real width_ns, int stopped[$], real stop_ns);
   foreach (stopped[i]) clock_shift[stopped[i]] = int'(stop_ns * 1000.0);
   wait_ns(20);
   t0 = $realtime;
+  for (int p = 0; p < NumLine; p++) begin
+    automatic core_reset_tail tail = new(tx_sink(p), sb, p, t0);
+    set_tx_sink(p, tail);
+    fork
+      core_reset_tail_watch(tail);
+    join_none
+  end
   rst_core_n = 0;
   tsn_dpi_core_reset();
   tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);
