@@ -113,8 +113,9 @@ module tsn_egress_read_arb #(
     end
   end
 
-  // best priority group and a round robin pick inside each group of contexts on even slots,
-  // round robin between the groups on odd slots
+  // best priority group on even slots, round robin on odd slots; the round robin looks for the
+  // first request above the last winner, else the first request, and is split into a first
+  // level per group of contexts, registered with the group, and a second level on odd slots
   localparam int unsigned GroupW = 5;
   localparam int unsigned NumGroups = (NC + GroupW - 1) / GroupW;
   localparam int unsigned PadW = NumGroups * GroupW;
@@ -159,31 +160,40 @@ module tsn_egress_read_arb #(
     end
   end
 
-  // first level, one pick per group of contexts
-  logic [PadW-1:0] masked_pad;
-  logic [NumGroups-1:0][GroupW-1:0] above_q;
-  logic [NumGroups-1:0][GroupW-1:0] pick_d;
-  logic [NumGroups-1:0][CtxIdxW-1:0] pick_ctx_d;
-  logic [NumGroups-1:0][GroupW-1:0] pick_q;
-  logic [NumGroups-1:0][CtxIdxW-1:0] pick_ctx_q;
-  logic [NumGroups-1:0] pick_any_q;
-  logic [NumGroups-1:0] group_grant;
+  // first level
+  logic [NC-1:0] above_q;
+  logic [PadW-1:0] request;
+  logic [PadW-1:0] upper;
+  logic [NumGroups-1:0][GroupW-1:0] upper_pick_d;
+  logic [NumGroups-1:0][GroupW-1:0] first_pick_d;
+  logic [NumGroups-1:0][CtxIdxW-1:0] upper_ctx_d;
+  logic [NumGroups-1:0][CtxIdxW-1:0] first_ctx_d;
+  logic [NumGroups-1:0][GroupW-1:0] upper_pick_q;
+  logic [NumGroups-1:0][GroupW-1:0] first_pick_q;
+  logic [NumGroups-1:0][CtxIdxW-1:0] upper_ctx_q;
+  logic [NumGroups-1:0][CtxIdxW-1:0] first_ctx_q;
+  logic [NumGroups-1:0] upper_any_q;
+  logic [NumGroups-1:0] first_any_q;
 
-  assign masked_pad = PadW'(masked);
+  function automatic logic [GroupW-1:0] lowest(input logic [GroupW-1:0] bits);
+    return bits & (~bits + GroupW'(1));
+  endfunction
+
+  assign request = PadW'(masked);
+  assign upper   = PadW'(masked & above_q);
 
   always_comb begin
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      logic [GroupW-1:0] request;
-      logic [GroupW-1:0] upper;
-      logic [GroupW-1:0] from;
-      request = masked_pad[g*GroupW+:GroupW];
-      upper = request & above_q[g];
-      from = (|upper) ? upper : request;
-      pick_d[g] = from & (~from + GroupW'(1));
-      pick_ctx_d[g] = '0;
+      upper_pick_d[g] = lowest(upper[g*GroupW+:GroupW]);
+      first_pick_d[g] = lowest(request[g*GroupW+:GroupW]);
+      upper_ctx_d[g]  = '0;
+      first_ctx_d[g]  = '0;
       for (int unsigned i = 0; i < GroupW; i++) begin
-        if (pick_d[g][i]) begin
-          pick_ctx_d[g] = CtxIdxW'(g * GroupW + i);
+        if (upper_pick_d[g][i]) begin
+          upper_ctx_d[g] = CtxIdxW'(g * GroupW + i);
+        end
+        if (first_pick_d[g][i]) begin
+          first_ctx_d[g] = CtxIdxW'(g * GroupW + i);
         end
       end
     end
@@ -192,48 +202,56 @@ module tsn_egress_read_arb #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= 1'b0;
-      pick_q <= '0;
-      pick_ctx_q <= '0;
-      pick_any_q <= '0;
-      above_q <= '1;
+      upper_pick_q <= '0;
+      first_pick_q <= '0;
+      upper_ctx_q <= '0;
+      first_ctx_q <= '0;
+      upper_any_q <= '0;
+      first_any_q <= '0;
     end else begin
       slot_q <= !slot_q;
       if (!slot_q) begin
-        pick_q <= pick_d;
-        pick_ctx_q <= pick_ctx_d;
+        upper_pick_q <= upper_pick_d;
+        first_pick_q <= first_pick_d;
+        upper_ctx_q  <= upper_ctx_d;
+        first_ctx_q  <= first_ctx_d;
         for (int unsigned g = 0; g < NumGroups; g++) begin
-          pick_any_q[g] <= |masked_pad[g*GroupW+:GroupW];
-        end
-      end
-      for (int unsigned g = 0; g < NumGroups; g++) begin
-        if (load && group_grant[g]) begin
-          above_q[g] <= ~((pick_q[g] - GroupW'(1)) | pick_q[g]);
+          upper_any_q[g] <= |upper[g*GroupW+:GroupW];
+          first_any_q[g] <= |request[g*GroupW+:GroupW];
         end
       end
     end
   end
 
-  // second level, between the groups
-  tsn_ingress_rr #(
-      .Width(NumGroups)
-  ) u_rd_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (pick_any_q),
-      .advance(load),
-      .grant  (group_grant),
-      .any    (any)
-  );
+  // second level
+  logic use_upper;
+  logic [NumGroups-1:0] group_req;
+  logic [NumGroups-1:0] group_grant;
 
+  assign use_upper = |upper_any_q;
+  assign group_req = use_upper ? upper_any_q : first_any_q;
+  assign group_grant = group_req & (~group_req + NumGroups'(1));
+  assign any = |first_any_q;
   assign load = slot_q && any && (!rd_valid_q || rd_ready);
 
   always_comb begin
     load_ctx = '0;
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      load_ctx = load_ctx | (group_grant[g] ? pick_ctx_q[g] : '0);
+      if (group_grant[g]) begin
+        load_ctx = load_ctx | (use_upper ? upper_ctx_q[g] : first_ctx_q[g]);
+      end
     end
     for (int unsigned c = 0; c < NC; c++) begin
-      grant[c] = group_grant[c/GroupW] && pick_q[c/GroupW][c%GroupW];
+      grant[c] = group_grant[c/GroupW] &&
+          (use_upper ? upper_pick_q[c/GroupW][c%GroupW] : first_pick_q[c/GroupW][c%GroupW]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_q <= '1;
+    end else if (load) begin
+      above_q <= ~((grant - NC'(1)) | grant);
     end
   end
 
@@ -264,5 +282,6 @@ module tsn_egress_read_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> $stable(rd_req));
   assert property (@(posedge clk) disable iff (!rst_n) load |-> $onehot(grant));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) any |-> group_grant != '0);
 
 endmodule
