@@ -247,7 +247,14 @@ stay in the unbuffered glue. The cell read address leaves the scheduler on one i
 reaches 130 pins in the buffer manager (4.1 ns on that net alone), and the load enable of the
 pipeline register between admission and enqueue drives the whole register. They need buffering,
 which layout adds, not fewer levels.
-The read-slot arbiter's path (32 levels) is logic depth and misses the core period. Its round robin was then split into a first level per group of five contexts, registered on the slot that selects the best priority group, and a second level between the groups on the grant slot. The grant order and the slot timing are those of the single-level round robin. In ``make synth-egress_sched`` the path from ``u_read_arb.upper_any_q[2]`` to ``fault[9]`` then misses by 93 ps (28 levels), of which the arbiter takes about 610 ps and the in-flight update and check in the scheduler the rest. That run timed the other units from older netlists, and its worst path in the unit is the read request register's unbuffered fanout into the buffer manager. The time
+The read-slot arbiter's path (32 levels) is logic depth and misses the core period. Its round robin
+was then split into a first level per group of five contexts, registered on the slot that selects
+the best priority group, and a second level between the groups on the grant slot. The grant order
+and the slot timing are those of the single-level round robin. In ``make synth-egress_sched`` the
+path from ``u_read_arb.upper_any_q[2]`` to ``fault[9]`` then misses by 93 ps (28 levels), of which
+the arbiter takes about 610 ps and the in-flight update and check in the scheduler the rest. That
+run timed the other units from older netlists, and its worst path in the unit is the read request
+register's unbuffered fanout into the buffer manager. The time
 unit's row comes from ``make synth-time`` after its drop counters were given a register
 stage, which took the receive capture from -227 ps (29 levels) to the figure in the table. The
 buffer manager's admission decision was split into three stages with a bypass of the frame that
