@@ -34,6 +34,7 @@ rtl/core/tsn_bufmgr_cells.sv
 rtl/core/tsn_bufmgr_drop.sv
 rtl/core/tsn_bufmgr_pool.sv
 rtl/core/tsn_bufmgr_queue.sv
+rtl/core/tsn_bufmgr_release.sv
 rtl/core/tsn_csr.sv
 rtl/core/tsn_csr_regs.sv
 rtl/core/tsn_csr_tmr.sv

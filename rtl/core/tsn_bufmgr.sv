@@ -41,8 +41,9 @@ module tsn_bufmgr #(
     input  tsn_pkg::cell_rd_req_t                         rd_req,
     output logic                                          rd_rsp_valid,
     output tsn_pkg::cell_rd_rsp_t                         rd_rsp,
-    input  logic                                          copy_done_valid,
-    input  tsn_pkg::copy_done_t                           copy_done,
+    input  logic                                          release_valid,
+    output logic                                          release_ready,
+    input  tsn_pkg::release_req_t                         release_req,
     output logic                  [   tsn_pkg::CellIdW:0] free_cells,
     output logic                  [   tsn_pkg::CopyIdW:0] free_copies,
     // tables and faults
@@ -102,7 +103,9 @@ module tsn_bufmgr #(
   assign walk_copy = CopyIdW'(walk_index_q);
   assign init_done = !walk_q;
 
-  // cells, slots and the read-count pipeline
+  // cells, slots and the release walk
+  logic copy_done_valid;
+  copy_done_t copy_done;
   logic drop_push_valid;
   logic drop_push_ready;
   logic [CellIdW-1:0] drop_push_cell;
@@ -127,6 +130,11 @@ module tsn_bufmgr #(
       .rd_req            (rd_req),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp            (rd_rsp),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_req       (release_req),
+      .done_valid        (copy_done_valid),
+      .done              (copy_done),
       .drop_push_valid   (drop_push_valid),
       .drop_push_ready   (drop_push_ready),
       .drop_push_cell    (drop_push_cell),
@@ -372,5 +380,6 @@ module tsn_bufmgr #(
                    walk_q |-> !alloc_valid && !cell_wr_ready && !rd_ready && !adm_ready &&
                    !deq_ready && queue_nonempty == '0);
   assert property (@(posedge clk) disable iff (!rst_n) walk_q |-> !copy_done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_q |-> !release_valid);
 
 endmodule

@@ -25,11 +25,17 @@ module tsn_bufmgr_cells #(
     input  tsn_pkg::cell_rd_req_t                         rd_req,
     output logic                                          rd_rsp_valid,
     output tsn_pkg::cell_rd_rsp_t                         rd_rsp,
+    // release requests and the copies they return
+    input  logic                                          release_valid,
+    output logic                                          release_ready,
+    input  tsn_pkg::release_req_t                         release_req,
+    output logic                                          done_valid,
+    output tsn_pkg::copy_done_t                           done,
     // cells of dropped frames
     input  logic                                          drop_push_valid,
     output logic                                          drop_push_ready,
     input  logic                  [ tsn_pkg::CellIdW-1:0] drop_push_cell,
-    // counts and RAM errors (banks 0 to 3, link, read count, free FIFO)
+    // counts and RAM errors (banks 0 to 3, link, release count, free FIFO)
     output logic                  [   tsn_pkg::CellIdW:0] free_cells,
     output logic                  [   tsn_pkg::CellIdW:0] owned_cells,
     output logic                  [      NumCellRams-1:0] err_single,
@@ -51,7 +57,6 @@ module tsn_bufmgr_cells #(
   typedef struct packed {
     logic [ContextW-1:0] context_id;
     logic [AddrW-1:0] cell_id;
-    logic [3:0] copy_count;
     logic discard;
     logic last;
   } read_stage_t;
@@ -139,11 +144,15 @@ module tsn_bufmgr_cells #(
     );
   end
 
-  // link RAM, written as cells are written
+  // link RAM, written as cells are written, read by cell reads in the read slots and by the
+  // release walk in the write slots
   logic link_rd_valid;
   logic [AddrW-1:0] link_next;
   logic link_single;
   logic link_double;
+  logic release_link_re;
+  logic [AddrW-1:0] release_link_addr;
+  logic release_link_check;
 
   tsn_ram_1r1w #(
       .Depth(NumCells),
@@ -156,15 +165,15 @@ module tsn_bufmgr_cells #(
       .waddr     (walk_we ? walk_addr : cell_wr_link_prev[AddrW-1:0]),
       .wdata     (walk_we ? '0 : pool_cell),
       .inject    (2'b00),
-      .re        (rd_fire),
-      .raddr     (rd_cell),
+      .re        (rd_fire || release_link_re),
+      .raddr     (rd_fire ? rd_cell : release_link_addr),
       .rd_valid  (link_rd_valid),
       .rdata     (link_next),
       .err_single(link_single),
       .err_double(link_double)
   );
 
-  // read pipeline: issue, RAM, execute (count update and release)
+  // read pipeline: issue, RAM, response
   read_stage_t stage1_q;
   read_stage_t stage2_q;
   logic stage1_valid_q;
@@ -184,79 +193,46 @@ module tsn_bufmgr_cells #(
     stage1_q <= '{
         context_id: rd_req.context_id,
         cell_id: rd_cell,
-        copy_count: rd_req.copy_count,
         discard: rd_req.discard,
         last: rd_req.last
     };
     stage2_q <= stage1_q;
   end
 
-  // read count RAM: write slot cycles zero the cell being allocated, read slot
-  // cycles write back the execute stage
-  logic count_rd_valid;
-  logic [3:0] count_rdata;
+  // release walk
+  logic release_free_valid;
+  logic [AddrW-1:0] release_free_cell;
   logic count_single;
   logic count_double;
-  logic count_we;
-  logic [AddrW-1:0] count_waddr;
-  logic [3:0] count_wdata;
-  logic [3:0] count_base;
-  logic [3:0] count_next;
-  logic release_cell;
-  logic bypass;
-  logic prev_valid_q;
-  logic [AddrW-1:0] prev_cell_q;
-  logic [3:0] prev_count_q;
 
-  tsn_ram_1r1w #(
-      .Depth(NumCells),
-      .Width(4),
-      .Ecc  (1'b1)
-  ) u_count (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        (count_we),
-      .waddr     (count_waddr),
-      .wdata     (count_wdata),
-      .inject    (2'b00),
-      .re        (rd_fire),
-      .raddr     (rd_cell),
-      .rd_valid  (count_rd_valid),
-      .rdata     (count_rdata),
-      .err_single(count_single),
-      .err_double(count_double)
+  tsn_bufmgr_release #(
+      .Cfg(Cfg)
+  ) u_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .release_slot (phase_q == WriteSlot),
+      .walk         (walk),
+      .walk_we      (walk_we),
+      .walk_addr    (walk_addr),
+      .release_valid(release_valid),
+      .release_ready(release_ready),
+      .release_req  (release_req),
+      .link_re      (release_link_re),
+      .link_raddr   (release_link_addr),
+      .link_rdata   (link_next),
+      .link_check   (release_link_check),
+      .free_valid   (release_free_valid),
+      .free_cell    (release_free_cell),
+      .done_valid   (done_valid),
+      .done         (done),
+      .err_single   (count_single),
+      .err_double   (count_double)
   );
 
-  // the read in the previous slot wrote its count in the cycle this read
-  // sampled the RAM, so a read of the same cell takes that count instead
-  assign bypass = prev_valid_q && (prev_cell_q == stage2_q.cell_id);
-  assign count_base = bypass ? prev_count_q : count_rdata;
-  assign count_next = count_base + 4'd1;
-  assign release_cell = stage2_valid_q && (count_next == stage2_q.copy_count);
-
-  assign count_we = stage2_valid_q || wr_fire || walk_we;
-  assign count_waddr = walk_we ? walk_addr : (stage2_valid_q ? stage2_q.cell_id : pool_cell);
-  assign count_wdata = (stage2_valid_q && !release_cell) ? count_next : 4'd0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_valid_q <= 1'b0;
-    end else if (phase_q == ReadSlot) begin
-      prev_valid_q <= stage2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage2_valid_q) begin
-      prev_cell_q  <= stage2_q.cell_id;
-      prev_count_q <= count_wdata;
-    end
-  end
-
-  // free FIFO push: a release has the port, dropped cells take the rest
-  assign drop_push_ready = !release_cell;
-  assign push_valid = release_cell || drop_push_valid;
-  assign push_cell = release_cell ? stage2_q.cell_id : drop_push_cell[AddrW-1:0];
+  // free FIFO push: a freed cell has the port, dropped cells take the rest
+  assign drop_push_ready = !release_free_valid;
+  assign push_valid = release_free_valid || drop_push_valid;
+  assign push_cell = release_free_valid ? release_free_cell : drop_push_cell[AddrW-1:0];
 
   // read response, fixed latency of two cycles
   logic [NumBanks-1:0] bank_double;
@@ -272,15 +248,17 @@ module tsn_bufmgr_cells #(
           !stage2_q.discard && (|bank_double)
           ) || (
           !stage2_q.last && link_double
-          ) ||
-          count_double,
+          ),
           discard: stage2_q.discard,
           last: stage2_q.last
       };
 
   // the link of a last cell is never written, so its errors are not reported
-  assign err_single[RamLink] = link_single && !stage2_q.last;
-  assign err_double[RamLink] = link_double && !stage2_q.last;
+  logic link_checked;
+
+  assign link_checked = (stage2_valid_q && !stage2_q.last) || release_link_check;
+  assign err_single[RamLink] = link_single && link_checked;
+  assign err_double[RamLink] = link_double && link_checked;
   assign err_single[RamCount] = count_single;
   assign err_double[RamCount] = count_double;
 
@@ -300,8 +278,8 @@ module tsn_bufmgr_cells #(
 
   // checks
   logic unused;
-  assign unused = ^{bank_rd_valid, link_rd_valid, count_rd_valid, bank_err_addr,
-                    cell_wr_link_prev, drop_push_cell, walk_cell};
+  assign unused = ^{bank_rd_valid, link_rd_valid, bank_err_addr, cell_wr_link_prev,
+                    drop_push_cell, walk_cell, rd_req.copy_count};
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_we |-> walk && phase_q == WriteSlot);
   assert property (@(posedge clk) disable iff (!rst_n) walk |-> !push_valid && !stage1_valid_q);
@@ -309,12 +287,9 @@ module tsn_bufmgr_cells #(
                    CountW'(NumCells));
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> alloc_valid);
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> owned_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> rd_req.copy_count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage2_valid_q && !count_double |-> count_next <= stage2_q.copy_count);
   assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q |-> phase_q == ReadSlot);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage2_valid_q |-> count_rd_valid && link_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q |-> link_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_fire && release_link_re));
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage2_valid_q && !stage2_q.discard |-> &bank_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,6 +327,8 @@ module tsn_bufmgr_cells #(
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !shadow_free_q[push_cell]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage2_valid_q |-> !shadow_free_q[stage2_q.cell_id]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_link_re |-> !shadow_free_q[release_link_addr]);
 `endif
 
 endmodule

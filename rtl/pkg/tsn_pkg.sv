@@ -279,11 +279,14 @@ package tsn_pkg;
     logic [3:0] num_cells;
   } copy_done_t;
 
-  // release of one copy's cells, sent by the scheduler once per copy
+  // release of one copy's cells, sent by the scheduler once per copy; the cell and copy counts
+  // are those of the frame record read at dequeue
   typedef struct packed {
     logic [CopyIdW-1:0] copy;
     logic [QueueW-1:0] queue;
     logic [CellIdW-1:0] head_cell;
+    logic [3:0] num_cells;
+    logic [3:0] copy_count;
   } release_req_t;
 
   // table access from the CSR block; valid is a one-cycle request, at most one outstanding

@@ -53,8 +53,9 @@ module tb_bufmgr_env #(
   cell_rd_req_t rd_req;
   logic rd_rsp_valid;
   cell_rd_rsp_t rd_rsp;
-  logic copy_done_valid;
-  copy_done_t copy_done;
+  logic release_valid;
+  logic release_ready;
+  release_req_t release_req;
   logic [CellIdW:0] free_cells;
   logic [CopyIdW:0] free_copies;
   tbl_req_t tbl_req;
@@ -95,8 +96,9 @@ module tb_bufmgr_env #(
       .rd_req            (rd_req),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp            (rd_rsp),
-      .copy_done_valid   (copy_done_valid),
-      .copy_done         (copy_done),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_req       (release_req),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req),
@@ -162,7 +164,7 @@ module tb_bufmgr_env #(
   bit cell_owned[int];
   logic [CellBits-1:0] cell_data[int];
   int cell_link[int];
-  int cell_reads[int];
+  int cell_releases[int];
   int cell_frame[int];
   int model_owned;
   int surely_owned;
@@ -210,6 +212,17 @@ module tb_bufmgr_env #(
   int cov_adm_drop;
   int cov_multicast;
   int cov_early_read;
+  int cov_same_cell_release;
+  int cov_realloc_in_walk;
+  int cov_releases;
+  int cov_release_wait;
+  int cov_drop_held;
+  int release_delay;
+  int release_stall_pct;
+  int last_release_cycle;
+  int last_release_cell;
+  int walk_cells[int];
+  bit release_taken;
   int adm_fires;
   int adm_last_cycle;
   int adm_paired;
@@ -266,9 +279,8 @@ module tb_bufmgr_env #(
   int rd_ctx;
   bit rd_busy;
   copy_t rd_expect[int];
-  int done_fifo_copy[$];
-  int done_fifo_queue[$];
-  int done_fifo_cells[$];
+  copy_t release_wait[$];
+  int release_due[$];
   int last_read_cell;
   int last_read_cycle;
 
@@ -523,7 +535,7 @@ module tb_bufmgr_env #(
     end else begin
       frames[f.id] = f;
       for (int i = 0; i < f.ncells; i++) begin
-        cell_reads[f.cells[i]] = 0;
+        cell_releases[f.cells[i]] = 0;
       end
       surely_owned += f.ncells;
     end
@@ -703,21 +715,20 @@ module tb_bufmgr_env #(
       rd_req.last = c.pos + 1 == frames[c.frame].ncells;
     end
 
-    // copy done, one per cycle
-    copy_done_valid = 1'b0;
-    if (done_fifo_copy.size() != 0) begin
-      int q;
-      copy_done_valid = 1'b1;
-      copy_done.copy = CopyIdW'(done_fifo_copy.pop_front());
-      q = done_fifo_queue.pop_front();
-      copy_done.queue = QueueW'(q);
-      copy_done.num_cells = 4'(done_fifo_cells.pop_front());
-      copy_busy.delete(int'(copy_done.copy));
-      surely_copies--;
-      perm_queue[q] -= int'(copy_done.num_cells);
-      perm_port[q/NumClasses] -= int'(copy_done.num_cells);
-      late.push_back('{due: cycle + ReturnDelay, queue: q, cells: int'(copy_done.num_cells),
-                     reserved: 0});
+    // release requests, held until taken
+    if (release_taken) begin
+      release_valid = 1'b0;
+      release_taken = 1'b0;
+    end
+    if (!release_valid && release_wait.size() != 0 && release_due[0] <= cycle &&
+        ($urandom % 100) >= release_stall_pct) begin
+      copy_t c = release_wait[0];
+      release_valid = 1'b1;
+      release_req.copy = CopyIdW'(c.copy_id);
+      release_req.queue = QueueW'(c.queue);
+      release_req.head_cell = CellIdW'(frames[c.frame].cells[0]);
+      release_req.num_cells = 4'(c.ncells);
+      release_req.copy_count = 4'(frames[c.frame].copy_count);
     end
 
     // transfers
@@ -735,6 +746,7 @@ module tb_bufmgr_env #(
         end
       end
       if (!alloc_valid) fail("write accepted without a free cell");
+      if (walk_cells.exists(c)) cov_realloc_in_walk++;
       if (cell_owned.exists(c) && cell_owned[c]) begin
         fail($sformatf(
              "cell %0d allocated twice (frame %0d, in model %0d, reads %0d)",
@@ -743,9 +755,9 @@ module tb_bufmgr_env #(
              frames.exists(
                  cell_frame[c]
              ),
-             cell_reads.exists(
+             cell_releases.exists(
                  c
-             ) ? cell_reads[c] : -1
+             ) ? cell_releases[c] : -1
              ));
       end
       if (c >= NumCells) fail("cell number out of range");
@@ -801,6 +813,48 @@ module tb_bufmgr_env #(
       enq_busy = 1'b0;
     end
 
+    if (release_valid && release_ready) begin
+      copy_t  c = release_wait.pop_front();
+      frame_t f = frames[c.frame];
+      int q = c.queue;
+      void'(release_due.pop_front());
+      release_taken = 1'b1;
+      for (int i = 0; i < f.ncells; i++) begin
+        int cell_id = f.cells[i];
+        if (!cell_owned.exists(cell_id) || !cell_owned[cell_id]) begin
+          fail($sformatf("release of free cell_id %0d", cell_id));
+        end
+        cell_releases[cell_id]++;
+        if (cell_releases[cell_id] > f.copy_count) fail("more releases than copies");
+        // the walk frees the cell_id in one of the next slots, so it counts as free from here
+        if (cell_releases[cell_id] == f.copy_count) begin
+          cell_owned[cell_id] = 1'b0;
+          model_owned--;
+          surely_owned--;
+          walk_cells[cell_id] = cycle;
+        end
+      end
+      if (cycle - last_release_cycle <= 2 * f.ncells + 2 && last_release_cell == f.cells[0]) begin
+        cov_same_cell_release++;
+      end
+      last_release_cycle = cycle;
+      last_release_cell = f.cells[0];
+      copy_busy.delete(c.copy_id);
+      surely_copies--;
+      perm_queue[q] -= f.ncells;
+      perm_port[q/NumClasses] -= f.ncells;
+      late.push_back('{due: cycle + ReturnDelay, queue: q, cells: f.ncells, reserved: 0});
+      retire_copy(c.frame);
+      cov_releases++;
+    end else if (release_valid) begin
+      cov_release_wait++;
+    end
+    foreach (walk_cells[k]) begin
+      if (walk_cells[k] + 2 * MaxFrameCells + 8 < cycle) walk_cells.delete(k);
+    end
+    if (u_dut.u_cells.u_release.execute && u_dut.u_cells.u_release.bypass) cov_bypass++;
+    if (u_dut.u_cells.drop_push_valid && !u_dut.u_cells.drop_push_ready) cov_drop_held++;
+
     if (deq_valid && deq_ready) begin
       deq_fifo.push_back(deq_port_q);
       pending_deq[deq_port_q]++;
@@ -815,20 +869,11 @@ module tb_bufmgr_env #(
       if (!cell_owned.exists(c.cell_id) || !cell_owned[c.cell_id]) begin
         fail($sformatf("read of free cell %0d", c.cell_id));
       end
-      if (last_read_cell == c.cell_id && last_read_cycle == cycle - 2) cov_bypass++;
       last_read_cell  = c.cell_id;
       last_read_cycle = cycle;
-      if (c.pos == 0 && cell_reads[c.cell_id] == 0 && cycle <= enq_cycle[c.frame] + popcount(
-              f.kept
-          ) + 1) begin
+      if (c.pos == 0 && cell_releases[c.cell_id] == 0 &&
+          cycle <= enq_cycle[c.frame] + popcount(f.kept) + 1) begin
         cov_early_read++;
-      end
-      cell_reads[c.cell_id]++;
-      if (cell_reads[c.cell_id] > f.copy_count) fail("more reads than copies");
-      if (cell_reads[c.cell_id] == f.copy_count) begin
-        cell_owned[c.cell_id] = 1'b0;
-        model_owned--;
-        surely_owned--;
       end
       rd_expect[cycle+2] = c;
       ctx_reading[rd_ctx] = 1'b1;
@@ -836,10 +881,9 @@ module tb_bufmgr_env #(
       // the context moves on once the response is back
       if (c.pos + 1 == f.ncells) begin
         void'(ctx_copies[rd_ctx].pop_front());
-        done_fifo_copy.push_back(c.copy_id);
-        done_fifo_queue.push_back(c.queue);
-        done_fifo_cells.push_back(f.ncells);
-        retire_copy(c.frame);
+        // released once the last response is back, as the scheduler does
+        release_wait.push_back(c);
+        release_due.push_back(cycle + 3 + (release_delay > 0 ? $urandom % release_delay : 0));
       end else begin
         ctx_copies[rd_ctx][0].pos++;
         ctx_copies[rd_ctx][0].cell_id = cell_link[c.cell_id];
@@ -942,7 +986,7 @@ module tb_bufmgr_env #(
     function automatic bit idle();
       bit busy = ingress_busy || adm_wait.size() != 0 || adm_pipe.size() != 0 ||
           mid_queue.size() != 0 || enq_busy || deq_busy || rd_busy || deq_fifo.size() != 0 ||
-          rd_expect.size() != 0 || done_fifo_copy.size() != 0 || spec_queue.size() != 0 ||
+          rd_expect.size() != 0 || release_wait.size() != 0 || (release_valid && !release_taken) || spec_queue.size() != 0 ||
           random_left > 0;
       for (int p = 0; p < NumPorts; p++) busy |= ctx_copies[p].size() != 0;
       if (egress_on) begin
@@ -1020,6 +1064,8 @@ module tb_bufmgr_env #(
       wr_gap_pct = 10;
       max_in_flight = 1 << 20;
       serial_ingress = 1'b0;
+      release_delay = 24;
+      release_stall_pct = 10;
       set_limits(NumCells, NumCells, NumCells, 0);
     endtask
 
@@ -1096,7 +1142,7 @@ module tb_bufmgr_env #(
         scrub_count("bank 3", stored_ok(raw, BeatBits));
         u_dut.u_cells.u_link.read_stored_word(i, raw);
         scrub_count("cell link", stored_ok(raw, CellW));
-        u_dut.u_cells.u_count.read_stored_word(i, raw);
+        u_dut.u_cells.u_release.u_count.read_stored_word(i, raw);
         scrub_count("release count", stored_ok(raw, 4));
         u_dut.u_cells.u_pool.u_fifo.read_stored_word(i, raw);
         scrub_count("free cell FIFO", stored_ok(raw, CellW));
@@ -1192,9 +1238,12 @@ module tb_bufmgr_env #(
     endtask
 
     task automatic bypass();
-      // directed: two and three copies of one fresh cell read in consecutive read slots
+      // directed: copies of one-cell frames released back to back, so that a step finds the
+      // count of the same cell still being written by the step before it
       phase_name = "bypass";
       read_batch = 1'b1;
+      release_delay = 0;
+      release_stall_pct = 0;
       egress_on = 1'b0;
       spec_queue.push_back(spec(1, 3, 0, DropNone, 0));
       spec_queue.push_back(spec(1, 7, 5, DropNone, 0));
@@ -1202,7 +1251,33 @@ module tb_bufmgr_env #(
       drain_until_enqueued();
       egress_on = 1'b1;
       drain(1'b1);
-      if (cov_bypass < 2) fail("consecutive reads of one cell not produced");
+      if (cov_bypass < 2) fail("back-to-back releases of one cell not produced");
+      defaults();
+    endtask
+
+    task automatic release_walks();
+      // directed: one-cell broadcast frames back to back, then multi-cell multicast frames
+      // whose copies release the same cells in consecutive slots while new frames take the
+      // cells the walks free
+      int bypass_before = cov_bypass;
+      int same_before = cov_same_cell_release;
+      phase_name = "release walks";
+      release_delay = 0;
+      release_stall_pct = 0;
+      flush_pct = 0;
+      read_batch = 1'b1;
+      for (int i = 0; i < 24; i++) begin
+        spec_queue.push_back(spec(1, (1 << NumPorts) - 1, i % NumClasses, DropNone, 0));
+      end
+      drain(1'b1);
+      read_batch = 1'b0;
+      for (int i = 0; i < 40; i++) begin
+        spec_queue.push_back(spec(1 + i % MaxCells, 3 + (i % 5) * 4, i % NumClasses, DropNone, 0));
+      end
+      drain(1'b1);
+      if (cov_bypass - bypass_before < 8) fail("too few bypassed release steps");
+      if (cov_same_cell_release - same_before < 8) fail("too few consecutive releases of a frame");
+      defaults();
     endtask
 
     task automatic early_read();
@@ -1394,7 +1469,7 @@ module tb_bufmgr_env #(
       u_dut.u_cells.g_bank[2].u_bank.write_stored_word(i, random_word());
       u_dut.u_cells.g_bank[3].u_bank.write_stored_word(i, random_word());
       u_dut.u_cells.u_link.write_stored_word(i, random_word());
-      u_dut.u_cells.u_count.write_stored_word(i, random_word());
+      u_dut.u_cells.u_release.u_count.write_stored_word(i, random_word());
       u_dut.u_cells.u_pool.u_fifo.write_stored_word(i, random_word());
       u_dut.u_queue.u_rec.write_stored_word(i, random_word());
     end
@@ -1424,7 +1499,7 @@ module tb_bufmgr_env #(
           u_dut.u_cells.g_bank[0].u_bank.flip_stored_bit(c, 4);
         end
       end
-      5: u_dut.u_cells.u_count.flip_stored_bit(c, 1);
+      5: u_dut.u_cells.u_release.u_count.flip_stored_bit(c, 1);
       default: u_dut.u_queue.count_code_q[0][0] = ~u_dut.u_queue.count_code_q[0][0];
     endcase
     expect_fault_index = ram;
@@ -1466,8 +1541,16 @@ module tb_bufmgr_env #(
     deq_req = '0;
     rd_valid = 1'b0;
     rd_req = '0;
-    copy_done_valid = 1'b0;
-    copy_done = '0;
+    release_valid = 1'b0;
+    release_taken = 1'b0;
+    release_req = '0;
+    cov_same_cell_release = 0;
+    cov_realloc_in_walk = 0;
+    cov_releases = 0;
+    cov_release_wait = 0;
+    cov_drop_held = 0;
+    last_release_cycle = -100;
+    last_release_cell = -1;
     adm_fires = 0;
     adm_last_cycle = -10;
     adm_paired = 0;
@@ -1518,6 +1601,7 @@ module tb_bufmgr_env #(
     @(negedge clk);
     running = 1'b1;
     tests.bypass();
+    tests.release_walks();
     tests.early_read();
     tests.cleared();
     tests.limits();
@@ -1543,7 +1627,12 @@ module tb_bufmgr_env #(
     $display("%s: cleared %0d all cleared %0d admission drops %0d adm stalls %0d deq stalls %0d",
              Name, cov_cleared, cov_all_cleared, cov_adm_drop, cov_backpressure_adm,
              cov_same_queue_block);
-    if (cov_adm_drop == 0 || cov_flush == 0 || cov_multicast == 0) fail("coverage hole");
+    $display("%s: releases %0d same-frame releases %0d freed cells taken again in a walk %0d drop pushes held %0d",
+             Name, cov_releases, cov_same_cell_release, cov_realloc_in_walk, cov_drop_held);
+    if (cov_adm_drop == 0 || cov_flush == 0 || cov_multicast == 0 || cov_realloc_in_walk == 0 ||
+        cov_drop_held == 0) begin
+      fail("coverage hole");
+    end
     running = 1'b0;
     done = 1'b1;
   end
