@@ -46,6 +46,7 @@ rtl/core/tsn_egress_frame_info.sv
 rtl/core/tsn_egress_select.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
+rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv

@@ -35,12 +35,16 @@ module tsn_egress_sched #(
     // verilator lint_off UNUSEDSIGNAL
     input  tsn_pkg::cell_rd_rsp_t          rd_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                           copy_done_valid,
-    output tsn_pkg::copy_done_t            copy_done,
+    output logic                           release_valid,
+    input  logic                           release_ready,
+    output tsn_pkg::release_req_t          release_req,
 
     // ports
     input  logic [NP-1:0][1:0][4:0] tx_space,
     input  logic [NP-1:0][1:0]      tx_started,
+    input  logic [NP-1:0][1:0]      tx_report_valid,
+    input  tsn_pkg::tx_report_e [NP-1:0][1:0] tx_report,
+    input  logic [NP-1:0][1:0]      tx_lost,
     output logic [NP-1:0][1:0]      tx_permit,
     input  logic [NP-1:0]           tx_underrun,
     input  logic [NP-1:0]           tx_clear,
@@ -175,7 +179,6 @@ module tsn_egress_sched #(
   logic [NC-1:0] known_q, known_d;
   logic [NC-1:0] deq_flush_q, deq_flush_d;
   read_kind_e [NC-1:0] kind_q, kind_d;
-  logic [NC-1:0][CopyIdW-1:0] copy_q, copy_d;
   logic [NC-1:0][ClassW-1:0] class_q, class_d;
   logic [NC-1:0][CellIdW-1:0] cell_q, cell_d;
   logic [NC-1:0][3:0] cells_q, cells_d;
@@ -225,10 +228,12 @@ module tsn_egress_sched #(
   logic deq_head_valid;
   logic [CtxIdxW-1:0] deq_head;
   logic [NC-1:0] ctx_idle;
+  logic [NC-1:0] copy_room;
+  logic [NC-1:0] copy_holding;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      ctx_idle[c] = (st_q[c] == CtxIdle);
+      ctx_idle[c] = (st_q[c] == CtxIdle) && copy_room[c];
     end
   end
 
@@ -343,14 +348,12 @@ module tsn_egress_sched #(
       .load_resv   (load_resv)
   );
 
-  // read responses: link to the next cell, record to the editor, copy done
+  // read responses: link to the next cell, record to the editor
   logic rsp_ok;
   logic [CtxIdxW-1:0] rsp_ctx;
   logic rsp_done;
   logic edit_valid_q;
   edit_desc_t edit_desc_q;
-  logic copy_done_valid_q;
-  copy_done_t copy_done_q;
 
   assign rsp_ctx  = CtxIdxW'(rd_rsp.context_id);
   assign rsp_ok   = rd_rsp_valid && (32'(rd_rsp.context_id) < NC) && outst_q[rsp_ctx];
@@ -383,11 +386,8 @@ module tsn_egress_sched #(
     if (!rst_n) begin
       edit_valid_q <= 1'b0;
       edit_desc_q <= '0;
-      copy_done_valid_q <= 1'b0;
-      copy_done_q <= '0;
     end else begin
       edit_valid_q <= rsp_edit || mark_go;
-      copy_done_valid_q <= rsp_done;
       if (mark_go) begin
         edit_desc_q <= '0;
         edit_desc_q.context_id <= CtxW'(mark_ctx);
@@ -401,17 +401,44 @@ module tsn_egress_sched #(
         edit_desc_q.cell_index <= issued_q[rsp_ctx] - 4'd1;
         edit_desc_q.last_cell <= (issued_q[rsp_ctx] == cells_q[rsp_ctx]);
         edit_desc_q.resv <= last_resv_q[rsp_ctx];
-        copy_done_q.copy <= copy_q[rsp_ctx];
-        copy_done_q.queue <= QueueW'({ctx_port(32'(rsp_ctx)), class_q[rsp_ctx]});
-        copy_done_q.num_cells <= cells_q[rsp_ctx];
       end
     end
   end
 
   assign edit_valid = edit_valid_q;
   assign edit_desc = edit_desc_q;
-  assign copy_done_valid = copy_done_valid_q;
-  assign copy_done = copy_done_q;
+
+  // copies held until their MAC reports them, one release request each
+  tsn_egress_copies #(
+      .Cfg(Cfg)
+  ) u_copies (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_valid     (d5_valid_q),
+      .load_ctx       (d5_ctx_q),
+      .load_copy      (d5_rsp_q.copy),
+      .load_class     (class_q[d5_ctx_q]),
+      .load_head      (d5_rsp_q.head_cell),
+      .load_cells     (d5_rsp_q.frame.num_cells),
+      .load_copies    (d5_rsp_q.frame.copy_count),
+      .data_valid     (rsp_edit),
+      .data_ctx       (rsp_ctx),
+      .read_done_valid(rsp_done),
+      .read_done_ctx  (rsp_ctx),
+      .fin_valid      (edit_fin_valid && (32'(edit_fin.context_id) < NC)),
+      .fin_ctx        (CtxIdxW'(edit_fin.context_id)),
+      .fin_sof_written(edit_fin.sof_written),
+      .sof_valid      (tx_valid && tx_sof && (32'(tx_context) < NC)),
+      .sof_ctx        (CtxIdxW'(tx_context)),
+      .report_valid   (tx_report_valid),
+      .report         (tx_report),
+      .lost           (tx_lost),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_req    (release_req),
+      .room           (copy_room),
+      .holding        (copy_holding)
+  );
 
   // editor writes, seen in tx_space after a few cycles
   logic [WriteLag-1:0] wr_lag_valid_q;
@@ -440,7 +467,6 @@ module tsn_egress_sched #(
     known_d = known_q;
     deq_flush_d = deq_flush_q;
     kind_d = kind_q;
-    copy_d = copy_q;
     class_d = class_q;
     cell_d = cell_q;
     cells_d = cells_q;
@@ -486,7 +512,6 @@ module tsn_egress_sched #(
       flush_d[d5_ctx_q] = d5_flush;
       outst_d[d5_ctx_q] = 1'b0;
       known_d[d5_ctx_q] = 1'b1;
-      copy_d[d5_ctx_q] = d5_rsp_q.copy;
       cell_d[d5_ctx_q] = d5_rsp_q.head_cell;
       cells_d[d5_ctx_q] = d5_rsp_q.frame.num_cells;
       issued_d[d5_ctx_q] = '0;
@@ -623,7 +648,6 @@ module tsn_egress_sched #(
       known_q <= '0;
       deq_flush_q <= '0;
       kind_q <= '{default: ReadData};
-      copy_q <= '0;
       class_q <= '0;
       cell_q <= '0;
       cells_q <= '0;
@@ -651,7 +675,6 @@ module tsn_egress_sched #(
       known_q <= known_d;
       deq_flush_q <= deq_flush_d;
       kind_q <= kind_d;
-      copy_q <= copy_d;
       class_q <= class_d;
       cell_q <= cell_d;
       cells_q <= cells_d;
@@ -683,7 +706,7 @@ module tsn_egress_sched #(
       drain_busy[p] = (nonempty_q[p*NumClasses+:NumClasses] != '0) || deq_busy_q[p];
       for (int unsigned c = 2 * p; c < 2 * p + 2 && c < NC; c++) begin
         drain_busy[p] = drain_busy[p] || (st_q[c] != CtxIdle) || flush_due_q[c] ||
-            (inflight_q[c] != '0);
+            (inflight_q[c] != '0) || copy_holding[c];
       end
     end
   end

@@ -279,6 +279,14 @@ package tsn_pkg;
     logic [3:0] num_cells;
   } copy_done_t;
 
+  // end of a frame in a TX FIFO, reported by the transmit MAC once per frame start written
+  typedef enum logic [1:0] {
+    ReportSent,
+    ReportAborted,
+    ReportDiscarded,
+    ReportWithdrawn
+  } tx_report_e;
+
   // release of one copy's cells, sent by the scheduler once per copy; the cell and copy counts
   // are those of the frame record read at dequeue
   typedef struct packed {

@@ -10,6 +10,9 @@ module tsn_tx_mac #(
     output logic               [                    1:0][                  4:0] tx_space,
     input  logic               [                    1:0]                        tx_permit,
     output logic               [                    1:0]                        tx_started,
+    output logic               [                    1:0]                        tx_report_valid,
+    output tsn_pkg::tx_report_e [                   1:0]                        tx_report,
+    output logic               [                    1:0]                        tx_lost,
     output logic                                                                tx_sfd_valid,
     output tsn_pkg::ts_event_t                                                  tx_sfd_event,
     output logic                                                                tx_underrun,
@@ -45,6 +48,7 @@ module tsn_tx_mac #(
   localparam int unsigned TsDepth = 4;
   localparam int unsigned SyncW = tsn_pkg::NumClasses + 2;
   localparam int unsigned OwedFlushW = 2;
+  localparam int unsigned ReportDepth = 8;
 
   // core reset as seen here, a synchronous clear from the beat crossings' handshake
   logic [NumFifos-1:0] beat_blocked;
@@ -85,6 +89,8 @@ module tsn_tx_mac #(
     logic flush_src;
     logic push;
     tsn_pkg::tx_beat_t push_beat;
+    logic beat_blocked_core;
+    logic report_ready;
     logic [LenW-1:0] beat_count_q;
     logic [LenW-1:0] frame_beats;
     logic [LenW-1:0] push_beats;
@@ -153,10 +159,7 @@ module tsn_tx_mac #(
         .wr_ready  (data_ready),
         .wr_data   (push_beat),
         .wr_space  (data_space),
-        // verilator lint_off PINCONNECTEMPTY
-        // the core side learns of a transmit reset from the port's reset status
-        .wr_blocked(),
-        // verilator lint_on PINCONNECTEMPTY
+        .wr_blocked(beat_blocked_core),
         .rd_clk    (clk_tx),
         .rd_rst_n  (rst_tx_n),
         .rd_valid  (head_valid),
@@ -291,7 +294,7 @@ module tsn_tx_mac #(
 
     assign whole_frame = ends_valid && owed_q == '0 && LenW'(head_count) >= ends_beats;
     assign head_marker = head.sof && head.eof && head.err;
-    assign ready_to_start = !crossing_reset && !flushing && tokens_q != '0 && head_valid &&
+    assign ready_to_start = !crossing_reset && !flushing && report_ready && tokens_q != '0 && head_valid &&
         head.sof && !head_marker && (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
     assign discard_first = state_q == StIdle && ready_to_start && head.err;
     assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
@@ -338,7 +341,7 @@ module tsn_tx_mac #(
     // beats of a frame whose start the port never saw are dropped, so a core that keeps writing
     // across a transmit reset cannot block the FIFO; a flush drops everything up to its marker
     assign idle_pop = state_q == StIdle && !crossing_reset && head_valid &&
-        (!head.sof || head_marker || flushing);
+        (!head.sof || head_marker || flushing) && (report_ready || !head.sof || head_marker);
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
     assign head_pop = (transfer && !abort && word_is_last) || discard_first || discard_pop;
@@ -382,6 +385,64 @@ module tsn_tx_mac #(
       end
     end
 
+    // frame end reports, one for every frame start that leaves the FIFO
+    logic report_push;
+    tsn_pkg::tx_report_e report_kind;
+    logic report_valid_core;
+    logic report_blocked_core;
+    tsn_pkg::tx_report_e report_core;
+
+    always_comb begin
+      report_push = 1'b0;
+      report_kind = tsn_pkg::ReportSent;
+      if (transfer && abort) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportAborted;
+      end else if (transfer && out_eof[f]) begin
+        report_push = 1'b1;
+      end else if (discard_first || (idle_pop && head.sof && !head_marker)) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportDiscarded;
+      end
+    end
+
+    tsn_cdc_fifo_status #(
+        .T(tsn_pkg::tx_report_e),
+        .Depth(ReportDepth)
+    ) u_report_fifo (
+        .wr_clk    (clk_tx),
+        .wr_rst_n  (rst_tx_n),
+        .wr_valid  (report_push),
+        .wr_ready  (report_ready),
+        .wr_data   (report_kind),
+        // verilator lint_off PINCONNECTEMPTY
+        // a start waits for room, so the fill level is not needed
+        .wr_space  (),
+        .wr_blocked(),
+        // verilator lint_on PINCONNECTEMPTY
+        .rd_clk    (clk_core),
+        .rd_rst_n  (rst_core_n),
+        .rd_valid  (report_valid_core),
+        .rd_ready  (1'b1),
+        .rd_data   (report_core),
+        // verilator lint_off PINCONNECTEMPTY
+        // reports are taken as they arrive
+        .rd_count  (),
+        // verilator lint_on PINCONNECTEMPTY
+        .rd_blocked(report_blocked_core),
+        // verilator lint_off PINCONNECTEMPTY
+        // reports lost in a clear belong to frames that tx_lost already covers
+        .rd_flush  (),
+        .rd_flushed()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // Reports are dropped while either crossing is being cleared, because a report that
+    // arrives then belongs to a frame the core already counts as lost.
+    assign tx_report_valid[f] = report_valid_core && !report_blocked_core && !beat_blocked_core;
+    assign tx_report[f] = report_core;
+    assign tx_lost[f] = beat_blocked_core;
+
     assign started_tx[f]  = take;
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
 
@@ -408,6 +469,8 @@ module tsn_tx_mac #(
     ));
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      flush_tx |-> flush_owed_q != OwedFlushW'(2));
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     report_push |-> report_ready);
   end
 
   // underrun counts

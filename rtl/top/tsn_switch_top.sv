@@ -109,6 +109,9 @@ module tsn_switch_top
   logic      [ NumLine-1:0][ 1:0][4:0] tx_space;
   logic      [ NumLine-1:0][ 1:0]      tx_permit;
   logic      [ NumLine-1:0][ 1:0]      tx_started;
+  logic      [ NumLine-1:0][ 1:0]      tx_report_valid;
+  tx_report_e [NumLine-1:0][ 1:0]      tx_report;
+  logic      [ NumLine-1:0][ 1:0]      tx_lost;
   logic      [ NumLine-1:0]            tx_sfd_valid;
   ts_event_t [ NumLine-1:0]            tx_sfd_event;
   logic      [ NumLine-1:0]            tx_underrun;
@@ -153,6 +156,9 @@ module tsn_switch_top
         .tx_space       (tx_space[port]),
         .tx_permit      (tx_permit[port]),
         .tx_started     (tx_started[port]),
+        .tx_report_valid(tx_report_valid[port]),
+        .tx_report      (tx_report[port]),
+        .tx_lost        (tx_lost[port]),
         .tx_sfd_valid   (tx_sfd_valid[port]),
         .tx_sfd_event   (tx_sfd_event[port]),
         .tx_underrun    (tx_underrun[port]),
@@ -195,6 +201,9 @@ module tsn_switch_top
         .tx_space       (tx_space[Port]),
         .tx_permit      (tx_permit[Port]),
         .tx_started     (tx_started[Port]),
+        .tx_report_valid(tx_report_valid[Port]),
+        .tx_report      (tx_report[Port]),
+        .tx_lost        (tx_lost[Port]),
         .tx_sfd_valid   (tx_sfd_valid[Port]),
         .tx_sfd_event   (tx_sfd_event[Port]),
         .tx_underrun    (tx_underrun[Port]),
@@ -282,8 +291,9 @@ module tsn_switch_top
   cell_rd_req_t                                               rd_req;
   logic                                                       rd_rsp_valid;
   cell_rd_rsp_t                                               rd_rsp;
-  logic                                                       copy_done_valid;
-  copy_done_t                                                 copy_done;
+  logic                                                       release_valid;
+  logic                                                       release_ready;
+  release_req_t                                               release_req;
   logic                       [          CellIdW:0]           free_cells;
   logic                       [          CopyIdW:0]           free_copies;
   logic                                                       edit_valid;
@@ -296,6 +306,9 @@ module tsn_switch_top
   tx_beat_t                                                   editor_tx_beat;
   logic                       [       NumPorts-1:0][1:0][4:0] sched_tx_space;
   logic                       [       NumPorts-1:0][1:0]      sched_tx_started;
+  logic                       [       NumPorts-1:0][1:0]      sched_tx_report_valid;
+  logic                       [       NumPorts-1:0][1:0]      sched_tx_lost;
+  tx_report_e                 [       NumPorts-1:0][1:0]      sched_tx_report;
   logic                       [       NumPorts-1:0][1:0]      sched_tx_permit;
   logic                       [       NumPorts-1:0]           sched_tx_underrun;
   logic                       [       NumPorts-1:0]           sched_tx_clear;
@@ -469,8 +482,9 @@ module tsn_switch_top
       .rd_req            (rd_req),
       .rd_rsp_valid      (rd_rsp_valid),
       .rd_rsp            (rd_rsp),
-      .copy_done_valid   (copy_done_valid),
-      .copy_done         (copy_done),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_req       (release_req),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req[TblBufmgr]),
@@ -496,11 +510,17 @@ module tsn_switch_top
   always_comb begin
     sched_tx_space    = '0;
     sched_tx_started  = '0;
+    sched_tx_report_valid = '0;
+    sched_tx_lost     = '0;
+    sched_tx_report   = '{default: '{default: ReportSent}};
     sched_tx_underrun = '0;
     sched_tx_clear    = '1;
     for (int port = 0; port < NumLine; port++) begin
       sched_tx_space[port]    = tx_space[port];
       sched_tx_started[port]  = tx_started[port];
+      sched_tx_report_valid[port] = tx_report_valid[port];
+      sched_tx_lost[port]     = tx_lost[port];
+      sched_tx_report[port]   = tx_report[port];
       sched_tx_underrun[port] = tx_underrun[port];
       sched_tx_clear[port]    = tx_in_reset[port];
     end
@@ -523,10 +543,14 @@ module tsn_switch_top
       .rd_req         (rd_req),
       .rd_rsp_valid   (rd_rsp_valid),
       .rd_rsp         (rd_rsp),
-      .copy_done_valid(copy_done_valid),
-      .copy_done      (copy_done),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_req    (release_req),
       .tx_space       (sched_tx_space),
       .tx_started     (sched_tx_started),
+      .tx_report_valid(sched_tx_report_valid),
+      .tx_report      (sched_tx_report),
+      .tx_lost        (sched_tx_lost),
       .tx_permit      (sched_tx_permit),
       .tx_underrun    (sched_tx_underrun),
       .tx_clear       (sched_tx_clear),

@@ -16,5 +16,6 @@ rtl/core/tsn_egress_frame_info.sv
 rtl/core/tsn_egress_select.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
+rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_sched.sv
 dv/unit/egress/tb_egress.sv

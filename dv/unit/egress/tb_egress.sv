@@ -54,10 +54,14 @@ module tb_egress;
   cell_rd_req_t rd_req;
   logic rd_rsp_valid;
   cell_rd_rsp_t rd_rsp;
-  logic copy_done_valid;
-  copy_done_t copy_done;
+  logic release_valid;
+  logic release_ready;
+  release_req_t release_req;
   logic [NP-1:0][1:0][4:0] tx_space;
   logic [NP-1:0][1:0] tx_started;
+  logic [NP-1:0][1:0] tx_report_valid;
+  tx_report_e [NP-1:0][1:0] tx_report;
+  logic [NP-1:0][1:0] tx_lost;
   logic [NP-1:0][1:0] tx_permit;
   logic [NP-1:0] tx_underrun;
   logic [NP-1:0] tx_clear;
@@ -102,10 +106,14 @@ module tb_egress;
       .rd_req         (rd_req),
       .rd_rsp_valid   (rd_rsp_valid),
       .rd_rsp         (rd_rsp),
-      .copy_done_valid(copy_done_valid),
-      .copy_done      (copy_done),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_req    (release_req),
       .tx_space       (tx_space),
       .tx_started     (tx_started),
+      .tx_report_valid(tx_report_valid),
+      .tx_report      (tx_report),
+      .tx_lost        (tx_lost),
       .tx_permit      (tx_permit),
       .tx_underrun    (tx_underrun),
       .tx_clear       (tx_clear),
@@ -200,6 +208,8 @@ module tb_egress;
     frame_c frame;
     int reads;
     bit discarded;
+    bit in_mac;
+    bit mac_done;
     int gen;
     byte unsigned want_bytes[$];
     outcome_e outcome;
@@ -213,6 +223,8 @@ module tb_egress;
   int free_pool[$];
   copy_c queues[NQ][$];
   copy_c ctx_copies[NC][$];
+  copy_c ctx_held[NC][$];
+  int mem_released[int];
   copy_c ctx_expect[NC][$];
   int next_copy;
   int next_frame;
@@ -413,6 +425,10 @@ module tb_egress;
         if (!mem_data.exists(cell_id)) fail($sformatf("read of freed cell_id %0d", cell_id));
         if (rd_req.discard) c.discarded = 1;
         c.reads++;
+        if (c.reads == c.frame.cells.size()) begin
+          void'(ctx_copies[ctx].pop_front());
+          ctx_held[ctx].push_back(c);
+        end
         pend.rsp = '0;
         pend.rsp.context_id = rd_req.context_id;
         pend.rsp.data = rd_req.discard ? {32{$urandom}} : mem_data[cell_id];
@@ -423,14 +439,6 @@ module tb_egress;
         pend.due = cycle + ReadLatency;
         rd_pending.push_back(pend);
         mem_reads[cell_id]++;
-        if (mem_reads[cell_id] == mem_copies[cell_id]) begin
-          mem_data.delete(cell_id);
-          mem_next.delete(cell_id);
-          mem_bad.delete(cell_id);
-          mem_reads.delete(cell_id);
-          mem_copies.delete(cell_id);
-          free_pool.push_back(cell_id);
-        end
       end
     end
     rd_rsp_valid = 1'b0;
@@ -442,26 +450,47 @@ module tb_egress;
       rd_rsp = pend.rsp;
     end
 
-    // copy done
-    if (copy_done_valid) begin
+    // release requests, in the order each context took its copies
+    if (release_valid && release_ready) begin
       int ctx;
-      ctx = queue_ctx(copy_done.queue);
-      if (ctx_copies[ctx].size() == 0) begin
-        fail("copy done without a copy");
+      ctx = queue_ctx(release_req.queue);
+      if (ctx_held[ctx].size() == 0) begin
+        fail("release without a copy read");
       end else begin
         copy_c c;
-        c = ctx_copies[ctx].pop_front();
-        if (copy_done.copy != CopyIdW'(c.copy) || copy_done.queue != QueueW'(c.queue) ||
-            copy_done.num_cells != c.frame.rec.num_cells || c.reads != c.frame.cells.size()) begin
-          fail($sformatf("copy done mismatch copy %0d", c.copy));
+        c = ctx_held[ctx].pop_front();
+        if (release_req.copy != CopyIdW'(c.copy) || release_req.queue != QueueW'(c.queue) ||
+            release_req.num_cells != c.frame.rec.num_cells ||
+            release_req.copy_count != c.frame.rec.copy_count ||
+            release_req.head_cell != CellIdW'(c.frame.cells[0]) ||
+            c.reads != c.frame.cells.size()) begin
+          fail($sformatf("release mismatch copy %0d", c.copy));
+        end
+        if (c.in_mac && c.gen == port_gen[c.port]) begin
+          fail($sformatf("context %0d released copy %0d before its MAC was done with it", ctx,
+                         c.copy));
         end
         copies_done++;
         if (c.discarded) begin
           if (c.reads == 0 || c.frame.cells.size() == 0) fail("flushed copy without reads");
           copies_flushed++;
         end
+        foreach (c.frame.cells[i]) begin
+          int cell_id = c.frame.cells[i];
+          mem_released[cell_id]++;
+          if (mem_released[cell_id] == mem_copies[cell_id]) begin
+            mem_data.delete(cell_id);
+            mem_next.delete(cell_id);
+            mem_bad.delete(cell_id);
+            mem_reads.delete(cell_id);
+            mem_copies.delete(cell_id);
+            mem_released.delete(cell_id);
+            free_pool.push_back(cell_id);
+          end
+        end
       end
     end
+    release_ready = 1'($urandom_range(0, 3) != 0);
   endtask
 
   // transmit fifos and MACs
@@ -490,9 +519,54 @@ module tb_egress;
   bit marker_open[NC];
   bit port_up_q[NP];
   bit tx_clear_q[NP];
+  tx_report_e report_queue[NC][$];
+  int report_count[4];
 
   function automatic int port_of(input int c);
     return c / 2;
+  endfunction
+
+  // the MAC model ends frames in the order their starts were written
+  task automatic mark_start(input int c);
+    foreach (ctx_held[c][i]) begin
+      if (!ctx_held[c][i].in_mac && !ctx_held[c][i].mac_done) begin
+        ctx_held[c][i].in_mac = 1;
+        return;
+      end
+    end
+    foreach (ctx_copies[c][i]) begin
+      if (!ctx_copies[c][i].in_mac && !ctx_copies[c][i].mac_done) begin
+        ctx_copies[c][i].in_mac = 1;
+        return;
+      end
+    end
+    fail($sformatf("context %0d start without a copy", c));
+  endtask
+
+  task automatic frame_ended(input int c, input tx_report_e kind);
+    report_queue[c].push_back(kind);
+    report_count[kind]++;
+    foreach (ctx_held[c][i]) begin
+      if (ctx_held[c][i].in_mac) begin
+        ctx_held[c][i].in_mac   = 0;
+        ctx_held[c][i].mac_done = 1;
+        return;
+      end
+    end
+    foreach (ctx_copies[c][i]) begin
+      if (ctx_copies[c][i].in_mac) begin
+        ctx_copies[c][i].in_mac   = 0;
+        ctx_copies[c][i].mac_done = 1;
+        return;
+      end
+    end
+    fail($sformatf("context %0d frame end without a copy", c));
+  endtask
+
+  function automatic int fifo_starts(input int c);
+    int n = 0;
+    foreach (fifo[c][i]) if (fifo[c][i].sof) n++;
+    return n;
   endfunction
 
   function automatic bit fifo_has_eof(input int c);
@@ -596,6 +670,9 @@ module tb_egress;
   task automatic tx_step();
     tx_started  = '0;
     tx_underrun = '0;
+    tx_report_valid = '0;
+    tx_report = '{default: '{default: ReportSent}};
+    tx_lost = '0;
 
     // a link loss or the start of a transmit reset begins a new generation of copies; a
     // transmit reset empties the fifo and cuts the frame on the wire
@@ -603,6 +680,16 @@ module tb_egress;
       if ((port_up_q[p] && !port_up[p]) || (!tx_clear_q[p] && tx_clear[p])) port_gen[p]++;
       if (tx_clear[p]) begin
         for (int c = 2 * p; c < 2 * p + 2 && c < NC; c++) begin
+          tx_lost[p][c%2] = 1'b1;
+          report_queue[c] = {};
+          foreach (ctx_held[c][i]) begin
+            if (ctx_held[c][i].in_mac) ctx_held[c][i].mac_done = 1;
+            ctx_held[c][i].in_mac = 0;
+          end
+          foreach (ctx_copies[c][i]) begin
+            if (ctx_copies[c][i].in_mac) ctx_copies[c][i].mac_done = 1;
+            ctx_copies[c][i].in_mac = 0;
+          end
           fifo[c] = {};
           if (busy[c]) mac_cuts[p]++;
           busy[c] = 0;
@@ -626,6 +713,10 @@ module tb_egress;
       c = tx_context;
       p = port_of(c);
       markers[c]++;
+      if (c != HostCtx) begin
+        if (busy[c]) frame_ended(c, ReportAborted);
+        repeat (fifo_starts(c)) frame_ended(c, ReportDiscarded);
+      end
       fifo[c] = {};
       if (busy[c]) mac_cuts[p]++;
       busy[c] = 0;
@@ -653,6 +744,7 @@ module tb_egress;
         capture[c] = {};
         capture_ts[c] = tx_beat.ts_req;
         sof_written[c]++;
+        if (c != HostCtx) mark_start(c);
       end else if (!capture_open[c]) begin
         fail($sformatf("context %0d beat outside a frame", c));
       end
@@ -705,6 +797,7 @@ module tb_egress;
             // the host adapter is a stream and simply waits for the next beat
           end else if (fifo[c].size() == 0) begin
             if (!allow_underrun[p]) fail($sformatf("context %0d underrun", c));
+            frame_ended(c, ReportAborted);
             underruns[p]++;
             tx_underrun[p] = 1'b1;
             busy[c] = 0;
@@ -712,7 +805,10 @@ module tb_egress;
           end else begin
             tx_beat_t b;
             b = fifo[c].pop_front();
-            if (b.eof) busy[c] = 0;
+            if (b.eof) begin
+              busy[c] = 0;
+              if (c != HostCtx) frame_ended(c, ReportSent);
+            end
           end
         end
       end
@@ -720,6 +816,14 @@ module tb_egress;
 
     for (int c = 0; c < NC; c++) begin
       tx_space[port_of(c)][c%2] = tx_clear[port_of(c)] ? 5'd0 : 5'(cap[c] - fifo[c].size());
+    end
+
+    // reports reach the core one a cycle per MAC
+    for (int c = 0; c < NC; c++) begin
+      if (report_queue[c].size() != 0 && $urandom_range(0, 3) != 0) begin
+        tx_report_valid[port_of(c)][c%2] = 1'b1;
+        tx_report[port_of(c)][c%2] = report_queue[c].pop_front();
+      end
     end
   endtask
 
@@ -855,6 +959,10 @@ module tb_egress;
     rd_rsp = '0;
     tx_space = '0;
     tx_started = '0;
+    tx_report_valid = '0;
+    tx_report = '{default: '{default: ReportSent}};
+    tx_lost = '0;
+    release_ready = 1'b0;
     tx_underrun = '0;
     tx_clear = '0;
     port_up = '1;

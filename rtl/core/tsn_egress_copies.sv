@@ -1,0 +1,274 @@
+module tsn_egress_copies #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    parameter int unsigned Depth = 8,
+    localparam int unsigned NP = tsn_pkg::num_ports(Cfg),
+    localparam int unsigned NC = tsn_pkg::num_sources(Cfg),
+    localparam int unsigned CtxIdxW = $clog2(NC)
+) (
+    input  logic                                           clk,
+    // verilator lint_off SYNCASYNCNET
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    input  logic                                           rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // a context takes a copy
+    input  logic                                           load_valid,
+    input  logic                  [         CtxIdxW-1:0]   load_ctx,
+    input  logic                  [tsn_pkg::CopyIdW-1:0]   load_copy,
+    input  logic                  [tsn_pkg::ClassW-1:0]    load_class,
+    input  logic                  [tsn_pkg::CellIdW-1:0]   load_head,
+    input  logic                  [                  3:0]  load_cells,
+    input  logic                  [                  3:0]  load_copies,
+    // reads of the copy a context holds
+    input  logic                                           data_valid,
+    input  logic                  [         CtxIdxW-1:0]   data_ctx,
+    input  logic                                           read_done_valid,
+    input  logic                  [         CtxIdxW-1:0]   read_done_ctx,
+    // editor output
+    input  logic                                           fin_valid,
+    input  logic                  [         CtxIdxW-1:0]   fin_ctx,
+    input  logic                                           fin_sof_written,
+    input  logic                                           sof_valid,
+    input  logic                  [         CtxIdxW-1:0]   sof_ctx,
+    // transmit MACs
+    input  logic                  [              NP-1:0][1:0] report_valid,
+    input  tsn_pkg::tx_report_e   [              NP-1:0][1:0] report,
+    input  logic                  [              NP-1:0][1:0] lost,
+    // release requests to the buffer manager
+    output logic                                           release_valid,
+    input  logic                                           release_ready,
+    output tsn_pkg::release_req_t                          release_req,
+    output logic                  [              NC-1:0]   room,
+    output logic                  [              NC-1:0]   holding
+);
+
+  import tsn_pkg::*;
+  import tsn_egress_pkg::*;
+
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+
+  typedef struct packed {
+    logic [CopyIdW-1:0] copy;
+    logic [ClassW-1:0] tclass;
+    logic [CellIdW-1:0] head;
+    logic [3:0] cells;
+    logic [3:0] copies;
+    // still being read, data records sent, editor finished, start written, start in the FIFO
+    // per the editor, start lost in a transmit reset
+    logic reading;
+    logic data;
+    logic fin;
+    logic sof;
+    logic fin_sof;
+    logic lost;
+  } entry_t;
+
+  entry_t [NC-1:0][Depth-1:0] entry_q, entry_d;
+  logic [NC-1:0][IdxW-1:0] head_q, head_d;
+  logic [NC-1:0][CountW-1:0] count_q, count_d;
+  logic [NC-1:0][CountW-1:0] owed_q, owed_d;
+
+  // context view of the MAC signals; the host context has no MAC and never gets a report
+  logic [NC-1:0] ctx_report;
+  logic [NC-1:0] ctx_withdrawn;
+  logic [NC-1:0] ctx_lost;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (ctx_port(c) < line_ports(Cfg)) begin
+        ctx_report[c] = report_valid[ctx_port(c)][ctx_mac(c)];
+        ctx_withdrawn[c] = report[ctx_port(c)][ctx_mac(c)] == ReportWithdrawn;
+        ctx_lost[c] = lost[ctx_port(c)][ctx_mac(c)];
+      end else begin
+        ctx_report[c] = 1'b0;
+        ctx_withdrawn[c] = 1'b0;
+        ctx_lost[c] = 1'b1;
+      end
+    end
+  end
+
+  // heads that can be released
+  logic [NC-1:0] ready;
+  logic pick_valid;
+  logic [CtxIdxW-1:0] pick;
+  logic take;
+
+  entry_t [NC-1:0] head_entry;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      head_entry[c] = entry_q[c][head_q[c]];
+      ready[c] = count_q[c] != '0 && !head_entry[c].reading &&
+          (head_entry[c].fin || !head_entry[c].data) &&
+          (!head_entry[c].fin_sof || head_entry[c].lost || ctx_lost[c] || owed_q[c] != '0);
+    end
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int c = NC - 1; c >= 0; c--) begin
+      if (ready[c]) begin
+        pick_valid = 1'b1;
+        pick = CtxIdxW'(c);
+      end
+    end
+  end
+
+  assign take = pick_valid && (!release_valid || release_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+      release_req   <= '0;
+    end else if (take) begin
+      release_valid <= 1'b1;
+      release_req <= '{
+          copy: head_entry[pick].copy,
+          queue: QueueW'({ctx_port(32'(pick)), head_entry[pick].tclass}),
+          head_cell: head_entry[pick].head,
+          num_cells: head_entry[pick].cells,
+          copy_count: head_entry[pick].copies
+      };
+    end else if (release_ready) begin
+      release_valid <= 1'b0;
+    end
+  end
+
+  // list updates
+  logic [NC-1:0] report_error;
+
+  always_comb begin
+    entry_d = entry_q;
+    head_d = head_q;
+    count_d = count_q;
+    owed_d = owed_q;
+    report_error = '0;
+
+    for (int unsigned c = 0; c < NC; c++) begin
+      logic fin_done;
+      logic sof_done;
+      logic [IdxW-1:0] tail;
+      logic [IdxW-1:0] slot;
+      fin_done = 1'b0;
+      sof_done = 1'b0;
+      tail = head_q[c] + IdxW'(count_q[c] - CountW'(1));
+      slot = head_q[c] + IdxW'(count_q[c]);
+
+      // editor finished the oldest frame with data records
+      for (int unsigned k = 0; k < Depth; k++) begin
+        logic [IdxW-1:0] i;
+        i = head_q[c] + IdxW'(k);
+        if (fin_valid && fin_ctx == CtxIdxW'(c) && !fin_done && CountW'(k) < count_q[c] &&
+            entry_q[c][i].data && !entry_q[c][i].fin) begin
+          fin_done = 1'b1;
+          entry_d[c][i].fin = 1'b1;
+          entry_d[c][i].fin_sof = fin_sof_written;
+        end
+        if (sof_valid && sof_ctx == CtxIdxW'(c) && !sof_done && CountW'(k) < count_q[c] &&
+            entry_q[c][i].data && !entry_q[c][i].sof) begin
+          sof_done = 1'b1;
+          entry_d[c][i].sof = 1'b1;
+        end
+      end
+
+      // the copy being read is the newest entry
+      if (count_q[c] != '0) begin
+        if (data_valid && data_ctx == CtxIdxW'(c)) begin
+          entry_d[c][tail].data = 1'b1;
+        end
+        if (read_done_valid && read_done_ctx == CtxIdxW'(c)) begin
+          entry_d[c][tail].reading = 1'b0;
+        end
+      end
+
+      // reports
+      if (ctx_report[c]) begin
+        if (owed_d[c] == CountW'(Depth)) begin
+          report_error[c] = 1'b1;
+        end else begin
+          owed_d[c] = owed_d[c] + CountW'(1);
+        end
+      end
+
+      // frames in the FIFO are gone without a report while its crossing is cleared
+      if (ctx_lost[c]) begin
+        owed_d[c] = '0;
+        for (int unsigned k = 0; k < Depth; k++) begin
+          if (entry_d[c][k].sof) begin
+            entry_d[c][k].lost = 1'b1;
+          end
+        end
+      end
+
+      // released head
+      if (take && pick == CtxIdxW'(c)) begin
+        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
+          owed_d[c] = owed_d[c] - CountW'(1);
+        end
+        head_d[c]  = head_q[c] + IdxW'(1);
+        count_d[c] = count_d[c] - CountW'(1);
+      end
+
+      // new copy
+      if (load_valid && load_ctx == CtxIdxW'(c)) begin
+        entry_d[c][slot] = '{
+            copy: load_copy,
+            tclass: load_class,
+            head: load_head,
+            cells: load_cells,
+            copies: load_copies,
+            reading: 1'b1,
+            data: 1'b0,
+            fin: 1'b0,
+            sof: 1'b0,
+            fin_sof: 1'b0,
+            lost: 1'b0
+        };
+        count_d[c] = count_d[c] + CountW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      count_q <= '0;
+      owed_q  <= '0;
+    end else begin
+      head_q  <= head_d;
+      count_q <= count_d;
+      owed_q  <= owed_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_q <= entry_d;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      room[c] = count_q[c] != CountW'(Depth);
+      holding[c] = count_q[c] != '0;
+    end
+  end
+
+  // checks
+  for (genvar c = 0; c < NC; c++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     load_valid && load_ctx == CtxIdxW'(c) |-> count_q[c] != CountW'(Depth));
+    assert property (@(posedge clk) disable iff (!rst_n) !report_error[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_report[c] |-> !ctx_withdrawn[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     data_valid && data_ctx == CtxIdxW'(c) |-> count_q[c] != '0 &&
+                     entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))].reading);
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= count_q[c]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid && !release_ready |=> release_valid && $stable(
+      release_req
+  ));
+
+  initial begin
+    assert ((1 << IdxW) == Depth);
+  end
+
+endmodule
