@@ -323,6 +323,48 @@ unstarted copy behind it in the same FIFO, in their original order, and is read 
 head cell. A dropped frame that was never queued (bad FCS, length, filtering, admission) returns
 its cells from its pending cell list, without a release.
 
+The scheduler keeps, for each TX FIFO, the copies it has taken from the queues in the order it
+took them, up to eight. A context with eight copies held takes no further copy. The transmit MAC
+reports every frame whose first beat entered its FIFO exactly once, when the frame leaves the
+FIFO, through a clock-crossing FIFO of eight entries. Reports of one FIFO arrive in the order in
+which the frames were written, so the scheduler matches each report with the oldest copy whose
+first beat it saw written and has not yet matched. A copy is released as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Released
+   * - every cell read as a discard (flushed at dequeue or while read), no beat sent to the editor
+     - after its last read returns
+   * - beats edited, but the editor wrote no first beat (dropped before its start)
+     - at the editor's end of frame
+   * - first beat written to the FIFO
+     - at the MAC's report, and not before the editor's end of frame
+   * - first beat written, and the FIFO then cleared by a transmit reset
+     - at the editor's end of frame, without a report
+   * - any copy of the host port, which has no MAC yet
+     - at the editor's end of frame
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report (``tx_report_e``)
+     - Frame
+   * - ``ReportSent``
+     - sent completely
+   * - ``ReportAborted``
+     - started and ended with an error (underrun, error beat, flush marker)
+   * - ``ReportDiscarded``
+     - dropped unstarted (error on its first beat, or ahead of a flush marker)
+   * - ``ReportWithdrawn``
+     - withdrawn unstarted, for return to its queue
+
+While the beat crossing of a FIFO is cleared by a transmit reset, the MAC asserts ``tx_lost``
+for that FIFO and drops its reports. Every held copy whose first beat was written before then
+is treated as lost and released without a report, because its frame left the FIFO with the
+clear. Reports that arrive afterwards belong to frames written after the clear.
+
 The release path follows these rules. Leaving out any one of RP-2 and RP-4 to RP-8 or RP-10
 makes a model of the release path fail (verification plan, "Release path models"). The models
 take RP-1 as given.
@@ -346,9 +388,11 @@ take RP-1 as given.
        the head cell along the link RAM. Release slots are the write-slot cycles (even cycles),
        because the link RAM read port serves cell reads in the read slots.
    * - RP-4
-     - The walk reads the frame descriptor (cell count and copy count) once, together with the head
-       cell, and keeps both to its end. The last copy frees the head cell in its first step, and
-       the next frame to take that cell rewrites the descriptor.
+     - The walk takes the cell count and the copy count once, at its start, and keeps both to its
+       end. They come with the request (``num_cells``, ``copy_count``), which the scheduler took
+       from the frame descriptor at dequeue while the copy held the head cell. The last copy
+       frees the head cell in its first step, and the next frame to take that cell rewrites the
+       descriptor.
    * - RP-5
      - Each step reads the release count and the link of its cell in the same slot. The next cell
        is then known before the cell can be freed, taken by a new frame and have its link
@@ -401,7 +445,9 @@ every beat up to and including the marker, whether or not its frame has a start 
 cancels the permits it holds. The same marker is written once a transmit reset has ended, because
 beats read before the reset can reach the emptied FIFO after it. The frame on the wire is ended
 within 1 µs of the link loss. A frame read before the link loss or the reset is never started
-after the marker, and its copy is released once, when its last cell has been read.
+after the marker. Its copy is released once, when the MAC reports it aborted or discarded, or
+without a report when a transmit reset has emptied the FIFO. A port stays down until every copy
+held for it has been released.
 
 Rules for units not yet built
 -----------------------------
@@ -415,6 +461,10 @@ its start permit and whose gate window closes before it can start is withdrawn, 
 to the head of its queue, so the other classes of the MAC keep their windows. A preempted remainder
 whose gate stays closed beyond its window is abandoned, and its copy is sent again whole in a later
 window.
+
+The withdrawal itself is not built yet. The MAC has no withdraw request, the buffer manager cannot
+put a copy back at the head of its queue, and no ``ReportWithdrawn`` report is produced. The
+scheduler treats such a report as an error.
 
 
 Timestamps

@@ -451,6 +451,7 @@ module tb_egress;
     end
 
     // release requests, in the order each context took its copies
+    release_ready = 1'($urandom_range(0, 3) != 0);
     if (release_valid && release_ready) begin
       int ctx;
       ctx = queue_ctx(release_req.queue);
@@ -464,7 +465,10 @@ module tb_egress;
             release_req.copy_count != c.frame.rec.copy_count ||
             release_req.head_cell != CellIdW'(c.frame.cells[0]) ||
             c.reads != c.frame.cells.size()) begin
-          fail($sformatf("release mismatch copy %0d", c.copy));
+          fail($sformatf("release of copy %0d queue %0d cell %0d cells %0d count %0d, expected copy %0d queue %0d cell %0d cells %0d count %0d reads %0d",
+                         release_req.copy, release_req.queue, release_req.head_cell,
+                         release_req.num_cells, release_req.copy_count, c.copy, c.queue,
+                         c.frame.cells[0], c.frame.rec.num_cells, c.frame.rec.copy_count, c.reads));
         end
         if (c.in_mac && c.gen == port_gen[c.port]) begin
           fail($sformatf("context %0d released copy %0d before its MAC was done with it", ctx,
@@ -490,7 +494,6 @@ module tb_egress;
         end
       end
     end
-    release_ready = 1'($urandom_range(0, 3) != 0);
   endtask
 
   // transmit fifos and MACs

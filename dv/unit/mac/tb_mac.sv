@@ -63,6 +63,9 @@ module tb_mac;
   logic [1:0][4:0] tx_space[NumPorts];
   logic [1:0] tx_permit[NumPorts];
   logic [1:0] tx_started[NumPorts];
+  logic [1:0] tx_report_valid[NumPorts];
+  tx_report_e [1:0] tx_report[NumPorts];
+  logic [1:0] tx_lost[NumPorts];
   logic [NumPorts-1:0] tx_sfd_valid;
   ts_event_t tx_sfd_event[NumPorts];
   logic [NumPorts-1:0] tx_underrun;
@@ -107,6 +110,9 @@ module tb_mac;
       .tx_space       (tx_space[PortXg]),
       .tx_permit      (tx_permit[PortXg]),
       .tx_started     (tx_started[PortXg]),
+      .tx_report_valid(tx_report_valid[PortXg]),
+      .tx_report      (tx_report[PortXg]),
+      .tx_lost        (tx_lost[PortXg]),
       .tx_sfd_valid   (tx_sfd_valid[PortXg]),
       .tx_sfd_event   (tx_sfd_event[PortXg]),
       .tx_underrun    (tx_underrun[PortXg]),
@@ -143,6 +149,9 @@ module tb_mac;
       .tx_space       (tx_space[PortG]),
       .tx_permit      (tx_permit[PortG]),
       .tx_started     (tx_started[PortG]),
+      .tx_report_valid(tx_report_valid[PortG]),
+      .tx_report      (tx_report[PortG]),
+      .tx_lost        (tx_lost[PortG]),
       .tx_sfd_valid   (tx_sfd_valid[PortG]),
       .tx_sfd_event   (tx_sfd_event[PortG]),
       .tx_underrun    (tx_underrun[PortG]),
@@ -585,6 +594,7 @@ module tb_mac;
   int tx_since_permit[NumPorts][2] = '{default: 0};
   int tx_taken[NumPorts][2] = '{default: 0};
   int tx_started_count[NumPorts][2] = '{default: 0};
+  int tx_reports[NumPorts][2][4] = '{default: 0};
   int tx_underruns[NumPorts] = '{default: 0};
   ts_event_t tx_events[NumPorts][$];
   time tx_event_time[NumPorts][$];
@@ -595,6 +605,27 @@ module tb_mac;
   int tx_markers[NumPorts] = '{default: 0};
   bit tx_after_marker[NumPorts] = '{default: 0};
   longint tx_marker_cycle[NumPorts] = '{default: 0};
+
+  // every started frame ends with one sent or aborted report, every frame dropped unstarted
+  // with one discarded report
+  task automatic check_reports(input int p, input int aborted, input int discarded);
+    int sent = 0;
+    int cut = 0;
+    int dropped = 0;
+    for (int c = 0; c < 2; c++) begin
+      sent += tx_reports[p][c][ReportSent];
+      cut += tx_reports[p][c][ReportAborted];
+      dropped += tx_reports[p][c][ReportDiscarded];
+      if (tx_reports[p][c][ReportSent] + tx_reports[p][c][ReportAborted] != tx_started_count[p][c])
+        fail($sformatf("port %0d fifo %0d: %0d sent and %0d aborted reports for %0d starts", p, c,
+                       tx_reports[p][c][ReportSent], tx_reports[p][c][ReportAborted],
+                       tx_started_count[p][c]));
+      if (tx_reports[p][c][ReportWithdrawn] != 0) fail("withdrawn report without a withdrawal");
+    end
+    if (cut != aborted || dropped != discarded)
+      fail($sformatf("port %0d: %0d aborted and %0d discarded reports, expected %0d and %0d", p,
+                     cut, dropped, aborted, discarded));
+  endtask
 
   function automatic tx_frame make_tx(int cls, int kind, int length);
     tx_frame f = new();
@@ -726,6 +757,7 @@ module tb_mac;
         else tx_beat_idx[p]++;
       end
       for (int c = 0; c < 2; c++) if (tx_started[p][c]) tx_started_count[p][c]++;
+      for (int c = 0; c < 2; c++) if (tx_report_valid[p][c]) tx_reports[p][c][tx_report[p][c]]++;
       if (tx_underrun[p]) tx_underruns[p]++;
       if (tx_sfd_valid[p]) begin
         tx_events[p].push_back(tx_sfd_event[p]);
@@ -1339,6 +1371,7 @@ module tb_mac;
              tx_taken[p][c]
              ));
       if (rx_lost[p] != 0) fail($sformatf("port %0d: %0d frames lost", p, rx_lost[p]));
+      check_reports(p, 0, 0);
     end
     $display("mixed traffic done at %0t", $time);
 
@@ -1371,6 +1404,7 @@ module tb_mac;
       for (int c = 0; c < 2; c++)
       if (tx_started_count[p][c] != tx_taken[p][c])
         fail($sformatf("port %0d fifo %0d: start events", p, c));
+      check_reports(p, 1, 1);
     end
     $display("aborts done at %0t", $time);
 
