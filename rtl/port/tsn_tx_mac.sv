@@ -412,7 +412,7 @@ module tsn_tx_mac #(
     ) u_report_fifo (
         .wr_clk    (clk_tx),
         .wr_rst_n  (rst_tx_n),
-        .wr_valid  (report_push),
+        .wr_valid  (report_push && report_ready && !crossing_reset),
         .wr_ready  (report_ready),
         .wr_data   (report_kind),
         // verilator lint_off PINCONNECTEMPTY
@@ -436,6 +436,9 @@ module tsn_tx_mac #(
         .rd_flushed()
         // verilator lint_on PINCONNECTEMPTY
     );
+
+    // A frame cut while the crossings are cleared is not reported, because the core counts every
+    // frame of the cleared FIFO as lost.
 
     // Reports are dropped while either crossing is being cleared, because a report that
     // arrives then belongs to a frame the core already counts as lost.

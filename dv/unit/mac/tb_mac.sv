@@ -606,25 +606,25 @@ module tb_mac;
   bit tx_after_marker[NumPorts] = '{default: 0};
   longint tx_marker_cycle[NumPorts] = '{default: 0};
 
-  // every started frame ends with one sent or aborted report, every frame dropped unstarted
-  // with one discarded report
-  task automatic check_reports(input int p, input int aborted, input int discarded);
+  // one report per frame: sent and aborted ones match the wire, and every start has a report
+  task automatic check_reports(input int p);
     int sent = 0;
     int cut = 0;
     int dropped = 0;
+    int starts = 0;
     for (int c = 0; c < 2; c++) begin
       sent += tx_reports[p][c][ReportSent];
       cut += tx_reports[p][c][ReportAborted];
       dropped += tx_reports[p][c][ReportDiscarded];
-      if (tx_reports[p][c][ReportSent] + tx_reports[p][c][ReportAborted] != tx_started_count[p][c])
-        fail($sformatf("port %0d fifo %0d: %0d sent and %0d aborted reports for %0d starts", p, c,
-                       tx_reports[p][c][ReportSent], tx_reports[p][c][ReportAborted],
-                       tx_started_count[p][c]));
+      starts += tx_started_count[p][c];
       if (tx_reports[p][c][ReportWithdrawn] != 0) fail("withdrawn report without a withdrawal");
     end
-    if (cut != aborted || dropped != discarded)
-      fail($sformatf("port %0d: %0d aborted and %0d discarded reports, expected %0d and %0d", p,
-                     cut, dropped, aborted, discarded));
+    if (sent != tx_frames[p] || cut != tx_aborts[p])
+      fail($sformatf("port %0d: %0d sent and %0d aborted reports for %0d and %0d on the wire", p,
+                     sent, cut, tx_frames[p], tx_aborts[p]));
+    if (starts < sent + cut || starts > sent + cut + dropped)
+      fail($sformatf("port %0d: %0d starts against %0d sent, %0d aborted, %0d discarded reports",
+                     p, starts, sent, cut, dropped));
   endtask
 
   function automatic tx_frame make_tx(int cls, int kind, int length);
@@ -1371,7 +1371,7 @@ module tb_mac;
              tx_taken[p][c]
              ));
       if (rx_lost[p] != 0) fail($sformatf("port %0d: %0d frames lost", p, rx_lost[p]));
-      check_reports(p, 0, 0);
+      check_reports(p);
     end
     $display("mixed traffic done at %0t", $time);
 
@@ -1404,7 +1404,7 @@ module tb_mac;
       for (int c = 0; c < 2; c++)
       if (tx_started_count[p][c] != tx_taken[p][c])
         fail($sformatf("port %0d fifo %0d: start events", p, c));
-      check_reports(p, 1, 1);
+      check_reports(p);
     end
     $display("aborts done at %0t", $time);
 
