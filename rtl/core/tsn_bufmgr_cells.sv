@@ -243,12 +243,7 @@ module tsn_bufmgr_cells #(
           context_id: stage2_q.context_id,
           data: bank_rdata,
           next_cell: CellIdW'(link_next),
-          uncorrectable:
-          (
-          !stage2_q.discard && (|bank_double)
-          ) || (
-          !stage2_q.last && link_double
-          ),
+          uncorrectable: (!stage2_q.discard && (|bank_double)) || (!stage2_q.last && link_double),
           discard: stage2_q.discard,
           last: stage2_q.last
       };

@@ -1,6 +1,6 @@
 module tsn_bufmgr_release #(
-    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
-    localparam int unsigned AddrW = $clog2(Cfg.num_cells)
+    parameter  tsn_pkg::cfg_t Cfg   = tsn_pkg::CfgDefault,
+    localparam int unsigned   AddrW = $clog2(Cfg.num_cells)
 ) (
     input  logic                              clk,
     // verilator lint_off SYNCASYNCNET
@@ -11,19 +11,19 @@ module tsn_bufmgr_release #(
     // post-reset walk
     input  logic                              walk,
     input  logic                              walk_we,
-    input  logic                 [AddrW-1:0]  walk_addr,
+    input  logic                  [AddrW-1:0] walk_addr,
     // requests from the scheduler
     input  logic                              release_valid,
     output logic                              release_ready,
     input  tsn_pkg::release_req_t             release_req,
     // link RAM read port in the release slots
     output logic                              link_re,
-    output logic                 [AddrW-1:0]  link_raddr,
-    input  logic                 [AddrW-1:0]  link_rdata,
+    output logic                  [AddrW-1:0] link_raddr,
+    input  logic                  [AddrW-1:0] link_rdata,
     output logic                              link_check,
     // freed cells, which have the free FIFO write port
     output logic                              free_valid,
-    output logic                 [AddrW-1:0]  free_cell,
+    output logic                  [AddrW-1:0] free_cell,
     // copy descriptor and queue counts back after the last step
     output logic                              done_valid,
     output tsn_pkg::copy_done_t               done,
@@ -107,9 +107,9 @@ module tsn_bufmgr_release #(
     step1_q <= issue_step;
     step2_q <= step1_q;
     if (start) begin
-      left_q <= req_q.num_cells - 4'd1;
+      left_q   <= req_q.num_cells - 4'd1;
       copies_q <= req_q.copy_count;
-      copy_q <= '{copy: req_q.copy, queue: req_q.queue, num_cells: req_q.num_cells};
+      copy_q   <= '{copy: req_q.copy, queue: req_q.queue, num_cells: req_q.num_cells};
     end else if (issue) begin
       left_q <= left_q - 4'd1;
     end

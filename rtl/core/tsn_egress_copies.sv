@@ -5,40 +5,40 @@ module tsn_egress_copies #(
     localparam int unsigned NC = tsn_pkg::num_sources(Cfg),
     localparam int unsigned CtxIdxW = $clog2(NC)
 ) (
-    input  logic                                           clk,
+    input  logic                                              clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                           rst_n,
+    input  logic                                              rst_n,
     // verilator lint_on SYNCASYNCNET
     // a context takes a copy
-    input  logic                                           load_valid,
-    input  logic                  [         CtxIdxW-1:0]   load_ctx,
-    input  logic                  [tsn_pkg::CopyIdW-1:0]   load_copy,
-    input  logic                  [tsn_pkg::ClassW-1:0]    load_class,
-    input  logic                  [tsn_pkg::CellIdW-1:0]   load_head,
-    input  logic                  [                  3:0]  load_cells,
-    input  logic                  [                  3:0]  load_copies,
+    input  logic                                              load_valid,
+    input  logic                  [         CtxIdxW-1:0]      load_ctx,
+    input  logic                  [tsn_pkg::CopyIdW-1:0]      load_copy,
+    input  logic                  [ tsn_pkg::ClassW-1:0]      load_class,
+    input  logic                  [tsn_pkg::CellIdW-1:0]      load_head,
+    input  logic                  [                 3:0]      load_cells,
+    input  logic                  [                 3:0]      load_copies,
     // reads of the copy a context holds
-    input  logic                                           data_valid,
-    input  logic                  [         CtxIdxW-1:0]   data_ctx,
-    input  logic                                           read_done_valid,
-    input  logic                  [         CtxIdxW-1:0]   read_done_ctx,
+    input  logic                                              data_valid,
+    input  logic                  [         CtxIdxW-1:0]      data_ctx,
+    input  logic                                              read_done_valid,
+    input  logic                  [         CtxIdxW-1:0]      read_done_ctx,
     // editor output
-    input  logic                                           fin_valid,
-    input  logic                  [         CtxIdxW-1:0]   fin_ctx,
-    input  logic                                           fin_sof_written,
-    input  logic                                           sof_valid,
-    input  logic                  [         CtxIdxW-1:0]   sof_ctx,
+    input  logic                                              fin_valid,
+    input  logic                  [         CtxIdxW-1:0]      fin_ctx,
+    input  logic                                              fin_sof_written,
+    input  logic                                              sof_valid,
+    input  logic                  [         CtxIdxW-1:0]      sof_ctx,
     // transmit MACs
     input  logic                  [              NP-1:0][1:0] report_valid,
     input  tsn_pkg::tx_report_e   [              NP-1:0][1:0] report,
     input  logic                  [              NP-1:0][1:0] lost,
     // release requests to the buffer manager
-    output logic                                           release_valid,
-    input  logic                                           release_ready,
-    output tsn_pkg::release_req_t                          release_req,
-    output logic                  [              NC-1:0]   room,
-    output logic                  [              NC-1:0]   holding
+    output logic                                              release_valid,
+    input  logic                                              release_ready,
+    output tsn_pkg::release_req_t                             release_req,
+    output logic                  [              NC-1:0]      room,
+    output logic                  [              NC-1:0]      holding
 );
 
   import tsn_pkg::*;

@@ -40,16 +40,16 @@ module tsn_egress_sched #(
     output tsn_pkg::release_req_t          release_req,
 
     // ports
-    input  logic [NP-1:0][1:0][4:0] tx_space,
-    input  logic [NP-1:0][1:0]      tx_started,
-    input  logic [NP-1:0][1:0]      tx_report_valid,
-    input  tsn_pkg::tx_report_e [NP-1:0][1:0] tx_report,
-    input  logic [NP-1:0][1:0]      tx_lost,
-    output logic [NP-1:0][1:0]      tx_permit,
-    input  logic [NP-1:0]           tx_underrun,
-    input  logic [NP-1:0]           tx_clear,
-    input  logic [NP-1:0]           port_up,
-    output logic [NP-1:0]           port_flush,
+    input  logic                [NP-1:0][1:0][4:0] tx_space,
+    input  logic                [NP-1:0][1:0]      tx_started,
+    input  logic                [NP-1:0][1:0]      tx_report_valid,
+    input  tsn_pkg::tx_report_e [NP-1:0][1:0]      tx_report,
+    input  logic                [NP-1:0][1:0]      tx_lost,
+    output logic                [NP-1:0][1:0]      tx_permit,
+    input  logic                [NP-1:0]           tx_underrun,
+    input  logic                [NP-1:0]           tx_clear,
+    input  logic                [NP-1:0]           port_up,
+    output logic                [NP-1:0]           port_flush,
 
     // gate engine, shapers and preemption control
     input  logic [                NP-1:0][7:0]                gate_open,
@@ -385,7 +385,7 @@ module tsn_egress_sched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edit_valid_q <= 1'b0;
-      edit_desc_q <= '0;
+      edit_desc_q  <= '0;
     end else begin
       edit_valid_q <= rsp_edit || mark_go;
       if (mark_go) begin
@@ -406,7 +406,7 @@ module tsn_egress_sched #(
   end
 
   assign edit_valid = edit_valid_q;
-  assign edit_desc = edit_desc_q;
+  assign edit_desc  = edit_desc_q;
 
   // copies held until their MAC reports them, one release request each
   tsn_egress_copies #(

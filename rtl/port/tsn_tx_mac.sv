@@ -2,37 +2,37 @@ module tsn_tx_mac #(
     parameter int unsigned Depth = 16
 ) (
     // core domain
-    input  logic                                                                clk_core,
-    input  logic                                                                rst_core_n,
-    input  logic               [                    1:0]                        tx_valid,
-    output logic               [                    1:0]                        tx_ready,
-    input  tsn_pkg::tx_beat_t                                                   tx_beat,
-    output logic               [                    1:0][                  4:0] tx_space,
-    input  logic               [                    1:0]                        tx_permit,
-    output logic               [                    1:0]                        tx_started,
-    output logic               [                    1:0]                        tx_report_valid,
-    output tsn_pkg::tx_report_e [                   1:0]                        tx_report,
-    output logic               [                    1:0]                        tx_lost,
-    output logic                                                                tx_sfd_valid,
-    output tsn_pkg::ts_event_t                                                  tx_sfd_event,
-    output logic                                                                tx_underrun,
-    output logic                                                                tx_in_reset,
-    input  logic               [tsn_pkg::NumClasses-1:0]                        gate_open,
-    input  logic                                                                hold,
-    input  logic                                                                preempt_enable,
+    input  logic                                                                 clk_core,
+    input  logic                                                                 rst_core_n,
+    input  logic                [                    1:0]                        tx_valid,
+    output logic                [                    1:0]                        tx_ready,
+    input  tsn_pkg::tx_beat_t                                                    tx_beat,
+    output logic                [                    1:0][                  4:0] tx_space,
+    input  logic                [                    1:0]                        tx_permit,
+    output logic                [                    1:0]                        tx_started,
+    output logic                [                    1:0]                        tx_report_valid,
+    output tsn_pkg::tx_report_e [                    1:0]                        tx_report,
+    output logic                [                    1:0]                        tx_lost,
+    output logic                                                                 tx_sfd_valid,
+    output tsn_pkg::ts_event_t                                                   tx_sfd_event,
+    output logic                                                                 tx_underrun,
+    output logic                                                                 tx_in_reset,
+    input  logic                [tsn_pkg::NumClasses-1:0]                        gate_open,
+    input  logic                                                                 hold,
+    input  logic                                                                 preempt_enable,
     // port transmit domain, reset already synchronized
-    input  logic                                                                clk_tx,
-    input  logic                                                                rst_tx_n,
-    output logic               [                    1:0]                        out_valid,
-    input  logic               [                    1:0]                        out_ready,
-    output logic               [                    1:0][tsn_pkg::WordBits-1:0] out_data,
-    output logic               [                    1:0][                  2:0] out_last,
-    output logic               [                    1:0]                        out_sof,
-    output logic               [                    1:0]                        out_eof,
-    output logic               [                    1:0]                        out_err,
-    input  logic                                                                sfd_valid,
-    input  logic                                                                sfd_preempt,
-    input  logic               [                    2:0]                        sfd_lane
+    input  logic                                                                 clk_tx,
+    input  logic                                                                 rst_tx_n,
+    output logic                [                    1:0]                        out_valid,
+    input  logic                [                    1:0]                        out_ready,
+    output logic                [                    1:0][tsn_pkg::WordBits-1:0] out_data,
+    output logic                [                    1:0][                  2:0] out_last,
+    output logic                [                    1:0]                        out_sof,
+    output logic                [                    1:0]                        out_eof,
+    output logic                [                    1:0]                        out_err,
+    input  logic                                                                 sfd_valid,
+    input  logic                                                                 sfd_preempt,
+    input  logic                [                    2:0]                        sfd_lane
 );
 
   localparam int unsigned NumFifos = 2;
@@ -446,7 +446,7 @@ module tsn_tx_mac #(
     assign tx_report[f] = report_core;
     assign tx_lost[f] = beat_blocked_core;
 
-    assign started_tx[f]  = take;
+    assign started_tx[f] = take;
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
 
     tsn_pulse_sync u_started_sync (

@@ -92,35 +92,35 @@ module tsn_switch_top
   );
 
   // port side, core view
-  logic      [ NumLine-1:0]            rx_cell_valid;
-  logic      [ NumLine-1:0]            rx_cell_ready;
-  rx_cell_t  [ NumLine-1:0]            rx_cell;
-  logic      [ NumLine-1:0]            rx_ts_valid;
-  logic      [ NumLine-1:0]            rx_ts_ready;
-  ts_event_t [ NumLine-1:0]            rx_ts_event;
-  logic      [ NumLine-1:0]            rx_cut;
-  logic      [ NumLine-1:0]            rx_in_reset;
-  logic      [ NumLine-1:0][15:0]      rx_reset_cells;
-  logic      [ NumLine-1:0][15:0]      rx_reset_frames;
-  logic      [ NumLine-1:0][31:0]      rx_reset_counts;
-  logic      [ NumLine-1:0][ 1:0]      tx_valid;
-  logic      [ NumLine-1:0][ 1:0]      tx_ready;
-  tx_beat_t  [ NumLine-1:0]            tx_beat;
-  logic      [ NumLine-1:0][ 1:0][4:0] tx_space;
-  logic      [ NumLine-1:0][ 1:0]      tx_permit;
-  logic      [ NumLine-1:0][ 1:0]      tx_started;
-  logic      [ NumLine-1:0][ 1:0]      tx_report_valid;
-  tx_report_e [NumLine-1:0][ 1:0]      tx_report;
-  logic      [ NumLine-1:0][ 1:0]      tx_lost;
-  logic      [ NumLine-1:0]            tx_sfd_valid;
-  ts_event_t [ NumLine-1:0]            tx_sfd_event;
-  logic      [ NumLine-1:0]            tx_underrun;
-  logic      [ NumLine-1:0]            tx_in_reset;
-  logic      [ NumLine-1:0]            link_up_async;
-  logic      [ NumLine-1:0]            link_up;
-  logic      [MaxPorts-1:0]            port_up;
-  logic      [MaxPorts-1:0]            port_ready;
-  logic      [NumPorts-1:0]            sched_port_flush;
+  logic       [ NumLine-1:0]            rx_cell_valid;
+  logic       [ NumLine-1:0]            rx_cell_ready;
+  rx_cell_t   [ NumLine-1:0]            rx_cell;
+  logic       [ NumLine-1:0]            rx_ts_valid;
+  logic       [ NumLine-1:0]            rx_ts_ready;
+  ts_event_t  [ NumLine-1:0]            rx_ts_event;
+  logic       [ NumLine-1:0]            rx_cut;
+  logic       [ NumLine-1:0]            rx_in_reset;
+  logic       [ NumLine-1:0][15:0]      rx_reset_cells;
+  logic       [ NumLine-1:0][15:0]      rx_reset_frames;
+  logic       [ NumLine-1:0][31:0]      rx_reset_counts;
+  logic       [ NumLine-1:0][ 1:0]      tx_valid;
+  logic       [ NumLine-1:0][ 1:0]      tx_ready;
+  tx_beat_t   [ NumLine-1:0]            tx_beat;
+  logic       [ NumLine-1:0][ 1:0][4:0] tx_space;
+  logic       [ NumLine-1:0][ 1:0]      tx_permit;
+  logic       [ NumLine-1:0][ 1:0]      tx_started;
+  logic       [ NumLine-1:0][ 1:0]      tx_report_valid;
+  tx_report_e [ NumLine-1:0][ 1:0]      tx_report;
+  logic       [ NumLine-1:0][ 1:0]      tx_lost;
+  logic       [ NumLine-1:0]            tx_sfd_valid;
+  ts_event_t  [ NumLine-1:0]            tx_sfd_event;
+  logic       [ NumLine-1:0]            tx_underrun;
+  logic       [ NumLine-1:0]            tx_in_reset;
+  logic       [ NumLine-1:0]            link_up_async;
+  logic       [ NumLine-1:0]            link_up;
+  logic       [MaxPorts-1:0]            port_up;
+  logic       [MaxPorts-1:0]            port_ready;
+  logic       [NumPorts-1:0]            sched_port_flush;
 
   assign link_up_async = {g_link_up, xg_link_up};
 
@@ -508,21 +508,21 @@ module tsn_switch_top
 
   // egress
   always_comb begin
-    sched_tx_space    = '0;
-    sched_tx_started  = '0;
+    sched_tx_space        = '0;
+    sched_tx_started      = '0;
     sched_tx_report_valid = '0;
-    sched_tx_lost     = '0;
-    sched_tx_report   = '{default: '{default: ReportSent}};
-    sched_tx_underrun = '0;
-    sched_tx_clear    = '1;
+    sched_tx_lost         = '0;
+    sched_tx_report       = '{default: '{default: ReportSent}};
+    sched_tx_underrun     = '0;
+    sched_tx_clear        = '1;
     for (int port = 0; port < NumLine; port++) begin
-      sched_tx_space[port]    = tx_space[port];
-      sched_tx_started[port]  = tx_started[port];
+      sched_tx_space[port]        = tx_space[port];
+      sched_tx_started[port]      = tx_started[port];
       sched_tx_report_valid[port] = tx_report_valid[port];
-      sched_tx_lost[port]     = tx_lost[port];
-      sched_tx_report[port]   = tx_report[port];
-      sched_tx_underrun[port] = tx_underrun[port];
-      sched_tx_clear[port]    = tx_in_reset[port];
+      sched_tx_lost[port]         = tx_lost[port];
+      sched_tx_report[port]       = tx_report[port];
+      sched_tx_underrun[port]     = tx_underrun[port];
+      sched_tx_clear[port]        = tx_in_reset[port];
     end
   end
 
