@@ -1,5 +1,6 @@
 rtl/pkg/tsn_pkg.sv
 rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_frer_pkg.sv
 +incdir+rtl/common
 -y rtl/macros
 rtl/common/tsn_cdc_fifo_status.sv
@@ -44,10 +45,16 @@ rtl/core/tsn_egress_edit_mon.sv
 rtl/core/tsn_egress_editor.sv
 rtl/core/tsn_egress_frame_info.sv
 rtl/core/tsn_egress_select.sv
+rtl/core/tsn_egress_permit.sv
+rtl/core/tsn_egress_shaper.sv
+rtl/core/tsn_egress_sched_cfg.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_sched.sv
+rtl/core/tsn_frer_recover.sv
+rtl/core/tsn_frer_pipe.sv
+rtl/core/tsn_frer.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv
 rtl/core/tsn_fwd_fdb.sv
@@ -55,8 +62,17 @@ rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_parser.sv
+rtl/core/tsn_psfp.sv
+rtl/core/tsn_psfp_count.sv
+rtl/core/tsn_psfp_isolate.sv
+rtl/core/tsn_psfp_meter.sv
 rtl/core/tsn_safety.sv
+rtl/core/tsn_safety_marks.sv
 rtl/core/tsn_safety_record.sv
+rtl/core/tsn_safety_residence.sv
+rtl/core/tsn_safety_wdg.sv
+rtl/core/tsn_scrub.sv
+rtl/core/tsn_stats.sv
 rtl/core/tsn_stream_id.sv
 rtl/core/tsn_stream_id_cam.sv
 rtl/core/tsn_stream_id_hash.sv

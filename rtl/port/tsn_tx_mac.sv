@@ -52,6 +52,7 @@ module tsn_tx_mac #(
 
   // core reset as seen here, a synchronous clear from the beat crossings' handshake
   logic [NumFifos-1:0] beat_blocked;
+  logic [NumFifos-1:0] beat_wr_blocked;
   logic crossing_reset;
 
   assign crossing_reset = |beat_blocked;
@@ -445,6 +446,7 @@ module tsn_tx_mac #(
     assign tx_report_valid[f] = report_valid_core && !report_blocked_core && !beat_blocked_core;
     assign tx_report[f] = report_core;
     assign tx_lost[f] = beat_blocked_core;
+    assign beat_wr_blocked[f] = beat_blocked_core;
 
     assign started_tx[f] = take;
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
@@ -537,6 +539,8 @@ module tsn_tx_mac #(
     end
   end
 
+  logic reset_status;
+
   tsn_sync #(
       .Width (1),
       .Stages(2)
@@ -544,8 +548,13 @@ module tsn_tx_mac #(
       .clk  (clk_core),
       .rst_n(rst_core_n),
       .d    (in_reset_q),
-      .q    (tx_in_reset)
+      .q    (reset_status)
   );
+
+  // A reset pulse shorter than a transmit clock period shows in the status for one transmit cycle
+  // only, while the crossing stays blocked until its handshake is complete. The status covers
+  // both, so the core never writes into a blocked crossing while it believes the port is up.
+  assign tx_in_reset = reset_status || (|beat_wr_blocked);
 
   // assertions
   assert property (@(posedge clk_core) disable iff (!rst_core_n) !(tx_valid[0] && tx_valid[1]));
