@@ -3,7 +3,7 @@ THREADS ?= 2
 MODELS := bufmgr_pipe bufmgr_msg
 # decisions of each model; with any one of them false the model must fail
 DECISIONS_bufmgr_msg := LatchAtStart LinkWithCount ZeroAtFree FlushLeavesStarted WithdrawInOrder
-DECISIONS_bufmgr_pipe := UseBypass ZeroAtFree ReleaseFirst
+DECISIONS_bufmgr_pipe := UseBypass ZeroAtFree ReleaseFirst HoldUntilRead
 
 VARIANTS := $(foreach m,$(MODELS),$(foreach d,$(DECISIONS_$(m)),$(m)-no$(d)))
 

@@ -1,19 +1,22 @@
--- one rule firing is one core cycle. even cycles are write slots and release
--- slots, odd cycles read slots. a release issues the count, link and (for the
--- head cell) frame descriptor reads of one cell in a release slot and executes
--- two cycles later, in the next release slot, where it also issues the next
--- cell from the link it read. RAM reads sample before the writes of their cycle.
+-- one "cycle" firing is one core cycle. even cycles are write slots and release
+-- slots, odd cycles read slots. a release step issues the count and link reads
+-- of one cell in a release slot and executes two cycles later, in the next
+-- release slot, where it also issues the next cell from the link it read. RAM
+-- reads sample before the writes of their cycle. copy reads, release requests,
+-- frame starts, drops and enqueues fall between cycles.
 
 const
   NumCells: 3;
   NumFrames: 2;
   MaxFrameCells: 2;
   MaxCopies: 2;
-  RequestDepth: 1;
+  -- the scheduler's request register and the walk's own
+  RequestDepth: 2;
   -- decisions, each true in the design; false gives the counterexample
   UseBypass: true;
   ZeroAtFree: true;
   ReleaseFirst: true;
+  HoldUntilRead: true;
 
 type
   cell_t: 0..NumCells-1;
@@ -22,22 +25,34 @@ type
   ncell_t: 0..MaxFrameCells;
   count_t: 0..MaxCopies;
   copies_t: 1..MaxCopies;
+  copy_t: 0..MaxCopies-1;
+  fifo_t: 0..NumCells;
 
   frame_e: enum { Idle, Building, Dropping, Linked };
 
-  -- reference state, not hardware
+  -- a copy reads its cells in order, then asks once for its release
+  copy_rec: record
+    read: ncell_t;
+    next: cell_t;
+    requested: boolean;
+  end;
+
+  -- reference state, not hardware, except the copy reads
   frame_rec: record
     state: frame_e;
     cells: array [pos_t] of cell_t;
     ncells: ncell_t;
     copies: copies_t;
-    requested: count_t;
+    copy: array [copy_t] of copy_rec;
     released: array [pos_t] of count_t;
     freed: array [pos_t] of boolean;
     dropped: ncell_t;
   end;
 
-  desc_rec: record
+  -- a request carries the head cell and both counts; frame is for the checks
+  request_rec: record
+    frame: frame_t;
+    head: cell_t;
     ncells: ncell_t;
     copies: copies_t;
   end;
@@ -47,10 +62,9 @@ type
     frame: frame_t;
     pos: pos_t;
     cell: cell_t;
-    head: boolean;
+    last: boolean;
     count: count_t;
     link: cell_t;
-    desc: desc_rec;
   end;
 
   prev_t: record
@@ -61,7 +75,7 @@ type
 
   walk_t: record
     busy: boolean;
-    ncells: ncell_t;
+    left: ncell_t;
     copies: copies_t;
   end;
 
@@ -69,9 +83,10 @@ var
   phase: 0..1;
   count: array [cell_t] of count_t;
   link: array [cell_t] of cell_t;
-  desc: array [cell_t] of desc_rec;
   owned: array [cell_t] of boolean;
-  request: array [0..RequestDepth-1] of frame_t;
+  fifo: array [0..NumCells-1] of cell_t;
+  fifo_count: fifo_t;
+  request: array [0..RequestDepth-1] of request_rec;
   request_count: 0..RequestDepth;
   walk: walk_t;
   s1: stage_t;
@@ -105,26 +120,46 @@ begin
   pushes := pushes + 1;
   assert pushes = 1 "two free FIFO pushes in one cycle";
   assert owned[c] "free of a free cell";
+  assert fifo_count < NumCells "free FIFO overflow";
   owned[c] := false;
+  fifo[fifo_count] := c;
+  fifo_count := fifo_count + 1;
+end;
+
+function pop_free(): cell_t;
+var
+  c: cell_t;
+begin
+  c := fifo[0];
+  for i: 0..NumCells-2 do
+    if i + 1 < fifo_count then
+      fifo[i] := fifo[i+1];
+    endif;
+  endfor;
+  fifo_count := fifo_count - 1;
+  undefine fifo[fifo_count];
+  return c;
 end;
 
 function frame_done(f: frame_t): boolean;
 begin
-  return forall n: pos_t do n < frame[f].ncells -> frame[f].freed[n] endforall;
+  return (forall n: pos_t do n < frame[f].ncells -> frame[f].freed[n] endforall) &
+         (forall k: copy_t do
+            k < frame[f].copies -> (frame[f].copy[k].requested &
+                                    frame[f].copy[k].read = frame[f].ncells)
+          endforall);
 end;
 
--- one core cycle. al: frame that takes cell ac in the write slot (NumFrames for
--- none); rq: frame whose next copy asks for its release (NumFrames for none)
-procedure step(al: 0..NumFrames; ac: cell_t; rq: 0..NumFrames);
+-- one core cycle; al is the frame that takes the head of the free FIFO in the
+-- write slot, NumFrames for none
+procedure step(al: 0..NumFrames);
 var
   f: frame_t;
   n: pos_t;
   c: cell_t;
+  ac: cell_t;
   base: count_t;
   next: count_t;
-  copies: copies_t;
-  ncells: ncell_t;
-  last: boolean;
   issue: boolean;
   start: boolean;
   n1: stage_t;
@@ -132,6 +167,7 @@ var
   nf: frame_t;
   nn: pos_t;
   nc: cell_t;
+  nlast: boolean;
   dropping: boolean;
   old_count: array [cell_t] of count_t;
   old_link: array [cell_t] of cell_t;
@@ -152,22 +188,16 @@ begin
     c := s2.cell;
     assert owned[c] & frame[f].cells[n] = c & !frame[f].freed[n]
       "release of a cell the copy does not own";
-    if s2.head then
-      walk.ncells := s2.desc.ncells;
-      walk.copies := s2.desc.copies;
-    endif;
-    copies := walk.copies;
-    ncells := walk.ncells;
     if UseBypass & prev.valid & prev.cell = c then
       base := prev.count;
     else
       base := s2.count;
     endif;
-    assert base < copies "release count reached the copy count before the release";
+    assert base < walk.copies "release count reached the copy count before the release";
     next := base + 1;
     frame[f].released[n] := frame[f].released[n] + 1;
     assert next = frame[f].released[n] "release count differs from releases performed";
-    if next = copies then
+    if next = walk.copies then
       if ZeroAtFree then
         write_count(c, 0);
       endif;
@@ -180,17 +210,19 @@ begin
     endif;
     np.valid := true;
     np.cell := c;
-    last := n + 1 = ncells;
-    if last then
-      assert ncells = frame[f].ncells "release walk ended early";
+    if s2.last then
+      assert n + 1 = frame[f].ncells "release walk ended early";
       walk.busy := false;
-      undefine walk.ncells;
+      undefine walk.left;
       undefine walk.copies;
     else
+      assert n + 1 < frame[f].ncells "release walk ran past the last cell";
       issue := true;
       nf := f;
       nn := n + 1;
       nc := s2.link;
+      nlast := walk.left = 1;
+      walk.left := walk.left - 1;
     endif;
   elsif phase = 0 then
     np.valid := false;
@@ -202,15 +234,20 @@ begin
   if phase = 0 & !issue & !walk.busy & request_count > 0 then
     issue := true;
     start := true;
-    nf := request[0];
+    nf := request[0].frame;
     nn := 0;
-    nc := frame[nf].cells[0];
-    if request_count > 1 then
-      request[0] := request[1];
-    endif;
+    nc := request[0].head;
+    nlast := request[0].ncells = 1;
+    walk.busy := true;
+    walk.left := request[0].ncells - 1;
+    walk.copies := request[0].copies;
+    for i: 0..RequestDepth-2 do
+      if i + 1 < request_count then
+        request[i] := request[i+1];
+      endif;
+    endfor;
     request_count := request_count - 1;
     undefine request[request_count];
-    walk.busy := true;
   endif;
 
   -- issue: reads sample the RAMs before this cycle's writes
@@ -221,20 +258,20 @@ begin
     n1.frame := nf;
     n1.pos := nn;
     n1.cell := nc;
-    n1.head := start;
+    n1.last := nlast;
     n1.count := old_count[nc];
-    if nn + 1 < frame[nf].ncells then
+    if !nlast then
       n1.link := old_link[nc];
-    endif;
-    if start then
-      n1.desc := desc[nc];
     endif;
   endif;
 
-  -- write slot: allocation writes the link of the frame's previous cell
+  -- write slot: allocation takes the free FIFO head and writes the link of the
+  -- frame's previous cell
   if al != NumFrames then
     f := al;
     n := frame[f].ncells;
+    ac := pop_free();
+    assert !owned[ac] "allocation of an owned cell";
     assert count[ac] = 0 "allocated cell has a stale release count";
     if !ZeroAtFree then
       write_count(ac, 0);
@@ -263,15 +300,8 @@ begin
     endif;
   endfor;
 
-  -- the scheduler asks for the release of one more copy
-  if rq != NumFrames then
-    request[request_count] := rq;
-    request_count := request_count + 1;
-    frame[rq].requested := frame[rq].requested + 1;
-  endif;
-
   for g: frame_t do
-    if frame[g].state = Linked & frame[g].requested = frame[g].copies & frame_done(g) then
+    if frame[g].state = Linked & frame_done(g) then
       clear_frame(g);
     endif;
   endfor;
@@ -284,14 +314,15 @@ end;
 
 startstate "reset"
 begin
-  -- the post-reset walk leaves every count at zero
+  -- the post-reset walk leaves every count at zero and every cell in the FIFO
   phase := 0;
   for c: cell_t do
     count[c] := 0;
     owned[c] := false;
+    fifo[c] := c;
   endfor;
+  fifo_count := NumCells;
   undefine link;
-  undefine desc;
   undefine request;
   request_count := 0;
   undefine walk;
@@ -307,8 +338,6 @@ begin
   pushes := 0;
 end;
 
--- frame starts, ends and drops happen between cycles; they touch no RAM but
--- the frame descriptor, which is written at enqueue
 ruleset f: frame_t do
   rule "frame start"
     frame[f].state = Idle
@@ -316,7 +345,6 @@ ruleset f: frame_t do
   begin
     frame[f].state := Building;
     frame[f].ncells := 0;
-    frame[f].requested := 0;
   end;
 
   rule "frame drop"
@@ -335,21 +363,67 @@ ruleset f: frame_t; k: copies_t do
   begin
     frame[f].state := Linked;
     frame[f].copies := k;
-    desc[frame[f].cells[0]].ncells := frame[f].ncells;
-    desc[frame[f].cells[0]].copies := k;
+    for j: copy_t do
+      if j < k then
+        frame[f].copy[j].read := 0;
+        frame[f].copy[j].requested := false;
+      endif;
+    endfor;
   end;
 endruleset;
 
-ruleset al: 0..NumFrames; ac: cell_t; rq: 0..NumFrames do
-  rule "cycle"
-    (al = NumFrames | (phase = 0 & frame[al].state = Building &
-                       frame[al].ncells < MaxFrameCells & !owned[ac])) &
-    (al != NumFrames | ac = 0) &
-    (rq = NumFrames | (frame[rq].state = Linked & frame[rq].requested < frame[rq].copies &
-                       request_count < RequestDepth))
+-- a copy reads its next cell through the link RAM read port of the read slot;
+-- the link words of a linked frame no longer change, so the slot is not modeled
+ruleset f: frame_t; k: copy_t do
+  rule "cell read"
+    frame[f].state = Linked & k < frame[f].copies &
+    frame[f].copy[k].read < frame[f].ncells
+  ==>
+  var
+    n: pos_t;
+    c: cell_t;
+  begin
+    n := frame[f].copy[k].read;
+    if n = 0 then
+      c := frame[f].cells[0];
+    else
+      c := frame[f].copy[k].next;
+    endif;
+    assert owned[c] & frame[f].cells[n] = c & !frame[f].freed[n]
+      "read of a cell the copy does not own";
+    if n + 1 < frame[f].ncells then
+      frame[f].copy[k].next := link[c];
+    else
+      undefine frame[f].copy[k].next;
+    endif;
+    frame[f].copy[k].read := n + 1;
+  end;
+
+  -- the MAC's sent or aborted report, a flush or a drop: all three wait for the
+  -- copy's last read and make the same request
+  rule "release request"
+    frame[f].state = Linked & k < frame[f].copies & !frame[f].copy[k].requested &
+    (frame[f].copy[k].read = frame[f].ncells | !HoldUntilRead) &
+    request_count < RequestDepth
   ==>
   begin
-    step(al, ac, rq);
+    request[request_count].frame := f;
+    request[request_count].head := frame[f].cells[0];
+    request[request_count].ncells := frame[f].ncells;
+    request[request_count].copies := frame[f].copies;
+    request_count := request_count + 1;
+    frame[f].copy[k].requested := true;
+  end;
+endruleset;
+
+ruleset al: 0..NumFrames do
+  rule "cycle"
+    al = NumFrames |
+    (phase = 0 & frame[al].state = Building & frame[al].ncells < MaxFrameCells &
+     fifo_count > 0)
+  ==>
+  begin
+    step(al);
   end;
 endruleset;
 
@@ -364,6 +438,17 @@ invariant "an owned cell is held by exactly one frame position"
       endexists
   endforall;
 
+invariant "every cell is either owned or in the free FIFO, once"
+  forall c: cell_t do
+    owned[c] !=
+      exists i: 0..NumCells-1 do i < fifo_count & fifo[i] = c endexists
+  endforall &
+  forall i: 0..NumCells-1 do
+    forall j: 0..NumCells-1 do
+      (i < j & j < fifo_count) -> fifo[i] != fifo[j]
+    endforall
+  endforall;
+
 invariant "a free cell has a zero release count"
   ZeroAtFree ->
     forall c: cell_t do
@@ -372,6 +457,8 @@ invariant "a free cell has a zero release count"
 
 invariant "no leak: a frame whose copies all asked for release has a walk under way"
   forall f: frame_t do
-    (frame[f].state = Linked & frame[f].requested = frame[f].copies) ->
+    (frame[f].state = Linked &
+     forall k: copy_t do k < frame[f].copies -> frame[f].copy[k].requested endforall &
+     exists n: pos_t do n < frame[f].ncells & !frame[f].freed[n] endexists) ->
       (walk.busy | request_count > 0 | s1.valid | s2.valid)
   endforall;
