@@ -160,20 +160,25 @@ module tsn_egress_sched #(
   logic [NP-1:0] drain_q;
   logic [NP-1:0] down;
   logic [NP-1:0] down_q;
+  logic [NP-1:0] clear_last_q;
   logic [NP-1:0] flush_event;
 
   assign down = ~up_q | drain_q;
   assign port_flush = drain_q;
 
-  // every fifo of the port gets a flush marker after link loss, and again once a transmit reset
-  // has ended, because beats read before the reset can still reach the fifo after it
-  assign flush_event = (down & ~down_q) | clear_q;
+  // every fifo of the port gets a flush marker after link loss and at both ends of a transmit
+  // reset. The marker at the start closes the frame the editor holds open, so its copy and the
+  // copies behind it are released while the reset is held, and the MAC drops it. The marker at
+  // the end discards beats read before the reset that reach the fifo after it.
+  assign flush_event = (down & ~down_q) | (clear_q ^ clear_last_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       down_q <= '1;
+      clear_last_q <= '0;
     end else begin
       down_q <= down;
+      clear_last_q <= clear_q;
     end
   end
 
@@ -383,7 +388,7 @@ module tsn_egress_sched #(
     mark_go  = 1'b0;
     mark_ctx = '0;
     for (int c = NC - 1; c >= 0; c--) begin
-      if (flush_due_q[c] && !outst_q[c] && !clear_q[ctx_port(c)]) begin
+      if (flush_due_q[c] && !outst_q[c]) begin
         mark_go  = 1'b1;
         mark_ctx = CtxIdxW'(c);
       end

@@ -1078,7 +1078,7 @@ module tb_egress;
     // fifo for its permit; then a transmit reset in mid-frame
     allow_underrun[2] = 1;
     maybe_port = 2;
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       int flushed_before;
       int markers_before;
       int cuts_before;
@@ -1094,8 +1094,18 @@ module tb_egress;
       end
       starts_before = starts[4];
       port_up[2] = 1'b0;
-      tx_clear[2] = (round == 2);
+      tx_clear[2] = (round >= 2);
       repeat (round == 2 ? 200 : 3000) @(negedge clk);
+
+      // a transmit reset that is still held releases every copy of the port
+      if (round == 3) begin
+        for (int c = 4; c < 6; c++) begin
+          if (ctx_copies[c].size() != 0 || ctx_held[c].size() != 0) begin
+            fail($sformatf("context %0d holds %0d copies while its transmit reset is held", c,
+                           ctx_copies[c].size() + ctx_held[c].size()));
+          end
+        end
+      end
       tx_clear[2] = 1'b0;
       if (round == 2) repeat (2800) @(negedge clk);
       for (int k = 0; k < 8; k++) begin
