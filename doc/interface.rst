@@ -320,8 +320,10 @@ one of these reasons:
 Reading a cell never releases it. A copy that is withdrawn from a TX FIFO, or abandoned in the
 middle of its frame, keeps its cells. It returns to the head of its queue together with every
 unstarted copy behind it in the same FIFO, in their original order, and is read again from its
-head cell. A dropped frame that was never queued (bad FCS, length, filtering, admission) returns
-its cells from its pending cell list, without a release.
+head cell. Withdrawal is not built (section "Rules for units not yet built"), so today no copy
+returns to its queue and every copy ends with one of the four releases above. A dropped frame
+that was never queued (bad FCS, length, filtering, admission) returns its cells from its pending
+cell list, without a release.
 
 The scheduler keeps, for each TX FIFO, the copies it has taken from the queues in the order it
 took them, up to eight. A context with eight copies held takes no further copy. The transmit MAC
@@ -365,9 +367,14 @@ for that FIFO and drops its reports. Every held copy whose first beat was writte
 is treated as lost and released without a report, because its frame left the FIFO with the
 clear. Reports that arrive afterwards belong to frames written after the clear.
 
-The release path follows these rules. Leaving out any one of RP-2 and RP-4 to RP-8 or RP-10
-makes a model of the release path fail (verification plan, "Release path models"). The models
-take RP-1 as given.
+While a transmit reset is held, the crossing stays cleared and ``tx_lost`` stays asserted, so
+every copy of the port is released without a report. A copy whose frame the editor has open when
+the reset starts is released once the flush marker written at the start of the reset has closed
+that frame. The copies behind it and the queued copies, which are flushed at dequeue, follow in
+order, so the free cell count returns to its idle value while the reset is still held.
+
+The release path follows these rules. Leaving out any one of RP-1, RP-2, RP-4 to RP-8 or RP-10
+makes a model of the release path fail (verification plan, "Release path models").
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +421,56 @@ take RP-1 as given.
        last step.
    * - RP-10
      - Copies withdrawn or abandoned together return to the head of their queues in the order in
-       which they were dequeued.
+       which they were dequeued. Only the message model checks this rule, because withdrawal is
+       not built.
+
+Release walk model
+~~~~~~~~~~~~~~~~~~
+
+The pipeline model of the release path (``model/bufmgr_pipe.m``, ``make model``) fires one rule
+per core cycle. A request carries the head cell and both counts. The walk issues the count and
+link reads of one cell in a release slot and executes the step in the next release slot, where it
+issues the next cell from the link it read. The count bypass of RP-7, the zero write at free, the
+free cell FIFO in its true order and the drop walker that yields to a freeing step are modeled as
+built. Copies read their cells through the link RAM, and a copy asks once for its release, for its
+MAC's report, a flush or a drop, after its last read. The model checks that every read and every
+release step is of a cell its frame still owns, that every cell is either owned or in the free
+FIFO exactly once, that every free cell has a count of zero, that a frame whose copies have all
+asked for release has a walk under way until its last cell is free, and that it never deadlocks.
+
+With every rule kept the model finds no error at 3 cells, 2 frames of up to 2 cells, up to 2
+copies and 2 pending requests. Each rule left out gives the counterexample below, and each
+counterexample is a directed case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule left out
+     - Counterexample
+     - Test
+   * - RP-1 (release after the last read)
+     - A copy asks for its release before reading. The walk frees the cell, and the copy then reads
+       a freed cell.
+     - ``unit-egress``, link loss and transmit reset while a copy is half read, release request
+       checked against the copy's reads
+   * - RP-6 (zero at free)
+     - The allocation that would zero the count collides with a release step on the count RAM
+       write port.
+     - ``unit-bufmgr``, a cell freed by a walk and taken by a new frame while the walk runs,
+       released again with the new frame's copy count
+   * - RP-7 (count bypass)
+     - Two copies of a one-cell frame are released back to back. The second step reads the count
+       before the first step's write, and the cell is never freed.
+     - ``unit-bufmgr``, bypass
+   * - RP-8 (freeing step first)
+     - A dropped frame's cell and a freed cell are pushed into the free cell FIFO in one cycle.
+     - ``unit-bufmgr``, random traffic with a drop push held behind a freeing step
+
+The model leaves out the queues, the copy descriptors, the copy order within a context and the
+reason for a release, which the message model covers. Cell reads are atomic steps between cycles,
+because the link words of a linked frame do not change until the frame is freed. Reads of the
+data banks, the frame descriptor, RAM errors, scrubbing and the post-reset walk are not modeled,
+and the model starts with every count at zero and every cell in the free FIFO in order.
 
 Transmit and scheduling
 -----------------------
@@ -442,8 +498,9 @@ error as above and is counted.
 When a port loses its link, the core writes a flush marker into both TX FIFOs of the port behind
 everything it has read for them. The MAC then ends the frame on the wire with an error, discards
 every beat up to and including the marker, whether or not its frame has a start permit, and
-cancels the permits it holds. The same marker is written once a transmit reset has ended, because
-beats read before the reset can reach the emptied FIFO after it. The frame on the wire is ended
+cancels the permits it holds. A transmit reset gets a marker when it starts, which closes any
+frame the editor holds open and is dropped by the MAC, and another once it has ended, because beats
+read before the reset can reach the emptied FIFO after it. The frame on the wire is ended
 within 1 µs of the link loss. A frame read before the link loss or the reset is never started
 after the marker. Its copy is released once, when the MAC reports it aborted or discarded, or
 without a report when a transmit reset has emptied the FIFO. A port stays down until every copy

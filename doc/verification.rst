@@ -186,9 +186,10 @@ outside CI), each at the smallest size at which its hazards collide. The message
 each message as one atomic step of its owner. Frames are written into cells and enqueued with one
 copy per port of their mask, and copies are dequeued into a TX FIFO, read cell by cell, started,
 sent or aborted, flushed, dropped, withdrawn, abandoned and released by the walk of RP-3. The
-pipeline model fires one rule per core cycle. It runs the release walk with the count, link and
-frame descriptor RAMs and the bypass, allocates cells in the write slots and returns the cells of
-dropped frames one per cycle.
+pipeline model fires one rule per core cycle. It runs the release walk with the count and link
+RAMs and the bypass on requests that carry both counts, lets copies read their cells and ask for
+release after the last read, allocates cells from the free cell FIFO in the write slots and returns
+the cells of dropped frames one per cycle.
 
 Both models check ownership (every read and every release step is of a cell that its copy owns),
 no leak (the release count of a cell plus the copies still holding it equals its copy count, and a
@@ -210,20 +211,19 @@ figures below were measured by ``make model`` on a shared machine.
      - 31,198
      - 6 s
    * - ``bufmgr_pipe``
-     - 3 cells, 2 frames of up to 2 cells, up to 2 copies, 1 pending release request
-     - 2,510,236
-     - 167 s
+     - 3 cells, 2 frames of up to 2 cells, up to 2 copies, 2 pending release requests
+     - 848,232
+     - 18 s to 52 s
 
 The models leave out what the release point does not change. The message model has no admission
 limits or reservations, no copies removed before enqueue, no admission drops, one queue per port
 and one MAC per port. A frame takes any free cell, which covers every order of the free cell FIFO.
-Reads are atomic, and RP-1 is taken as given. An abandonment is decided in one step with the
+Reads are atomic, and RP-1 is taken as given here because the pipeline model checks it. An abandonment is decided in one step with the
 MAC, so a MAC report that crosses an abandonment of the same frame is not modeled. RAM errors and
 scrubbing are not modeled. Freed link
 and descriptor words are left undefined to keep the state space small, so a later read of one fails
-as a read of an undefined value. The pipeline model has no cell reads (they no longer change a
-release count, and they use the link RAM read port in the other slot), no queues and no copy
-descriptors.
+as a read of an undefined value. What the pipeline model leaves out, and its counterexamples, are
+given with the release rules in the interface specification (section "Release walk model").
 
 Each counterexample is a directed case for ``unit-bufmgr``. The cases need the release request and
 are written with it.
