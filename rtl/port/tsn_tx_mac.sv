@@ -102,7 +102,9 @@ module tsn_tx_mac #(
     assign data_in = tx_valid[f] && !marker_in;
     assign marker_push = marker_pending_q && data_ready && ends_ready && !tx_in_reset;
     assign marker_merge = marker_pending_q && !marker_push;
-    assign flush_src = marker_in && !marker_merge;
+    // a marker that arrives during a transmit reset is dropped, so its flush request must not
+    // cross either, or the transmit side would wait for a marker that never comes
+    assign flush_src = marker_in && !marker_merge && !tx_in_reset;
     assign data_ready_all = data_ready && ends_ready && !marker_pending_q;
 
     assign tx_ready[f] = marker_in || data_ready_all;
