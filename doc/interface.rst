@@ -427,8 +427,8 @@ makes a model of the release path fail (verification plan, "Release path models"
 Release walk model
 ~~~~~~~~~~~~~~~~~~
 
-The pipeline model of the release path (``model/bufmgr_pipe.m``, ``make model``) fires one rule
-per core cycle. A request carries the head cell and both counts. The walk issues the count and
+The pipeline model of the release path (``bufmgr_pipe``, checked by ``make model``) fires one
+rule per core cycle. A request carries the head cell and both counts. The walk issues the count and
 link reads of one cell in a release slot and executes the step in the next release slot, where it
 issues the next cell from the link it read. The count bypass of RP-7, the zero write at free, the
 free cell FIFO in its true order and the drop walker that yields to a freeing step are modeled as
@@ -436,7 +436,8 @@ built. Copies read their cells through the link RAM, and a copy asks once for it
 MAC's report, a flush or a drop, after its last read. The model checks that every read and every
 release step is of a cell its frame still owns, that every cell is either owned or in the free
 FIFO exactly once, that every free cell has a count of zero, that a frame whose copies have all
-asked for release has a walk under way until its last cell is free, and that it never deadlocks.
+asked for release has a walk under way until its last cell is free. A cycle can always be
+taken, so the deadlock check of the checker proves nothing here.
 
 With every rule kept the model finds no error at 3 cells, 2 frames of up to 2 cells, up to 2
 copies and 2 pending requests. Each rule left out gives the counterexample below, and each

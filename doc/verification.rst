@@ -194,7 +194,8 @@ the cells of dropped frames one per cycle.
 Both models check ownership (every read and every release step is of a cell that its copy owns),
 no leak (the release count of a cell plus the copies still holding it equals its copy count, and a
 frame whose copies have all asked for release has a walk under way), no double free, a zero release
-count in every free cell, and deadlock. The message model also checks order: the TX FIFO followed
+count in every free cell, and deadlock (the message model only, because a cycle of the pipeline
+model can always be taken). The message model also checks order: the TX FIFO followed
 by the queue holds the copies of a port in enqueue order. ``make -C model variants`` builds each
 model again with one decision left out at a time and requires a counterexample from each. The
 figures below were measured by ``make model`` on a shared machine.
