@@ -35,6 +35,7 @@ rtl/core/tsn_bufmgr_cells.sv
 rtl/core/tsn_bufmgr_drop.sv
 rtl/core/tsn_bufmgr_pool.sv
 rtl/core/tsn_bufmgr_queue.sv
+rtl/core/tsn_bufmgr_release.sv
 rtl/core/tsn_csr.sv
 rtl/core/tsn_csr_regs.sv
 rtl/core/tsn_csr_tmr.sv
@@ -49,6 +50,7 @@ rtl/core/tsn_egress_shaper.sv
 rtl/core/tsn_egress_sched_cfg.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
+rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_frer_recover.sv
 rtl/core/tsn_frer_pipe.sv

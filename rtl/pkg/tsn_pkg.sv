@@ -286,11 +286,22 @@ package tsn_pkg;
     logic [3:0] num_cells;
   } copy_done_t;
 
-  // release of one copy's cells, sent by the scheduler once per copy
+  // end of a frame in a TX FIFO, reported by the transmit MAC once per frame start written
+  typedef enum logic [1:0] {
+    ReportSent,
+    ReportAborted,
+    ReportDiscarded,
+    ReportWithdrawn
+  } tx_report_e;
+
+  // release of one copy's cells, sent by the scheduler once per copy; the cell and copy counts
+  // are those of the frame record read at dequeue
   typedef struct packed {
     logic [CopyIdW-1:0] copy;
     logic [QueueW-1:0] queue;
     logic [CellIdW-1:0] head_cell;
+    logic [3:0] num_cells;
+    logic [3:0] copy_count;
   } release_req_t;
 
   // table access from the CSR block; valid is a one-cycle request, at most one outstanding

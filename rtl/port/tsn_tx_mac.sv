@@ -2,34 +2,37 @@ module tsn_tx_mac #(
     parameter int unsigned Depth = 16
 ) (
     // core domain
-    input  logic                                                                clk_core,
-    input  logic                                                                rst_core_n,
-    input  logic               [                    1:0]                        tx_valid,
-    output logic               [                    1:0]                        tx_ready,
-    input  tsn_pkg::tx_beat_t                                                   tx_beat,
-    output logic               [                    1:0][                  4:0] tx_space,
-    input  logic               [                    1:0]                        tx_permit,
-    output logic               [                    1:0]                        tx_started,
-    output logic                                                                tx_sfd_valid,
-    output tsn_pkg::ts_event_t                                                  tx_sfd_event,
-    output logic                                                                tx_underrun,
-    output logic                                                                tx_in_reset,
-    input  logic               [tsn_pkg::NumClasses-1:0]                        gate_open,
-    input  logic                                                                hold,
-    input  logic                                                                preempt_enable,
+    input  logic                                                                 clk_core,
+    input  logic                                                                 rst_core_n,
+    input  logic                [                    1:0]                        tx_valid,
+    output logic                [                    1:0]                        tx_ready,
+    input  tsn_pkg::tx_beat_t                                                    tx_beat,
+    output logic                [                    1:0][                  4:0] tx_space,
+    input  logic                [                    1:0]                        tx_permit,
+    output logic                [                    1:0]                        tx_started,
+    output logic                [                    1:0]                        tx_report_valid,
+    output tsn_pkg::tx_report_e [                    1:0]                        tx_report,
+    output logic                [                    1:0]                        tx_lost,
+    output logic                                                                 tx_sfd_valid,
+    output tsn_pkg::ts_event_t                                                   tx_sfd_event,
+    output logic                                                                 tx_underrun,
+    output logic                                                                 tx_in_reset,
+    input  logic                [tsn_pkg::NumClasses-1:0]                        gate_open,
+    input  logic                                                                 hold,
+    input  logic                                                                 preempt_enable,
     // port transmit domain, reset already synchronized
-    input  logic                                                                clk_tx,
-    input  logic                                                                rst_tx_n,
-    output logic               [                    1:0]                        out_valid,
-    input  logic               [                    1:0]                        out_ready,
-    output logic               [                    1:0][tsn_pkg::WordBits-1:0] out_data,
-    output logic               [                    1:0][                  2:0] out_last,
-    output logic               [                    1:0]                        out_sof,
-    output logic               [                    1:0]                        out_eof,
-    output logic               [                    1:0]                        out_err,
-    input  logic                                                                sfd_valid,
-    input  logic                                                                sfd_preempt,
-    input  logic               [                    2:0]                        sfd_lane
+    input  logic                                                                 clk_tx,
+    input  logic                                                                 rst_tx_n,
+    output logic                [                    1:0]                        out_valid,
+    input  logic                [                    1:0]                        out_ready,
+    output logic                [                    1:0][tsn_pkg::WordBits-1:0] out_data,
+    output logic                [                    1:0][                  2:0] out_last,
+    output logic                [                    1:0]                        out_sof,
+    output logic                [                    1:0]                        out_eof,
+    output logic                [                    1:0]                        out_err,
+    input  logic                                                                 sfd_valid,
+    input  logic                                                                 sfd_preempt,
+    input  logic                [                    2:0]                        sfd_lane
 );
 
   localparam int unsigned NumFifos = 2;
@@ -45,6 +48,7 @@ module tsn_tx_mac #(
   localparam int unsigned TsDepth = 4;
   localparam int unsigned SyncW = tsn_pkg::NumClasses + 2;
   localparam int unsigned OwedFlushW = 2;
+  localparam int unsigned ReportDepth = 8;
 
   // core reset as seen here, a synchronous clear from the beat crossings' handshake
   logic [NumFifos-1:0] beat_blocked;
@@ -86,6 +90,8 @@ module tsn_tx_mac #(
     logic flush_src;
     logic push;
     tsn_pkg::tx_beat_t push_beat;
+    logic beat_blocked_core;
+    logic report_ready;
     logic [LenW-1:0] beat_count_q;
     logic [LenW-1:0] frame_beats;
     logic [LenW-1:0] push_beats;
@@ -96,7 +102,9 @@ module tsn_tx_mac #(
     assign data_in = tx_valid[f] && !marker_in;
     assign marker_push = marker_pending_q && data_ready && ends_ready && !tx_in_reset;
     assign marker_merge = marker_pending_q && !marker_push;
-    assign flush_src = marker_in && !marker_merge;
+    // a marker that arrives during a transmit reset is dropped, so its flush request must not
+    // cross either, or the transmit side would wait for a marker that never comes
+    assign flush_src = marker_in && !marker_merge && !tx_in_reset;
     assign data_ready_all = data_ready && ends_ready && !marker_pending_q;
 
     assign tx_ready[f] = marker_in || data_ready_all;
@@ -154,7 +162,7 @@ module tsn_tx_mac #(
         .wr_ready  (data_ready),
         .wr_data   (push_beat),
         .wr_space  (data_space),
-        .wr_blocked(beat_wr_blocked[f]),
+        .wr_blocked(beat_blocked_core),
         .rd_clk    (clk_tx),
         .rd_rst_n  (rst_tx_n),
         .rd_valid  (head_valid),
@@ -289,7 +297,7 @@ module tsn_tx_mac #(
 
     assign whole_frame = ends_valid && owed_q == '0 && LenW'(head_count) >= ends_beats;
     assign head_marker = head.sof && head.eof && head.err;
-    assign ready_to_start = !crossing_reset && !flushing && tokens_q != '0 && head_valid &&
+    assign ready_to_start = !crossing_reset && !flushing && report_ready && tokens_q != '0 && head_valid &&
         head.sof && !head_marker && (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
     assign discard_first = state_q == StIdle && ready_to_start && head.err;
     assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
@@ -336,7 +344,7 @@ module tsn_tx_mac #(
     // beats of a frame whose start the port never saw are dropped, so a core that keeps writing
     // across a transmit reset cannot block the FIFO; a flush drops everything up to its marker
     assign idle_pop = state_q == StIdle && !crossing_reset && head_valid &&
-        (!head.sof || head_marker || flushing);
+        (!head.sof || head_marker || flushing) && (report_ready || !head.sof || head_marker);
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
     assign head_pop = (transfer && !abort && word_is_last) || discard_first || discard_pop;
@@ -380,7 +388,69 @@ module tsn_tx_mac #(
       end
     end
 
-    assign started_tx[f]  = take;
+    // frame end reports, one for every frame start that leaves the FIFO
+    logic report_push;
+    tsn_pkg::tx_report_e report_kind;
+    logic report_valid_core;
+    logic report_blocked_core;
+    tsn_pkg::tx_report_e report_core;
+
+    always_comb begin
+      report_push = 1'b0;
+      report_kind = tsn_pkg::ReportSent;
+      if (transfer && abort) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportAborted;
+      end else if (transfer && out_eof[f]) begin
+        report_push = 1'b1;
+      end else if (discard_first || (idle_pop && head.sof && !head_marker)) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportDiscarded;
+      end
+    end
+
+    tsn_cdc_fifo_status #(
+        .T(tsn_pkg::tx_report_e),
+        .Depth(ReportDepth)
+    ) u_report_fifo (
+        .wr_clk    (clk_tx),
+        .wr_rst_n  (rst_tx_n),
+        .wr_valid  (report_push && report_ready && !crossing_reset),
+        .wr_ready  (report_ready),
+        .wr_data   (report_kind),
+        // verilator lint_off PINCONNECTEMPTY
+        // a start waits for room, so the fill level is not needed
+        .wr_space  (),
+        .wr_blocked(),
+        // verilator lint_on PINCONNECTEMPTY
+        .rd_clk    (clk_core),
+        .rd_rst_n  (rst_core_n),
+        .rd_valid  (report_valid_core),
+        .rd_ready  (1'b1),
+        .rd_data   (report_core),
+        // verilator lint_off PINCONNECTEMPTY
+        // reports are taken as they arrive
+        .rd_count  (),
+        // verilator lint_on PINCONNECTEMPTY
+        .rd_blocked(report_blocked_core),
+        // verilator lint_off PINCONNECTEMPTY
+        // reports lost in a clear belong to frames that tx_lost already covers
+        .rd_flush  (),
+        .rd_flushed()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // A frame cut while the crossings are cleared is not reported, because the core counts every
+    // frame of the cleared FIFO as lost.
+
+    // Reports are dropped while either crossing is being cleared, because a report that
+    // arrives then belongs to a frame the core already counts as lost.
+    assign tx_report_valid[f] = report_valid_core && !report_blocked_core && !beat_blocked_core;
+    assign tx_report[f] = report_core;
+    assign tx_lost[f] = beat_blocked_core;
+    assign beat_wr_blocked[f] = beat_blocked_core;
+
+    assign started_tx[f] = take;
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
 
     tsn_pulse_sync u_started_sync (
@@ -406,6 +476,8 @@ module tsn_tx_mac #(
     ));
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      flush_tx |-> flush_owed_q != OwedFlushW'(2));
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     report_push |-> report_ready);
   end
 
   // underrun counts
