@@ -2,6 +2,7 @@
 #include <string.h>
 
 #include "svdpi.h"
+#include "tsn_frer.h"
 #include "tsn_model.h"
 
 #ifdef __cplusplus
@@ -147,3 +148,45 @@ DPI_EXPORT void tsn_dpi_forbid_port(int port) { tsn_model_forbid_port(port); }
 DPI_EXPORT void tsn_dpi_set_optional_mask(int mask) { tsn_model_set_optional_mask((uint32_t)mask); }
 DPI_EXPORT double tsn_dpi_oldest_pending(int port) { return tsn_model_oldest_pending(port); }
 DPI_EXPORT void tsn_dpi_gen_exclude(int mask) { tsn_gen_exclude((uint32_t)mask); }
+
+
+DPI_EXPORT void tsn_dpi_frer_reset(void) { tsn_frer_reset(); }
+
+DPI_EXPORT void tsn_dpi_frer_configure(int instance, int enable, int algorithm, int history_length,
+                                       int reset_msec, int take_no_sequence, int latent_enable,
+                                       int latent_paths, int latent_difference,
+                                       int latent_period_msec, int latent_reset_msec) {
+  tsn_frer_config_t c;
+  c.enable = enable;
+  c.algorithm = algorithm;
+  c.history_length = history_length;
+  c.reset_msec = reset_msec;
+  c.take_no_sequence = take_no_sequence;
+  c.latent_enable = latent_enable;
+  c.latent_paths = latent_paths;
+  c.latent_difference = latent_difference;
+  c.latent_period_msec = latent_period_msec;
+  c.latent_reset_msec = latent_reset_msec;
+  tsn_frer_configure(instance, &c);
+}
+
+DPI_EXPORT int tsn_dpi_frer_recover(int instance, int seq) { return tsn_frer_recover(instance, seq); }
+DPI_EXPORT int tsn_dpi_frer_tick(void) { return tsn_frer_tick(); }
+DPI_EXPORT int tsn_dpi_frer_counter(int instance, int which) {
+  return (int)tsn_frer_counter(instance, which);
+}
+DPI_EXPORT int tsn_dpi_frer_latent_faults(int instance) { return tsn_frer_latent_faults(instance); }
+DPI_EXPORT int tsn_dpi_frer_generate(int generator) { return tsn_frer_generate(generator); }
+DPI_EXPORT void tsn_dpi_frer_generator_set(int generator, int next) {
+  tsn_frer_generator_set(generator, next);
+}
+
+DPI_EXPORT int tsn_dpi_rtag_insert(const svOpenArrayHandle frame, int len, int seq) {
+  return tsn_rtag_insert(bytes(frame), len, seq);
+}
+
+DPI_EXPORT int tsn_dpi_rtag_remove(const svOpenArrayHandle frame, int len) {
+  int seq = -1;
+  int n = tsn_rtag_remove(bytes(frame), len, &seq);
+  return n < 0 ? -1 : (seq << 16) | n;
+}

@@ -150,6 +150,44 @@ package tsn_tb_pkg;
     input real t_ns
   );
   import "DPI-C" function void tsn_dpi_pcap_close(input int h);
+  import "DPI-C" function void tsn_dpi_frer_reset();
+  import "DPI-C" function void tsn_dpi_frer_configure(
+    input int instance,
+    input int enable,
+    input int algorithm,
+    input int history_length,
+    input int reset_msec,
+    input int take_no_sequence,
+    input int latent_enable,
+    input int latent_paths,
+    input int latent_difference,
+    input int latent_period_msec,
+    input int latent_reset_msec
+  );
+  import "DPI-C" function int tsn_dpi_frer_recover(
+    input int instance,
+    input int seq
+  );
+  import "DPI-C" function int tsn_dpi_frer_tick();
+  import "DPI-C" function int tsn_dpi_frer_counter(
+    input int instance,
+    input int which
+  );
+  import "DPI-C" function int tsn_dpi_frer_latent_faults(input int instance);
+  import "DPI-C" function int tsn_dpi_frer_generate(input int generator);
+  import "DPI-C" function void tsn_dpi_frer_generator_set(
+    input int generator,
+    input int next
+  );
+  import "DPI-C" function int tsn_dpi_rtag_insert(
+    inout byte unsigned data[],
+    input int len,
+    input int seq
+  );
+  import "DPI-C" function int tsn_dpi_rtag_remove(
+    inout byte unsigned data[],
+    input int len
+  );
 
   // model constants, same values as tsn_model.h
   localparam int RxfError = 1;
@@ -217,6 +255,19 @@ package tsn_tb_pkg;
     return b;
   endfunction
 
+  // MAC merge codes in place of the SFD, and the fragment count codes
+  localparam byte unsigned SmdVerify = 8'h07;
+  localparam byte unsigned SmdRespond = 8'h19;
+  localparam byte unsigned SmdStart[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
+  localparam byte unsigned SmdCont[4] = '{8'h61, 8'h52, 8'h9E, 8'h2A};
+  localparam byte unsigned FragCount[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
+
+  function automatic bit smd_known(byte unsigned code);
+    if (code == SmdVerify || code == SmdRespond) return 1;
+    for (int n = 0; n < 4; n++) if (code == SmdStart[n] || code == SmdCont[n]) return 1;
+    return 0;
+  endfunction
+
   class tb_frame;
     bytes_t data;
     int port = -1;
@@ -224,6 +275,7 @@ package tsn_tb_pkg;
     longint gap_before = -1;  // bytes from the terminate (or last GMII byte) to the next start
     bit err;  // error character, other control character, rx_er or tx_er
     bit bad_preamble;
+    byte unsigned sfd = Sfd;  // the SFD or, on a MAC merge link, the SMD code
     bit no_end;  // ended without a terminate
     bit cut;  // 1536 bytes reached without an end
     int wire_len;  // bytes seen, also past KeepBytes
@@ -272,6 +324,7 @@ package tsn_tb_pkg;
     int control_at;  // frame byte sent as another control character (XGMII)
     bit bad_preamble;
     bit bad_sfd;
+    int smd;  // -1 for the SFD, else the SMD code sent in its place
     bit no_terminate;  // the next frame starts without a terminate (endless frame)
     bit min_gap;  // the receive minimum gap instead of the transmit gap
     int extra_gap;  // idle bytes after the gap
@@ -284,6 +337,7 @@ package tsn_tb_pkg;
     o.control_at = -1;
     o.bad_preamble = 0;
     o.bad_sfd = 0;
+    o.smd = -1;
     o.no_terminate = 0;
     o.min_gap = 0;
     o.extra_gap = 0;
@@ -355,7 +409,7 @@ package tsn_tb_pkg;
       pending_no_term = 0;
       push(1, XgStart);
       for (int i = 0; i < 6; i++) push(0, (o.bad_preamble && i == 2) ? 8'h54 : Preamble);
-      push(0, o.bad_sfd ? 8'hD4 : Sfd);
+      push(0, o.smd >= 0 ? 8'(o.smd) : o.bad_sfd ? 8'hD4 : Sfd);
       foreach (data[i]) begin
         if (i == o.error_at) push(1, XgError);
         else if (i == o.control_at) push(1, XgSeq);
@@ -527,6 +581,7 @@ package tsn_tb_pkg;
             end else begin
               if (pre_count < 6 && ch != Preamble) f.bad_preamble = 1;
               if (pre_count == 6) begin
+                f.sfd = ch;
                 if (ch != Sfd) f.bad_preamble = 1;
                 state = Data;
               end
@@ -615,7 +670,7 @@ package tsn_tb_pkg;
 
     function void queue_frame(const ref bytes_t data, input line_opts_t o);
       for (int i = 0; i < 7; i++) chars.push_back({2'b10, (o.bad_preamble && i == 3) ? 8'h54 : Preamble});
-      chars.push_back({2'b10, o.bad_sfd ? 8'hD4 : Sfd});
+      chars.push_back({2'b10, o.smd >= 0 ? 8'(o.smd) : o.bad_sfd ? 8'hD4 : Sfd});
       foreach (data[i]) chars.push_back({1'b1, i == o.error_at, data[i]});
       frames++;
       frame_bytes += longint'(data.size());
@@ -669,7 +724,11 @@ package tsn_tb_pkg;
           end
           if (vif.er) f.err = 1;
           if (!in_data) begin
-            if (vif.d == Sfd && pre_count >= 1) begin
+            if (pre_count == 7 && vif.d != Sfd && smd_known(vif.d)) begin
+              f.sfd = vif.d;
+              f.bad_preamble = 1;
+              in_data = 1;
+            end else if (vif.d == Sfd && pre_count >= 1) begin
               if (pre_count != 7) f.bad_preamble = 1;
               in_data = 1;
             end else if (vif.d != Preamble || pre_count >= 7) begin
@@ -957,5 +1016,7 @@ package tsn_tb_pkg;
       end
     endtask
   endclass
+
+  `include "tb_mac_merge.svh"
 
 endpackage
