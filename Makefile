@@ -10,7 +10,9 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency timestamp_sweep \
 	reset_core tx_reset_midframe reset_pulses rx_reset_count first_access random_init_walk \
 	reset_rx admission_limits reset_tx link_down_shared pcap_cases flood_multicast \
-	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines
+	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
+	preempt_verify frer_latent frer_streams preempt_load preempt_latency preempt_timestamp \
+	preempt_reassembly frer_members frer_wrap frer_hazard frer_admission
 
 # constructors and initial blocks run once, so they are compiled without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

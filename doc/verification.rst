@@ -151,6 +151,162 @@ on the full build.
    * - ``top-timestamp_sweep``
      - egress timestamps against the SFD times seen by the monitors
 
+Frame preemption and FRER tests
+-------------------------------
+
+These tests are written from the feature chapters and the top-level ports. Until the MAC merge
+(table port 13) and FRER (table port 9) units are built, their table commands end with an error
+response, the test reports that as a failure and ends there, and each test is listed in
+``dv/known_issues.txt``. The plusarg ``+run_on`` lets a test carry on past a refused
+configuration, which shows the checks of the traffic failing as well.
+
+MAC merge decoder
+~~~~~~~~~~~~~~~~~
+
+The line monitors record the byte found in place of the SFD. A test that uses preemption places a
+decoder (``mm_decoder`` in ``dv/tb/tb_mac_merge.svh``) between each monitor and the scoreboard. On
+the receive lines it applies the receive rules of the specification to what the drivers send, so
+it forwards complete frames to the model, passes partial frames that are discarded on with an error
+mark and keeps the expected MAC merge counters. On the transmit lines it also flags every
+violation: a frame count that does not advance by one, a wrong fragment count, a bad mCRC, a
+non-final mPacket below the minimum fragment, a final mPacket below 64 bytes, an undefined SMD
+code and a malformed verify or respond. It counts verifies, responds, fragments and errored final
+fragments with their times. The encoder (``mm_encoder``) cuts frames into mPackets at given
+offsets for the receive drivers, and the drivers send any SMD code in place of the SFD
+(``line_opts_t.smd``).
+
+The mCRC of a non-final mPacket is the CRC-32 of every byte of the frame up to the end of that
+mPacket, with the coefficients x15 to x0 inverted (IEEE Std 802.3, clause "MAC Merge sublayer",
+the mCRC field of the mPacket format). These are the last two check bytes on the wire. Verify and
+respond mPackets carry 60 zero bytes and an mCRC.
+
+FRER model
+~~~~~~~~~~
+
+``dv/model/tsn_frer.c`` holds the recovery instances with the vector and match algorithms, the
+history length and its forward limit of ``max(history_length, 2)``, take-no-sequence, the reset
+timeout, latent-error detection and the eight counters, as well as sequence generation and R-TAG
+insertion and removal with a new FCS. It is checked on its own by ``dv/model/tsn_frer_test.c``:
+
+.. code-block:: sh
+
+   gcc -O1 -Wall -I dv/model -o frer_test dv/model/tsn_frer_test.c dv/model/tsn_frer.c \
+       dv/model/tsn_model.c && ./frer_test
+
+The switch model has no recovery stage, so a FRER test marks the copies to its recovery ports
+optional in the switch model and checks those ports itself. Every copy offered to an instance goes
+through the FRER model in the order of arrival, and each port must deliver each number of each
+stream exactly as often as the model passes it, from the member that the model names where the
+order of arrival is certain.
+
+Table layouts assumed
+~~~~~~~~~~~~~~~~~~~~~
+
+The feature chapters do not give the entries of table ports 9 and 13 yet. The tests use the
+layouts below, which are kept in ``dv/tb/tb_regs.svh`` and must follow the chapters once they are
+written. Stream entries are placed by the key hash of ``unit-ingress`` (a key of ``{1, VID, MAC}``
+in 320 bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Port
+     - Select
+     - Index
+     - Bits
+   * - 13
+     - 0
+     - line port
+     - ``preempt_enable`` (0), ``verify_disable`` (1), ``verify_time`` (15:8),
+       ``add_frag_size`` (17:16), preemptable classes (31:24)
+   * - 13
+     - 1
+     - line port
+     - verification state (2:0, initial 0, verifying 1, succeeded 2, failed 3, disabled 4),
+       preemption active (3)
+   * - 13
+     - 2
+     - line port
+     - assembly errors, SMD errors, reassembled frames, fragments received (32 bits each)
+   * - 13
+     - 3
+     - line port
+     - fragments sent, holds, abandoned remainders (32 bits each)
+   * - 9
+     - 0
+     - instance
+     - ``enable`` (0), ``algorithm`` (1), ``history_length`` (7:2), ``reset_msec`` (23:8),
+       ``take_no_sequence`` (24), ``latent_enable`` (25), egress port (29:26),
+       ``latent_paths`` (39:32), ``latent_difference`` (71:40), ``latent_period_msec`` (87:72),
+       ``latent_reset_msec`` (103:88)
+   * - 9
+     - 1
+     - stream handle
+     - first instance valid (0) and index (10:1), second instance valid (11) and index (21:12)
+   * - 9
+     - 2
+     - instance
+     - passed, discarded, out of order, rogue (32 bits each)
+   * - 9
+     - 3
+     - instance
+     - lost, tagless, resets, latent-error resets (32 bits each)
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top-preempt_load``
+     - long preemptable frames at line rate against sparse express frames on a 10G and a 1G
+       port: every frame delivered once with the FCS it arrived with, frames preempted on both
+       ports, no MAC merge violation, fragments sent counted as seen on the line
+   * - ``top-preempt_latency``
+     - 64-byte express frames idle and against back-to-back 1,522-byte preemptable frames on a
+       10G and a 1G port. The loaded latency must stay within the idle latency plus the wire time
+       of 152 bytes (a minimum fragment, the 64-byte final remainder that the preemption rule
+       keeps, preamble, gap and mCRC) (DR-7)
+   * - ``top-preempt_timestamp``
+     - preemptable frames preempted inside their first cell by an express frame, with runts
+       between, on a 10G and a 1G port, forwarded to the host port: the timestamps of the host
+       frames against the SFD or SMD-S times of the same frames spread over no more than 8 ns
+       (DR-6)
+   * - ``top-preempt_verify``
+     - a responding partner on a 10G port and a silent one on a 1G port with a verify time of
+       1 ms: one verify then succeeded, three verifies 1 ms apart then failed with preemptable
+       frames sent whole, a link loss in the middle of a preempted frame, then one new verify and
+       preemption again (MM-7, MM-9)
+   * - ``top-preempt_reassembly``
+     - mPackets with a bad mCRC, a wrong fragment count, a missing continuation, a missing final
+       mPacket, an undefined SMD-S or SMD-C and an express frame with an undefined SFD, between
+       frames preempted five times, on a 10G and a 1G port, then a verify: the MAC merge counters
+       against the decoder, the receive counters against the model and one respond
+       (MM-2 to MM-6)
+   * - ``top-frer_streams``
+     - 512 recovered streams, each received on two ports, and a quarter of them recovered on a
+       second egress port: every number once per port, counters of sampled instances
+   * - ``top-frer_members``
+     - two member streams with their own stream handles on a 10G and a 1G port with losses,
+       swaps, jumps ahead of the history and tagless frames, recovered by a vector instance and a
+       match instance with take-no-sequence: delivery and all counters against the model
+   * - ``top-frer_wrap``
+     - numbers 65,528 to 7 on histories of 1, 2, 4 and 32 with member B trailing by 0 to 3
+       numbers: delivery and all counters against the model (FR-5)
+   * - ``top-frer_hazard``
+     - copies of one number from two members 0 to 15 lane pairs apart, and the FR-1 pattern at
+       eight distances, under six phases: every number once on the port (DR-1, FR-1 to FR-3)
+   * - ``top-frer_admission``
+     - member A while the queue of one of two recovery ports is at its limit, member B after it
+       drained: each number once per port, from member B on the port that refused member A
+       (DR-2, R-2, FR-4)
+   * - ``top-frer_latent``
+     - both members for 1 ms, then one member alone for 2 ms with a latent-error period of 1 ms:
+       no stream fault before and a stream fault of the FRER unit with the instance index after
+
 Release path models
 -------------------
 
@@ -326,16 +482,8 @@ These tests wait for units that are not built. Each is listed in the known issue
 
    * - Case
      - Test
-   * - DR-1 (FRER and meters)
-     - member streams on one recovery entry, the second copy 2 to 16 cycles after the first, and
-       two streams on one meter
-   * - DR-2, R-2
-     - an egress queue at its limit for the first member copy and drained for the second, with
-       the second delivered on every port that lacked it
-   * - DR-6 with preemption
-     - express frames preempting preemptable frames within the first cell, with dropped runts
-   * - DR-7
-     - ungated express traffic against long preemptable frames on 10G and 1G
+   * - DR-1 (meters)
+     - two streams on one meter
    * - DR-8, DR-10
      - gates at the MII, list swaps with past base times, a long frame before the change time
    * - R-1
@@ -345,8 +493,7 @@ These tests wait for units that are not built. Each is listed in the known issue
      - the directed ``unit-bufmgr`` cases of the release path models, and withdrawal and
        abandonment under load at the top level with every frame leaving with its own bytes
    * - MM-1 to MM-10
-     - the directed MAC merge cases of the link model, listed in the section "Frame preemption"
-       of the specification, in ``unit-mac`` and at the top level
-   * - FR-1 to FR-6
-     - the directed recovery cases of the FRER pipeline model, listed in the section "Frame
-       replication and elimination" of the specification, at the top level
+     - the directed MAC merge cases of the link model in ``unit-mac``, and at the top level MM-1,
+       MM-8 and MM-10
+   * - FR-6
+     - the timer visit a few cycles after a pass, at the top level

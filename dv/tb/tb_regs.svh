@@ -136,6 +136,7 @@ endfunction
 localparam bit [15:0] CsrTblAddr = 16'h0800;
 localparam bit [15:0] CsrTblData = 16'h0810;
 localparam bit [31:0] CsrTblStart = 32'h1;
+localparam bit [31:0] CsrTblWriteCmd = 32'h2;
 localparam bit [31:0] CsrTblBusy = 32'h1;
 localparam bit [31:0] CsrTblDone = 32'h2;
 localparam bit [31:0] CsrTblError = 32'h4;
@@ -311,3 +312,204 @@ task automatic regs_check_no_loss(int resets = 0);
       sb.fail($sformatf("port %0d: %0d frames dropped by the editor", p, e[95:64]));
   end
 endtask
+
+task automatic regs_table_write(input int port, input int select, input int index,
+                                input bit [127:0] entry, output bit ok);
+  bit [31:0] status;
+  int polls;
+  ok = 0;
+  do begin
+    csr_read(CsrTblCmd, status);
+    polls++;
+  end while ((status & CsrTblBusy) != 0 && polls < 2000);
+  for (int n = 0; n < 4; n++) csr_write(CsrTblData + 16'(4 * n), entry[32*n+:32]);
+  csr_write(CsrTblAddr, (32'(port) << 24) | (32'(select) << 16) | 32'(index & 16'hFFFF));
+  csr_write(CsrTblCmd, CsrTblStart | CsrTblWriteCmd);
+  polls = 0;
+  do begin
+    csr_read(CsrTblCmd, status);
+    polls++;
+  end while ((status & CsrTblBusy) != 0 && polls < 2000);
+  if ((status & (CsrTblBusy | CsrTblError | CsrTblTimeout)) != 0 || (status & CsrTblDone) == 0) begin
+    sb.fail($sformatf(
+            "table write port %0d select %0d index %0d: TBL_CMD 0x%08h", port, select, index, status
+            ));
+    return;
+  end
+  ok = 1;
+endtask
+
+// MAC merge (table port 13), one entry per line port
+localparam int RegsTblMerge = 13;
+localparam int MergeConfig = 0;
+localparam int MergeStatus = 1;
+localparam int MergeReceiveCounters = 2;
+localparam int MergeTransmitCounters = 3;
+localparam int VerifyInitial = 0;
+localparam int VerifyVerifying = 1;
+localparam int VerifySucceeded = 2;
+localparam int VerifyFailed = 3;
+localparam int VerifyDisabled = 4;
+
+typedef struct {
+  int assembly_errors;
+  int smd_errors;
+  int reassembled;
+  int fragments_received;
+  int fragments_sent;
+  int holds;
+  int abandoned;
+} merge_counters_t;
+
+function automatic bit [127:0] merge_config(bit preempt_enable, bit verify_disable, int verify_time,
+                                            int add_frag_size, bit [7:0] preemptable_classes);
+  bit [127:0] e = '0;
+  e[0] = preempt_enable;
+  e[1] = verify_disable;
+  e[15:8] = 8'(verify_time);
+  e[17:16] = 2'(add_frag_size);
+  e[31:24] = preemptable_classes;
+  return e;
+endfunction
+
+task automatic regs_merge_configure(input int port, input bit preempt_enable,
+                                    input bit verify_disable, input int verify_time,
+                                    input int add_frag_size, input bit [7:0] preemptable_classes,
+                                    output bit ok);
+  regs_table_write(RegsTblMerge, MergeConfig, port,
+                   merge_config(preempt_enable, verify_disable, verify_time, add_frag_size,
+                                preemptable_classes), ok);
+endtask
+
+task automatic regs_merge_status(input int port, output int state, output bit active, output bit ok);
+  bit [127:0] e;
+  regs_table_read(RegsTblMerge, MergeStatus, port, e, ok);
+  state = int'(e[2:0]);
+  active = e[3];
+endtask
+
+task automatic regs_merge_counters(input int port, output merge_counters_t c, output bit ok);
+  bit [127:0] e;
+  bit ok_transmit;
+  regs_table_read(RegsTblMerge, MergeReceiveCounters, port, e, ok);
+  c.assembly_errors = int'(e[31:0]);
+  c.smd_errors = int'(e[63:32]);
+  c.reassembled = int'(e[95:64]);
+  c.fragments_received = int'(e[127:96]);
+  regs_table_read(RegsTblMerge, MergeTransmitCounters, port, e, ok_transmit);
+  c.fragments_sent = int'(e[31:0]);
+  c.holds = int'(e[63:32]);
+  c.abandoned = int'(e[95:64]);
+  ok &= ok_transmit;
+endtask
+
+// FRER (table port 9): instances, recovery lists by stream handle, counters
+localparam int RegsTblFrer = 9;
+localparam int FrerInstance = 0;
+localparam int FrerRecoveryList = 1;
+localparam int FrerCountersLow = 2;
+localparam int FrerCountersHigh = 3;
+
+typedef struct {
+  bit enable;
+  int algorithm;
+  int history_length;
+  int reset_msec;
+  bit take_no_sequence;
+  bit latent_enable;
+  int latent_paths;
+  int latent_difference;
+  int latent_period_msec;
+  int latent_reset_msec;
+  int port;
+} frer_config_t;
+
+function automatic frer_config_t frer_default(int port, int algorithm = 0, int history_length = 8);
+  frer_config_t c;
+  c.enable = 1;
+  c.algorithm = algorithm;
+  c.history_length = history_length;
+  c.reset_msec = 0;
+  c.take_no_sequence = 0;
+  c.latent_enable = 0;
+  c.latent_paths = 2;
+  c.latent_difference = 0;
+  c.latent_period_msec = 0;
+  c.latent_reset_msec = 0;
+  c.port = port;
+  return c;
+endfunction
+
+// the instance in the switch and in the model
+task automatic regs_frer_instance(input int recovery, input frer_config_t c, output bit ok);
+  bit [127:0] e = '0;
+  e[0] = c.enable;
+  e[1] = c.algorithm[0];
+  e[7:2] = 6'(c.history_length);
+  e[23:8] = 16'(c.reset_msec);
+  e[24] = c.take_no_sequence;
+  e[25] = c.latent_enable;
+  e[29:26] = 4'(c.port);
+  e[39:32] = 8'(c.latent_paths);
+  e[71:40] = 32'(c.latent_difference);
+  e[87:72] = 16'(c.latent_period_msec);
+  e[103:88] = 16'(c.latent_reset_msec);
+  tsn_dpi_frer_configure(recovery, c.enable, c.algorithm, c.history_length, c.reset_msec,
+                         c.take_no_sequence, c.latent_enable, c.latent_paths, c.latent_difference,
+                         c.latent_period_msec, c.latent_reset_msec);
+  regs_table_write(RegsTblFrer, FrerInstance, recovery, e, ok);
+endtask
+
+// up to two instances for a stream handle, -1 for none
+task automatic regs_frer_recovery_list(input int handle, input int first, input int second,
+                                       output bit ok);
+  bit [127:0] e = '0;
+  e[0] = first >= 0;
+  e[10:1] = 10'(first);
+  e[11] = second >= 0;
+  e[21:12] = 10'(second);
+  regs_table_write(RegsTblFrer, FrerRecoveryList, handle, e, ok);
+endtask
+
+task automatic regs_frer_counters(input int recovery, output int c[8], output bit ok);
+  bit [127:0] low, high;
+  bit ok_high;
+  regs_table_read(RegsTblFrer, FrerCountersLow, recovery, low, ok);
+  regs_table_read(RegsTblFrer, FrerCountersHigh, recovery, high, ok_high);
+  for (int n = 0; n < 4; n++) begin
+    c[n] = int'(low[32*n+:32]);
+    c[4+n] = int'(high[32*n+:32]);
+  end
+  ok &= ok_high;
+endtask
+
+// stream identification (table port 0), source MAC and VLAN, at a given index
+task automatic regs_stream_entry(input int index, input longint mac, input int vid, input int handle,
+                                 output bit ok);
+  bit [127:0] e = '0;
+  bit ok_more;
+  e[0] = 1;
+  e[2:1] = 2'd1;
+  e[13:4] = 10'(handle);
+  e[25:14] = 12'(vid);
+  e[73:26] = 48'(mac);
+  regs_table_write(0, 0, index, e, ok);
+  regs_table_write(0, 1, index, '0, ok_more);
+  ok &= ok_more;
+  regs_table_write(0, 2, index, '0, ok_more);
+  ok &= ok_more;
+endtask
+
+// set of a source MAC and VLAN key: CRC-16 (0x1021) of the 320-bit key folded to eight bits
+function automatic int stream_set(longint mac, int vid);
+  bit [319:0] key = 320'({2'd1, 12'(vid), 48'(mac)});
+  bit [15:0] crc = '0;
+  bit [7:0] set = '0;
+  for (int i = 319; i >= 0; i--) begin
+    bit feedback = crc[15] ^ key[i];
+    crc = {crc[14:0], 1'b0};
+    if (feedback) crc ^= 16'h1021;
+  end
+  for (int b = 0; b < 16; b++) set[b%8] ^= crc[b];
+  return int'(set);
+endfunction

@@ -1,6 +1,520 @@
+mm_decoder mm_tx[NumLine];
+mm_decoder mm_rx[NumLine];
+mm_encoder mm_enc[NumLine];
+localparam bit [7:0] PreemptableClasses = 8'h7F;
+localparam int ExpressPcp = 7;
+
+// decoders between the line monitors and the taps
+task automatic merge_attach();
+  for (int p = 0; p < NumXg; p++) begin
+    mm_tx[p] = new(xg_tx_mon[p].sink, p, 1);
+    mm_rx[p] = new(xg_rx_mon[p].sink, p, 0);
+    xg_tx_mon[p].sink = mm_tx[p];
+    xg_rx_mon[p].sink = mm_rx[p];
+  end
+  for (int p = 0; p < NumG; p++) begin
+    mm_tx[NumXg+p] = new(g_tx_mon[p].sink, NumXg + p, 1);
+    mm_rx[NumXg+p] = new(g_rx_mon[p].sink, NumXg + p, 0);
+    g_tx_mon[p].sink = mm_tx[NumXg+p];
+    g_rx_mon[p].sink = mm_rx[NumXg+p];
+  end
+  for (int p = 0; p < NumLine; p++) mm_enc[p] = new();
+endtask
+
+// Without the MAC merge table port the rest of a test is void, so it ends here unless +run_on
+// asks to see which checks of the traffic fail as well.
+task automatic preempt_setup(int ports, bit verify_disable, int verify_time = 10,
+                             int add_frag_size = 0);
+  bit ok = 1;
+  core_setup();
+  merge_attach();
+  for (int p = 0; p < NumLine; p++) begin
+    bit written;
+    if (!ports[p]) continue;
+    regs_merge_configure(p, 1, verify_disable, verify_time, add_frag_size, PreemptableClasses,
+                         written);
+    ok &= written;
+    mm_tx[p].min_fragment = 64 * (1 + add_frag_size);
+  end
+  if (!ok && !$test$plusargs("run_on")) core_finish(", MAC merge configuration refused");
+endtask
+
+task automatic merge_protocol_checks();
+  for (int p = 0; p < NumLine; p++)
+    if (mm_tx[p].violations > 0)
+      sb.fail($sformatf("%0d MAC merge violations, first: %s", mm_tx[p].violations,
+                        mm_tx[p].first_violation));
+endtask
+
+// transmit counters of the MAC merge against the decoder of the port
+task automatic merge_check_sent(int port);
+  merge_counters_t c;
+  bit ok;
+  regs_merge_counters(port, c, ok);
+  if (ok && c.fragments_sent != mm_tx[port].fragments)
+    sb.fail($sformatf("port %0d: %0d fragments sent counted, %0d seen on the line", port,
+                      c.fragments_sent, mm_tx[port].fragments));
+  if (ok && c.abandoned != mm_tx[port].errored_finals)
+    sb.fail($sformatf("port %0d: %0d abandoned remainders counted, %0d errored final fragments seen",
+                      port, c.abandoned, mm_tx[port].errored_finals));
+endtask
+
+// receive counters of the MAC merge against the reference rules of the decoder
+task automatic merge_check_received(int port);
+  merge_counters_t c;
+  bit ok;
+  mm_decoder d = mm_rx[port];
+  regs_merge_counters(port, c, ok);
+  if (ok && (c.assembly_errors != d.assembly_errors || c.smd_errors != d.smd_errors ||
+             c.reassembled != d.reassembled || c.fragments_received != d.fragments_received))
+    sb.fail($sformatf({"port %0d MAC merge counters: assembly %0d, SMD %0d, reassembled %0d, ",
+                       "fragments %0d; expected %0d, %0d, %0d, %0d"}, port, c.assembly_errors,
+                      c.smd_errors, c.reassembled, c.fragments_received, d.assembly_errors,
+                      d.smd_errors, d.reassembled, d.fragments_received));
+endtask
+
+function automatic bytes_t express_frame(int src, int dst, int len);
+  return make_frame(src, 0, dst, len, 1, ExpressPcp);
+endfunction
+
+function automatic bytes_t preemptable_frame(int src, int dst, int len);
+  return make_frame(src, 0, dst, len, 1, 0);
+endfunction
+
+function automatic int random_between(int low, int high);
+  return low + rand_below(high - low + 1);
+endfunction
+
+task automatic send_mpacket(int port, mm_packet m);
+  line_opts_t o = default_opts();
+  o.smd = m.smd;
+  send_on(port, m.data, o);
+endtask
+
+task automatic stream_frames(int src, int dst, int count, int min_len, int max_len, int pcp,
+                             real min_gap_ns, real max_gap_ns);
+  senders++;
+  fork
+    begin
+      for (int k = 0; k < count; k++) begin
+        send_frame(src, make_frame(src, 0, dst, random_between(min_len, max_len), 1, pcp));
+        if (max_gap_ns > 0)
+          wait_ns(min_gap_ns + real'(rand_below(int'(max_gap_ns - min_gap_ns) + 1)));
+      end
+      wait_port_idle(src);
+      senders--;
+    end
+  join_none
+endtask
+
+task automatic test_preempt_load();
+  int egress[2] = '{0, NumXg};
+  int long_src[2] = '{2, NumXg + 2};
+  int express_src[2] = '{3, NumXg + 3};
+  max_cycles = core_cycles + 1_500_000;
+  preempt_setup((1 << 0) | (1 << NumXg), 1);
+  learn_stations(1, (1 << 0) | (1 << NumXg));
+  drain(5_000);
+
+  // long preemptable frames at line rate against sparse express frames
+  stream_frames(long_src[0], egress[0], 150, 600, 1522, 0, 0, 0);
+  stream_frames(express_src[0], egress[0], 150, 64, 300, ExpressPcp, 300, 2_000);
+  stream_frames(long_src[1], egress[1], 25, 600, 1522, 0, 0, 0);
+  stream_frames(express_src[1], egress[1], 25, 64, 300, ExpressPcp, 3_000, 20_000);
+  wait (senders == 0);
+  drain(300_000);
+
+  foreach (egress[i]) begin
+    if (mm_tx[egress[i]].preempted == 0)
+      sb.fail($sformatf("port %0d preempted no frame under load", egress[i]));
+    merge_check_sent(egress[i]);
+  end
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", preempted 10G %0d of %0d, 1G %0d of %0d, fragments %0d and %0d",
+                        mm_tx[0].preempted, mm_tx[0].preemptable + mm_tx[0].express,
+                        mm_tx[NumXg].preempted, mm_tx[NumXg].preemptable + mm_tx[NumXg].express,
+                        mm_tx[0].fragments, mm_tx[NumXg].fragments));
+endtask
+
+// latency of 64-byte express frames from src to dst, largest of count frames
+task automatic express_latency(input int src, input int dst, input int count, input real gap_ns,
+                               output real worst_ns);
+  sb.lat_in = src;
+  sb.lat_out = dst;
+  sb.lat_max = 0;
+  sb.lat_count = 0;
+  for (int k = 0; k < count; k++) begin
+    send_frame(src, express_frame(src, dst, 64));
+    wait_ns(gap_ns + real'(rand_below(int'(gap_ns))));
+  end
+  drain(50_000);
+  worst_ns = sb.lat_max;
+  if (sb.lat_count != count)
+    sb.fail($sformatf("%0d of %0d express frames from port %0d to %0d measured", sb.lat_count,
+                      count, src, dst));
+endtask
+
+task automatic test_preempt_latency();
+  int egress[2] = '{0, NumXg};
+  int long_src[2] = '{2, NumXg + 2};
+  int express_src[2] = '{3, NumXg + 3};
+  real idle_ns[2];
+  real loaded_ns[2];
+  real bound_ns[2];
+  max_cycles = core_cycles + 1_500_000;
+  preempt_setup((1 << 0) | (1 << NumXg), 1);
+  learn_stations(1, (1 << 0) | (1 << NumXg));
+  drain(5_000);
+
+  for (int i = 0; i < 2; i++) begin
+    // A preemption point needs a minimum fragment sent and 64 bytes left, so the express frame
+    // can wait for up to a minimum fragment plus a final remainder, with preamble, gap and mCRC.
+    real gap_ns = i == 0 ? 1_500.0 : 15_000.0;
+    express_latency(express_src[i], egress[i], 10, gap_ns, idle_ns[i]);
+    bound_ns[i] = idle_ns[i] + real'(64 + 64 + 8 + 12 + 4) * byte_ns(egress[i]);
+    stream_frames(long_src[i], egress[i], i == 0 ? 60 : 8, 1522, 1522, 0, 0, 0);
+    wait_ns(2_000);
+    express_latency(express_src[i], egress[i], i == 0 ? 40 : 6, gap_ns, loaded_ns[i]);
+    wait (senders == 0);
+    drain(200_000);
+    if (loaded_ns[i] > bound_ns[i])
+      sb.fail($sformatf("port %0d express latency %0.1f ns under preemptable load, bound %0.1f ns",
+                        egress[i], loaded_ns[i], bound_ns[i]));
+  end
+  sb.lat_in = -1;
+  sb.lat_out = -1;
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", express latency 10G %0.1f ns idle, %0.1f ns loaded; 1G %0.1f, %0.1f ns",
+                        idle_ns[0], loaded_ns[0], idle_ns[1], loaded_ns[1]));
+endtask
+
+// first-beat timestamps of the host port, in the order of its frames
+real host_ts[$];
+task automatic host_timestamps();
+  bit in_frame;
+  forever begin
+    @(posedge clk_core);
+    if (host_tx.tvalid && host_tx.tready) begin
+      // seconds 47:0 over nanoseconds 31:0, low 16 bits of the seconds as in clock_read
+      if (!in_frame)
+        host_ts.push_back(real'(host_tx_tuser.ts[47:32]) * 1.0e9 + real'(host_tx_tuser.ts[31:0]));
+      in_frame = !host_tx.tlast;
+    end
+  end
+endtask
+
+task automatic test_preempt_timestamp();
+  int sources[2] = '{4, NumXg + 1};
+  longint host_mac = 48'h02_00_00_00_0E_0C;
+  real offset_min[2] = '{1.0e30, 1.0e30};
+  real offset_max[2] = '{-1.0e30, -1.0e30};
+  int matched = 0;
+  int runts = 0;
+  int split_early = 0;
+  entry_t e;
+  longint c0;
+  max_cycles = core_cycles + 800_000;
+  host_enable = 1;
+  fork
+    host_sink.run();
+    host_timestamps();
+  join_none
+  preempt_setup(0, 1);
+  fdb_write(host_mac, 0, fdb_entry(host_mac, 0, HostPort, 1));
+  void'(tsn_dpi_fdb_static(host_mac, 0, 1 << HostPort));
+  clock_read(clock_map_ptp, c0, e);
+  clock_map_sim = clock_read_at / 1000.0;
+  taps_keep(1);
+  host_tap_install();
+
+  // a preemptable frame cut inside its first cell, an express frame, the rest, now and then a runt
+  for (int round = 0; round < 24; round++) begin
+    foreach (sources[i]) begin
+      automatic int src = sources[i];
+      mm_packet parts[$];
+      int cuts[$];
+      int cut = random_between(60, 120);
+      bytes_t p = make_frame(src, 0, 0, random_between(cut + 70, 900), 1, 0, 0, host_mac);
+      bytes_t x = make_frame(src, 0, 0, random_between(64, 128), 1, ExpressPcp, 0, host_mac);
+      cuts.push_back(cut);
+      mm_enc[src].split(p, cuts, parts);
+      send_mpacket(src, parts[0]);
+      send_frame(src, x);
+      send_mpacket(src, parts[1]);
+      if (cut < 100) split_early++;
+      if (round % 4 == 3) begin
+        bytes_t r = make_frame(src, 0, 0, 40, 1, ExpressPcp, 0, host_mac);
+        send_frame(src, r);
+        runts++;
+      end
+    end
+    wait_ns(4_000);
+  end
+  drain(100_000);
+
+  // host frames against the SFD or SMD-S time of the same bytes on the receive line
+  if (host_ts.size() != host_capture.frames.size())
+    sb.fail($sformatf("%0d host timestamps for %0d host frames", host_ts.size(), host_capture.frames.size()));
+  foreach (host_capture.frames[k]) begin
+    if (k >= host_ts.size()) break;
+    foreach (sources[i]) begin
+      int src = sources[i];
+      foreach (rx_tap[src].frames[j]) begin
+        tb_frame f = rx_tap[src].frames[j];
+        if (f.data == host_capture.frames[k].data) begin
+          real d = host_ts[k] - clock_at(sfd_ns(src, f));
+          int speed = src < NumXg ? 0 : 1;
+          if (d < offset_min[speed]) offset_min[speed] = d;
+          if (d > offset_max[speed]) offset_max[speed] = d;
+          matched++;
+          break;
+        end
+      end
+    end
+  end
+  if (matched != 2 * 2 * 24)
+    sb.fail($sformatf("%0d host frames matched to received frames, expected %0d", matched,
+                      2 * 2 * 24));
+  for (int speed = 0; speed < 2; speed++)
+    if (offset_max[speed] - offset_min[speed] > 8.0)
+      sb.fail($sformatf("%s receive timestamps spread over %0.2f ns, more than +-4 ns",
+                        speed ? "1G" : "10G", offset_max[speed] - offset_min[speed]));
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", %0d frames matched, %0d runts, offsets 10G %0.2f..%0.2f ns, 1G %0.2f..%0.2f ns",
+                        matched, runts, offset_min[0], offset_max[0], offset_min[1],
+                        offset_max[1]));
+endtask
+
+class host_tap extends frame_sink;
+  frame_sink inner;
+  tb_frame frames[$];
+  function new(frame_sink inner);
+    this.inner = inner;
+  endfunction
+  virtual function void put(tb_frame f);
+    frames.push_back(f);
+    if (inner != null) inner.put(f);
+  endfunction
+endclass
+
+host_tap host_capture;
+
+task automatic host_tap_install();
+  host_capture = new(host_sink.sink);
+  host_sink.sink = host_capture;
+endtask
+
+// answers verify mPackets of the switch on one port, once each
+bit partner_answers[NumLine];
+
+task automatic merge_partner(int port);
+  int answered = 0;
+  forever begin
+    wait_ns(100);
+    if (mm_tx[port].verifies <= answered) continue;
+    answered++;
+    if (partner_answers[port]) begin
+      wait_ns(200);
+      send_mpacket(port, mm_enc[port].verify_packet(1));
+    end
+  end
+endtask
+
+task automatic merge_expect_state(int port, int want, string when);
+  int state;
+  bit active, ok;
+  regs_merge_status(port, state, active, ok);
+  if (ok && state != want)
+    sb.fail($sformatf("port %0d verification state %0d %s, expected %0d", port, state, when, want));
+  if (ok && active != (want == VerifySucceeded || want == VerifyDisabled))
+    sb.fail($sformatf("port %0d preemption active %0b in state %0d %s", port, active, state, when));
+endtask
+
+task automatic test_preempt_verify();
+  int good = 0;
+  int silent = NumXg;
+  realtime t_up;
+  realtime t_down;
+  int verifies_before;
+  max_cycles = core_cycles + 2_600_000;
+  preempt_setup((1 << good) | (1 << silent), 0, 1);
+  partner_answers[good] = 1;
+  partner_answers[silent] = 0;
+  fork
+    merge_partner(good);
+    merge_partner(silent);
+  join_none
+  learn_stations(1, (1 << good) | (1 << silent));
+  wait_ns(50_000);
+  if (mm_tx[good].verifies != 1 || mm_tx[good].responds != 0)
+    sb.fail($sformatf("port %0d sent %0d verifies and %0d responds, expected one verify", good,
+                      mm_tx[good].verifies, mm_tx[good].responds));
+  merge_expect_state(good, VerifySucceeded, "after a respond");
+
+  // preemption on the verified port, whole frames on the one still verifying
+  stream_frames(2, good, 20, 1522, 1522, 0, 0, 0);
+  stream_frames(3, good, 20, 64, 64, ExpressPcp, 1_000, 2_000);
+  stream_frames(NumXg + 2, silent, 4, 1522, 1522, 0, 0, 0);
+  stream_frames(NumXg + 3, silent, 4, 64, 64, ExpressPcp, 5_000, 10_000);
+  wait (senders == 0);
+  drain(100_000);
+  if (mm_tx[good].preempted == 0) sb.fail($sformatf("port %0d preempted nothing after verification", good));
+  if (mm_tx[silent].preemptable != 0)
+    sb.fail($sformatf("port %0d sent %0d mPackets before verification ended", silent,
+                      mm_tx[silent].preemptable));
+
+  // three verifies a verify time apart, then failed
+  if ($realtime < test_t0 + 3_200_000_000.0) wait_ns((test_t0 + 3_200_000_000.0 - $realtime) / 1000.0);
+  if (mm_tx[silent].verifies != 3)
+    sb.fail($sformatf("port %0d sent %0d verifies to a silent partner, expected 3", silent,
+                      mm_tx[silent].verifies));
+  for (int k = 1; k < mm_tx[silent].verify_times.size(); k++) begin
+    real ms = (mm_tx[silent].verify_times[k] - mm_tx[silent].verify_times[k-1]) / 1.0e9;
+    if (ms < 0.99 || ms > 1.01)
+      sb.fail($sformatf("port %0d verifies %0.4f ms apart, verify time 1 ms", silent, ms));
+  end
+  merge_expect_state(silent, VerifyFailed, "after three verifies");
+  stream_frames(NumXg + 2, silent, 3, 1522, 1522, 0, 0, 0);
+  stream_frames(NumXg + 3, silent, 3, 64, 64, ExpressPcp, 5_000, 10_000);
+  wait (senders == 0);
+  drain(100_000);
+  if (mm_tx[silent].preemptable != 0)
+    sb.fail($sformatf("port %0d sent mPackets after verification failed", silent));
+
+  // link loss in the middle of a preempted frame
+  stream_frames(2, good, 20, 1522, 1522, 0, 0, 0);
+  stream_frames(3, good, 200, 64, 64, ExpressPcp, 100, 300);
+  while (!mm_tx[good].assembling && senders != 0) wait_ns(20);
+  t_down = $realtime;
+  xg_link_up[good] = 0;
+  tsn_dpi_release_port(good);
+  tsn_dpi_set_link(good, 0);
+  sb.err_ok_from[good] = t_down - 2_000_000.0;
+  sb.err_ok_to[good] = t_down + 1_000_000.0;
+  if (!mm_tx[good].assembling) sb.fail("no preempted frame in progress when the link went down");
+  mm_tx[good].link_loss();
+  wait (senders == 0);
+  drain(50_000);
+  verifies_before = mm_tx[good].verifies;
+  xg_link_up[good] = 1;
+  tsn_dpi_set_link(good, 1);
+  t_up = $realtime;
+  wait_ns(60_000);
+  if (mm_tx[good].verifies != verifies_before + 1)
+    sb.fail($sformatf("port %0d sent %0d verifies after the link came back, expected 1", good,
+                      mm_tx[good].verifies - verifies_before));
+  merge_expect_state(good, VerifySucceeded, "after the link came back");
+  stream_frames(2, good, 5, 1522, 1522, 0, 0, 0);
+  stream_frames(3, good, 10, 64, 64, ExpressPcp, 1_000, 2_000);
+  wait (senders == 0);
+  drain(100_000);
+
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", verifies %0d and %0d, preempted %0d", mm_tx[good].verifies,
+                        mm_tx[silent].verifies, mm_tx[good].preempted));
+endtask
+
+// one preemptable frame in mPackets with optional damage, express frames between them
+typedef enum int {
+  CaseGood,
+  CaseBadMcrc,
+  CaseMissing,
+  CaseWrongCount,
+  CaseNoFinal,
+  CaseBadSmd,
+  CaseOrphan,
+  CaseExpressBadSfd
+} damage_e;
+
+task automatic send_damaged(int src, int dst, damage_e damage, int pieces);
+  mm_packet parts[$];
+  int cuts[$];
+  int len = 64 * (pieces + 1) + rand_below(200);
+  bytes_t p = preemptable_frame(src, dst, len);
+  for (int k = 1; k < pieces; k++) cuts.push_back(k * (len / pieces) - rand_below(8));
+  mm_enc[src].split(p, cuts, parts);
+  case (damage)
+    CaseBadMcrc: begin
+      int last = parts[1].data.size() - 1;
+      parts[1].data[last] ^= 8'h40;
+    end
+    CaseWrongCount: parts[1].data[0] = FragCount[3];
+    CaseBadSmd: parts[1].smd = 8'hA5;
+    CaseOrphan: parts[0].smd = 8'hA5;
+    default: ;
+  endcase
+  foreach (parts[k]) begin
+    if (damage == CaseMissing && k == 1) continue;
+    if (damage == CaseNoFinal && k == parts.size() - 1) continue;
+    send_mpacket(src, parts[k]);
+    if (k + 1 < parts.size()) begin
+      line_opts_t o = default_opts();
+      bytes_t x = express_frame(src, dst, random_between(64, 200));
+      if (damage == CaseExpressBadSfd && k == 0) o.smd = 8'hD4;
+      send_on(src, x, o);
+    end
+  end
+endtask
+
+task automatic test_preempt_reassembly();
+  int sources[2] = '{5, NumXg + 2};
+  int sinks[2] = '{6, NumXg + 3};
+  int responds_before[2];
+  max_cycles = core_cycles + 1_200_000;
+  preempt_setup(0, 1);
+  learn_stations(1, (1 << 6) | (1 << (NumXg + 3)));
+  drain(5_000);
+
+  // every damage twice, between good frames, on a 10G and a 1G port
+  foreach (sources[i]) begin
+    automatic int n = i;
+    senders++;
+    fork
+      begin
+        for (int round = 0; round < 2; round++)
+          for (int d = 0; d <= int'(CaseExpressBadSfd); d++) begin
+            send_damaged(sources[n], sinks[n], CaseGood, 6);
+            send_damaged(sources[n], sinks[n], damage_e'(d), 3);
+          end
+        send_damaged(sources[n], sinks[n], CaseGood, 2);
+        wait_port_idle(sources[n]);
+        senders--;
+      end
+    join_none
+  end
+  wait (senders == 0);
+  drain(100_000);
+  foreach (sources[i]) responds_before[i] = mm_tx[sources[i]].responds;
+
+  // a verify is answered by one respond
+  foreach (sources[i]) send_mpacket(sources[i], mm_enc[sources[i]].verify_packet(0));
+  wait_ns(30_000);
+  foreach (sources[i]) begin
+    if (mm_tx[sources[i]].responds != responds_before[i] + 1)
+      sb.fail($sformatf("port %0d answered a verify with %0d responds", sources[i],
+                        mm_tx[sources[i]].responds - responds_before[i]));
+    merge_check_received(sources[i]);
+  end
+  regs_check_counters();
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", 10G port %0d: %0d reassembled, %0d assembly errors, %0d SMD errors",
+                        sources[0], mm_rx[sources[0]].reassembled,
+                        mm_rx[sources[0]].assembly_errors, mm_rx[sources[0]].smd_errors));
+endtask
+
 task automatic run_preempt_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
+    "preempt_load": test_preempt_load();
+    "preempt_latency": test_preempt_latency();
+    "preempt_timestamp": test_preempt_timestamp();
+    "preempt_verify": test_preempt_verify();
+    "preempt_reassembly": test_preempt_reassembly();
     default: handled = 1'b0;
   endcase
 endtask

@@ -152,7 +152,7 @@ package tsn_tb_pkg;
   import "DPI-C" function void tsn_dpi_pcap_close(input int h);
   import "DPI-C" function void tsn_dpi_frer_reset();
   import "DPI-C" function void tsn_dpi_frer_configure(
-    input int instance,
+    input int recovery,
     input int enable,
     input int algorithm,
     input int history_length,
@@ -165,15 +165,15 @@ package tsn_tb_pkg;
     input int latent_reset_msec
   );
   import "DPI-C" function int tsn_dpi_frer_recover(
-    input int instance,
+    input int recovery,
     input int seq
   );
   import "DPI-C" function int tsn_dpi_frer_tick();
   import "DPI-C" function int tsn_dpi_frer_counter(
-    input int instance,
+    input int recovery,
     input int which
   );
-  import "DPI-C" function int tsn_dpi_frer_latent_faults(input int instance);
+  import "DPI-C" function int tsn_dpi_frer_latent_faults(input int recovery);
   import "DPI-C" function int tsn_dpi_frer_generate(input int generator);
   import "DPI-C" function void tsn_dpi_frer_generator_set(
     input int generator,
@@ -261,12 +261,6 @@ package tsn_tb_pkg;
   localparam byte unsigned SmdStart[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
   localparam byte unsigned SmdCont[4] = '{8'h61, 8'h52, 8'h9E, 8'h2A};
   localparam byte unsigned FragCount[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
-
-  function automatic bit smd_known(byte unsigned code);
-    if (code == SmdVerify || code == SmdRespond) return 1;
-    for (int n = 0; n < 4; n++) if (code == SmdStart[n] || code == SmdCont[n]) return 1;
-    return 0;
-  endfunction
 
   class tb_frame;
     bytes_t data;
@@ -724,7 +718,7 @@ package tsn_tb_pkg;
           end
           if (vif.er) f.err = 1;
           if (!in_data) begin
-            if (pre_count == 7 && vif.d != Sfd && smd_known(vif.d)) begin
+            if (pre_count == 7 && vif.d != Sfd && vif.d != Preamble) begin
               f.sfd = vif.d;
               f.bad_preamble = 1;
               in_data = 1;
