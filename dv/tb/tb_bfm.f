@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tsn_tb_if.sv
 dv/tb/tsn_tb_pkg.sv
 dv/tb/tb_bfm.sv

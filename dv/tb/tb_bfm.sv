@@ -84,6 +84,7 @@ module tb_bfm;
   always #937 core_clk = ~core_clk;
 
   tsn_xgmii_if xg (.clk(xg_clk));
+  tsn_xgmii_if mx (.clk(xg_clk));
   tsn_gmii_if gm (.clk(g_clk));
   tsn_axil_if axil (.clk(core_clk));
   tsn_axis_if axis (.clk(core_clk));
@@ -262,6 +263,117 @@ module tb_bfm;
     end
   endtask
 
+  // mPackets through the line driver, the monitor and the MAC merge decoder
+  task automatic send_packets(xgmii_driver drv, mm_packet parts[$], int skip = -1);
+    foreach (parts[k]) begin
+      line_opts_t o = default_opts();
+      if (k == skip) continue;
+      o.smd = parts[k].smd;
+      drv.send(parts[k].data, o);
+    end
+  endtask
+
+  task automatic test_merge();
+    frame_list got = new();
+    frame_list sent_wire = new();
+    xgmii_driver drv = new(mx);
+    mm_decoder rx = new(got, 0, 0);
+    mm_decoder tx = new(sent_wire, 0, 1);
+    xgmii_monitor mon = new(mx, 0, rx);
+    mm_encoder enc = new();
+    mm_packet parts[$];
+    bytes_t frames[$];
+    int cuts[$];
+    int bad_before;
+    fork
+      drv.run();
+      mon.run();
+    join_none
+    repeat (4) @(posedge xg_clk);
+
+    // a frame preempted five times, an express frame between every two mPackets
+    frames.push_back(make(700, 1));
+    cuts = '{100, 200, 300, 400, 500};
+    enc.split(frames[0], cuts, parts);
+    foreach (parts[k]) begin
+      line_opts_t o = default_opts();
+      o.smd = parts[k].smd;
+      drv.send(parts[k].data, o);
+      if (k < 5) begin
+        bytes_t x = make(64 + k, 10 + k);
+        frames.push_back(x);
+        drv.send(x, default_opts());
+      end
+    end
+    drv.idle_until_empty();
+    repeat (4) @(posedge xg_clk);
+    check(got.frames.size() == 6, $sformatf("merge: %0d frames out, expected 6", got.frames.size()));
+    if (got.frames.size() == 6) begin
+      for (int k = 0; k < 5; k++) check(got.frames[k].data == frames[k+1], "merge: express frame");
+      check(got.frames[5].data == frames[0] && !got.frames[5].err, "merge: reassembled frame");
+    end
+    check(rx.reassembled == 1 && rx.fragments_received == 5 && rx.assembly_errors == 0 &&
+          rx.smd_errors == 0, "merge: counters of a good frame");
+
+    // errors of the receive table, one per frame, counted as the specification gives them
+    got.frames.delete();
+    parts.delete();
+    enc.split(make(300, 2), '{100, 200}, parts);
+    parts[1].data[50] ^= 8'h01;
+    send_packets(drv, parts);
+    parts.delete();
+    enc.split(make(300, 3), '{100, 200}, parts);
+    parts[1].data[0] = FragCount[2];
+    send_packets(drv, parts);
+    parts.delete();
+    enc.split(make(300, 4), '{100, 200}, parts);
+    send_packets(drv, parts, 1);
+    parts.delete();
+    enc.split(make(300, 5), '{100, 200}, parts);
+    send_packets(drv, parts, 2);
+    parts.delete();
+    enc.split(make(300, 6), '{100}, parts);
+    parts[0].smd = 8'hA5;
+    send_packets(drv, parts);
+    parts.delete();
+    enc.split(make(300, 7), '{150}, parts);
+    send_packets(drv, parts);
+    drv.idle_until_empty();
+    repeat (4) @(posedge xg_clk);
+    // bad mCRC: assembly error, the rest orphaned; wrong count: assembly error, the rest
+    // orphaned; missing continuation: assembly error on the next; missing final: the frame is
+    // kept through the undefined SMD-S that follows, then the wrong count of its continuation
+    check(rx.assembly_errors == 4, $sformatf("merge: %0d assembly errors, expected 4", rx.assembly_errors));
+    check(rx.smd_errors == 3, $sformatf("merge: %0d SMD errors, expected 3", rx.smd_errors));
+    check(rx.reassembled == 2, $sformatf("merge: %0d reassembled, expected 2", rx.reassembled));
+    check(got.frames.size() == 5 && got.frames[4].data.size() == 300 && !got.frames[4].err,
+          $sformatf("merge: %0d frames after the errors, the last one good", got.frames.size()));
+
+    // the transmit checks flag every violation
+    mon.sink = tx;
+    parts.delete();
+    enc.split(make(300, 8), '{30, 200}, parts);
+    send_packets(drv, parts);
+    parts.delete();
+    enc.frame_count = 2;
+    enc.split(make(300, 9), '{100, 250}, parts);
+    send_packets(drv, parts);
+    drv.idle_until_empty();
+    repeat (4) @(posedge xg_clk);
+    check(tx.violations == 3, $sformatf("merge: %0d transmit violations, expected 3 (%s)", tx.violations,
+                                        tx.first_violation));
+
+    // verify and respond
+    mon.sink = rx;
+    bad_before = rx.bad_checks;
+    parts.delete();
+    parts.push_back(enc.verify_packet(0));
+    send_packets(drv, parts);
+    drv.idle_until_empty();
+    repeat (4) @(posedge xg_clk);
+    check(rx.verifies == 1 && rx.bad_checks == bad_before, "merge: verify recognized");
+  endtask
+
   task automatic test_axil();
     axil_master m = new(axil);
     bit [31:0] model[16];
@@ -323,6 +435,7 @@ module tb_bfm;
       test_gmii();
       test_axil();
       test_axis();
+      test_merge();
     join
     if (errors == 0) $display("PASS tb_bfm");
     else $display("FAIL tb_bfm: %0d checks failed", errors);

@@ -69,7 +69,7 @@
     endfunction
 
     // cuts are the frame byte offsets where an mPacket ends, ascending, each below the FCS
-    function void split(const ref bytes_t frame, input int cuts[$], ref mm_packet out[$]);
+    function void split(bytes_t frame, int cuts[$], ref mm_packet out[$]);
       bit [31:0] crc = 32'hFFFF_FFFF;
       int from = 0;
       for (int k = 0; k <= cuts.size(); k++) begin
