@@ -156,9 +156,10 @@ Frame preemption and FRER tests
 
 These tests are written from the feature chapters and the top-level ports. Until the MAC merge
 (table port 13) and FRER (table port 9) units are built, their table commands end with an error
-response, the test reports that as a failure and ends there, and each test is listed in
-``dv/known_issues.txt``. The plusarg ``+run_on`` lets a test carry on past a refused
-configuration, which shows the checks of the traffic failing as well.
+response and each test is listed in ``dv/known_issues.txt``. A test that must configure the unit
+reports the refused command as a failure and ends there, unless the plusarg ``+run_on`` lets it
+carry on to show the checks of the traffic failing as well. The receive tests of preemption need
+no configuration and fail on the traffic.
 
 MAC merge decoder
 ~~~~~~~~~~~~~~~~~
