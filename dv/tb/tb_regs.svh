@@ -342,14 +342,13 @@ endtask
 // MAC merge (table port 13), one entry per line port
 localparam int RegsTblMerge = 13;
 localparam int MergeConfig = 0;
-localparam int MergeStatus = 1;
-localparam int MergeReceiveCounters = 2;
-localparam int MergeTransmitCounters = 3;
-localparam int VerifyInitial = 0;
-localparam int VerifyVerifying = 1;
-localparam int VerifySucceeded = 2;
-localparam int VerifyFailed = 3;
-localparam int VerifyDisabled = 4;
+localparam int MergeReceiveCounters = 1;
+localparam int MergeTransmitCounters = 2;
+localparam int VerifyDisabled = 0;
+localparam int VerifyInitial = 1;
+localparam int VerifyVerifying = 2;
+localparam int VerifySucceeded = 3;
+localparam int VerifyFailed = 4;
 
 typedef struct {
   int assembly_errors;
@@ -383,9 +382,9 @@ endtask
 
 task automatic regs_merge_status(input int port, output int state, output bit active, output bit ok);
   bit [127:0] e;
-  regs_table_read(RegsTblMerge, MergeStatus, port, e, ok);
-  state = int'(e[2:0]);
-  active = e[3];
+  regs_table_read(RegsTblMerge, MergeTransmitCounters, port, e, ok);
+  state = int'(e[98:96]);
+  active = e[99];
 endtask
 
 task automatic regs_merge_counters(input int port, output merge_counters_t c, output bit ok);
@@ -403,12 +402,12 @@ task automatic regs_merge_counters(input int port, output merge_counters_t c, ou
   ok &= ok_transmit;
 endtask
 
-// FRER (table port 9): instances, recovery lists by stream handle, counters
+// FRER (table port 9): stream entries, instances, counters
 localparam int RegsTblFrer = 9;
-localparam int FrerInstance = 0;
-localparam int FrerRecoveryList = 1;
-localparam int FrerCountersLow = 2;
-localparam int FrerCountersHigh = 3;
+localparam int FrerStream = 0;
+localparam int FrerInstance = 1;
+localparam int FrerCountersLow = 3;
+localparam int FrerCountersHigh = 4;
 
 typedef struct {
   bit enable;
@@ -421,10 +420,9 @@ typedef struct {
   int latent_difference;
   int latent_period_msec;
   int latent_reset_msec;
-  int port;
 } frer_config_t;
 
-function automatic frer_config_t frer_default(int port, int algorithm = 0, int history_length = 8);
+function automatic frer_config_t frer_default(int algorithm = 0, int history_length = 8);
   frer_config_t c;
   c.enable = 1;
   c.algorithm = algorithm;
@@ -436,7 +434,6 @@ function automatic frer_config_t frer_default(int port, int algorithm = 0, int h
   c.latent_difference = 0;
   c.latent_period_msec = 0;
   c.latent_reset_msec = 0;
-  c.port = port;
   return c;
 endfunction
 
@@ -449,26 +446,24 @@ task automatic regs_frer_instance(input int recovery, input frer_config_t c, out
   e[23:8] = 16'(c.reset_msec);
   e[24] = c.take_no_sequence;
   e[25] = c.latent_enable;
-  e[29:26] = 4'(c.port);
-  e[39:32] = 8'(c.latent_paths);
-  e[71:40] = 32'(c.latent_difference);
-  e[87:72] = 16'(c.latent_period_msec);
-  e[103:88] = 16'(c.latent_reset_msec);
+  e[29:26] = 4'(c.latent_paths);
+  e[61:30] = 32'(c.latent_difference);
+  e[77:62] = 16'(c.latent_period_msec);
+  e[93:78] = 16'(c.latent_reset_msec);
   tsn_dpi_frer_configure(recovery, c.enable, c.algorithm, c.history_length, c.reset_msec,
                          c.take_no_sequence, c.latent_enable, c.latent_paths, c.latent_difference,
                          c.latent_period_msec, c.latent_reset_msec);
   regs_table_write(RegsTblFrer, FrerInstance, recovery, e, ok);
 endtask
 
-// up to two instances for a stream handle, -1 for none
-task automatic regs_frer_recovery_list(input int handle, input int first, input int second,
-                                       output bit ok);
+// recovery ports of a stream handle; the instance of port p is first_instance plus the number of
+// recovery ports below p
+task automatic regs_frer_stream(input int handle, input int recovery_ports, input int first_instance,
+                                output bit ok);
   bit [127:0] e = '0;
-  e[0] = first >= 0;
-  e[10:1] = 10'(first);
-  e[11] = second >= 0;
-  e[21:12] = 10'(second);
-  regs_table_write(RegsTblFrer, FrerRecoveryList, handle, e, ok);
+  e[26:14] = 13'(recovery_ports);
+  e[36:27] = 10'(first_instance);
+  regs_table_write(RegsTblFrer, FrerStream, handle, e, ok);
 endtask
 
 task automatic regs_frer_counters(input int recovery, output int c[8], output bit ok);

@@ -219,16 +219,17 @@ task automatic test_frer_streams();
   max_cycles = core_cycles + 4_000_000;
   frer_setup((1 << egress) | (1 << second));
 
-  // instance s on the egress port, and 512 + s / 4 on the second port for a quarter
+  // instance s on the egress port, or 512 + s / 2 and the next one for a quarter on two ports
   for (int s = 0; s < streams; s++) begin
     bit written;
-    regs_frer_instance(s, frer_default(egress), written);
+    int first = s % 4 == 0 ? streams + s / 2 : s;
+    regs_frer_instance(first, frer_default(), written);
     ok &= written;
     if (s % 4 == 0) begin
-      regs_frer_instance(streams + s / 4, frer_default(second), written);
+      regs_frer_instance(first + 1, frer_default(), written);
       ok &= written;
     end
-    regs_frer_recovery_list(s, s, s % 4 == 0 ? streams + s / 4 : -1, written);
+    regs_frer_stream(s, s % 4 == 0 ? (1 << egress) | (1 << second) : 1 << egress, first, written);
     ok &= written;
     if (!ok) break;
   end
@@ -246,11 +247,12 @@ task automatic test_frer_streams();
       longint dest = s % 4 == 0 ? longint'(FrerGroupDest) : da;
       int len = random_between(64, 128);
       bytes_t b = frer_frame(s, 0, r, len, dest);
-      frer_offer(s, egress, s, 0, r);
-      frer_offer(s, egress, s, 0, r);
+      int first = s % 4 == 0 ? streams + s / 2 : s;
+      frer_offer(first, egress, s, 0, r);
+      frer_offer(first, egress, s, 0, r);
       if (s % 4 == 0) begin
-        frer_offer(streams + s / 4, second, s, 0, r);
-        frer_offer(streams + s / 4, second, s, 0, r);
+        frer_offer(first + 1, second, s, 0, r);
+        frer_offer(first + 1, second, s, 0, r);
       end
       fork
         frer_send(0, b);
@@ -262,8 +264,8 @@ task automatic test_frer_streams();
 
   frer_check_port(egress, 0);
   frer_check_port(second, 0);
-  for (int s = 0; s < streams; s += 37) frer_check_counters(s, 0);
-  for (int s = 0; s < streams; s += 148) frer_check_counters(streams + s / 4, 0);
+  for (int s = 1; s < streams; s += 38) frer_check_counters(s, 0);
+  for (int s = 0; s < streams; s += 148) frer_check_counters(streams + s / 2 + 1, 0);
   final_checks();
   core_finish($sformatf(", %0d and %0d recovered copies on ports %0d and %0d", frer_taps[egress].frames,
                         frer_taps[second].frames, egress, second));
@@ -282,14 +284,14 @@ task automatic test_frer_members();
   frer_config_t c;
   max_cycles = core_cycles + 2_000_000;
   frer_setup((1 << egress) | (1 << second));
-  regs_frer_instance(vector, frer_default(egress, 0, 8), ok);
-  c = frer_default(second, 1, 1);
+  regs_frer_instance(vector, frer_default(0, 8), ok);
+  c = frer_default(1, 1);
   c.take_no_sequence = 1;
   regs_frer_instance(match, c, written);
   ok &= written;
-  regs_frer_recovery_list(10, vector, match, written);
+  regs_frer_stream(10, (1 << egress) | (1 << second), vector, written);
   ok &= written;
-  regs_frer_recovery_list(11, vector, match, written);
+  regs_frer_stream(11, (1 << egress) | (1 << second), vector, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(1, FrerMemberA, 10, written);
@@ -355,11 +357,11 @@ task automatic test_frer_wrap();
   max_cycles = core_cycles + 1_500_000;
   frer_setup(1 << egress);
   for (int n = 0; n < 16; n++) begin
-    regs_frer_instance(20 + n, frer_default(egress, 0, history[n%4]), written);
+    regs_frer_instance(20 + n, frer_default(0, history[n%4]), written);
     ok &= written;
-    regs_frer_recovery_list(100 + 2 * n, 20 + n, -1, written);
+    regs_frer_stream(100 + 2 * n, 1 << egress, 20 + n, written);
     ok &= written;
-    regs_frer_recovery_list(101 + 2 * n, 20 + n, -1, written);
+    regs_frer_stream(101 + 2 * n, 1 << egress, 20 + n, written);
     ok &= written;
   end
   frer_end_if_refused(ok);
@@ -404,10 +406,10 @@ task automatic test_frer_hazard();
   longint da = longint'(FrerDestBase) | 2;
   max_cycles = core_cycles + 1_500_000;
   frer_setup(1 << egress);
-  regs_frer_instance(recovery, frer_default(egress, 0, 4), ok);
-  regs_frer_recovery_list(30, recovery, -1, written);
+  regs_frer_instance(recovery, frer_default(0, 4), ok);
+  regs_frer_stream(30, 1 << egress, recovery, written);
   ok &= written;
-  regs_frer_recovery_list(31, recovery, -1, written);
+  regs_frer_stream(31, 1 << egress, recovery, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(5, FrerMemberA, 30, written);
@@ -466,12 +468,12 @@ task automatic test_frer_admission();
   int drops[8];
   max_cycles = core_cycles + 2_000_000;
   frer_setup((1 << full) | (1 << other));
-  regs_frer_instance(inst_full, frer_default(full), ok);
-  regs_frer_instance(inst_other, frer_default(other), written);
+  regs_frer_instance(inst_full, frer_default(), ok);
+  regs_frer_instance(inst_other, frer_default(), written);
   ok &= written;
-  regs_frer_recovery_list(40, inst_full, inst_other, written);
+  regs_frer_stream(40, (1 << full) | (1 << other), inst_full, written);
   ok &= written;
-  regs_frer_recovery_list(41, inst_full, inst_other, written);
+  regs_frer_stream(41, (1 << full) | (1 << other), inst_full, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(7, FrerMemberA, 40, written);
@@ -531,16 +533,16 @@ task automatic test_frer_latent();
   realtime next_ms;
   max_cycles = core_cycles + 2_500_000;
   frer_setup(1 << egress);
-  c = frer_default(egress, 0, 16);
+  c = frer_default(0, 16);
   c.latent_enable = 1;
   c.latent_paths = 2;
   c.latent_difference = 4;
   c.latent_period_msec = 1;
   c.latent_reset_msec = 100;
   regs_frer_instance(recovery, c, ok);
-  regs_frer_recovery_list(50, recovery, -1, written);
+  regs_frer_stream(50, 1 << egress, recovery, written);
   ok &= written;
-  regs_frer_recovery_list(51, recovery, -1, written);
+  regs_frer_stream(51, 1 << egress, recovery, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(50, FrerMemberA, 50, written);
