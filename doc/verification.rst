@@ -200,59 +200,17 @@ through the FRER model in the order of arrival, and each port must deliver each 
 stream exactly as often as the model passes it, from the member that the model names where the
 order of arrival is certain.
 
-Table layouts assumed
-~~~~~~~~~~~~~~~~~~~~~
+Table entries
+~~~~~~~~~~~~~
 
-The feature chapters do not give the entries of table ports 9 and 13 yet. The tests use the
-layouts below, which are kept in ``dv/tb/tb_regs.svh`` and must follow the chapters once they are
-written. Stream entries are placed by the key hash of ``unit-ingress`` (a key of ``{1, VID, MAC}``
-in 320 bits).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 12 20 56
-
-   * - Port
-     - Select
-     - Index
-     - Bits
-   * - 13
-     - 0
-     - line port
-     - ``preempt_enable`` (0), ``verify_disable`` (1), ``verify_time`` (15:8),
-       ``add_frag_size`` (17:16), preemptable classes (31:24)
-   * - 13
-     - 1
-     - line port
-     - verification state (2:0, initial 0, verifying 1, succeeded 2, failed 3, disabled 4),
-       preemption active (3)
-   * - 13
-     - 2
-     - line port
-     - assembly errors, SMD errors, reassembled frames, fragments received (32 bits each)
-   * - 13
-     - 3
-     - line port
-     - fragments sent, holds, abandoned remainders (32 bits each)
-   * - 9
-     - 0
-     - instance
-     - ``enable`` (0), ``algorithm`` (1), ``history_length`` (7:2), ``reset_msec`` (23:8),
-       ``take_no_sequence`` (24), ``latent_enable`` (25), egress port (29:26),
-       ``latent_paths`` (39:32), ``latent_difference`` (71:40), ``latent_period_msec`` (87:72),
-       ``latent_reset_msec`` (103:88)
-   * - 9
-     - 1
-     - stream handle
-     - first instance valid (0) and index (10:1), second instance valid (11) and index (21:12)
-   * - 9
-     - 2
-     - instance
-     - passed, discarded, out of order, rogue (32 bits each)
-   * - 9
-     - 3
-     - instance
-     - lost, tagless, resets, latent-error resets (32 bits each)
+The helpers of ``dv/tb/tb_regs.svh`` write and read the entries of table port 13 (configuration in
+select 0, receive counters in select 1, transmit counters and verify status in select 2) and of
+table port 9 (stream entries in select 0, instance configuration in select 1, counters in selects
+3 and 4) as the feature chapters give them. The FRER tests leave the replication lists empty and
+reach the ports through static entries of the learning table, and they leave the R-TAG rule of
+every port at keep, so recovered frames leave with the R-TAG they arrived with. Member streams
+are told apart by their source address, and their stream entries are placed by the key hash of
+``unit-ingress`` (a key of ``{1, VID, MAC}`` in 320 bits).
 
 Tests
 ~~~~~
