@@ -34,6 +34,8 @@ void tsn_frer_reset(void) {
 void tsn_frer_configure(int instance, const tsn_frer_config_t *config) {
   frer_instance_t *s = &instances[instance];
   s->config = *config;
+  if (s->config.history_length < 1) s->config.history_length = 1;
+  if (s->config.history_length > 32) s->config.history_length = 32;
   instance_clear(s);
   s->remaining = 0;
   s->latent_base = 0;
