@@ -12,7 +12,10 @@ TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency ti
 	reset_rx admission_limits reset_tx link_down_shared pcap_cases flood_multicast \
 	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
 	preempt_verify frer_latent frer_streams preempt_load preempt_latency preempt_timestamp \
-	preempt_reassembly frer_members frer_wrap frer_hazard frer_admission
+	preempt_reassembly frer_members frer_wrap frer_hazard frer_admission \
+	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched \
+	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence \
+	safety_watchdog safety_inject
 
 # constructors and initial blocks run once, so they are compiled without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -85,7 +88,8 @@ top-%: $(TOP_BIN)
 test: top unit
 
 # planted faults against the unit tests that pass
-MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr
+MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \
+	unit-frer
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)

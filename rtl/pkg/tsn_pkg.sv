@@ -203,6 +203,9 @@ package tsn_pkg;
     // stream identification
     logic stream_valid;
     logic [StreamW-1:0] stream;
+    // per-stream filtering and policing
+    logic ipv_valid;
+    logic [2:0] ipv;
     // forwarding
     logic [VidW-1:0] vid;
     logic [2:0] pcp;
@@ -212,6 +215,9 @@ package tsn_pkg;
     logic [MaxPorts-1:0] rtag_strip_mask;
     // admission
     logic [MaxPorts-1:0] admit_mask;
+    // recovery
+    logic seq_valid;
+    logic [MaxPorts-1:0] rtag_insert_mask;
   } frame_desc_t;
 
   // forwarding table entry, also the table access data word
@@ -242,6 +248,7 @@ package tsn_pkg;
     logic rtag_in;
     logic [6:0] rtag_offset;
     logic [MaxPorts-1:0] rtag_strip_mask;
+    logic [MaxPorts-1:0] rtag_insert_mask;
     logic ts_req;
   } frame_rec_t;
 
@@ -320,6 +327,20 @@ package tsn_pkg;
   } tbl_port_e;
 
   localparam int unsigned NumTblPorts = 16;
+
+  // scrub request to a table owner; valid is held until the owner is ready
+  typedef struct packed {
+    logic valid;
+    logic [3:0] table_sel;
+    logic [15:0] index;
+  } scrub_req_t;
+
+  // done is a one-cycle pulse per taken request, cancelled when the write-back was dropped
+  typedef struct packed {
+    logic ready;
+    logic done;
+    logic cancelled;
+  } scrub_rsp_t;
 
   // fault events
   typedef enum logic [2:0] {
