@@ -38,6 +38,16 @@ DPI_EXPORT int tsn_dpi_fdb_lookup(long long mac, int vid, double t_ns) {
   return tsn_model_fdb_lookup((uint64_t)mac, vid, t_ns);
 }
 
+DPI_EXPORT void tsn_dpi_stream_null(long long mac, int vid, int handle) {
+  tsn_model_stream_null((uint64_t)mac, vid, handle);
+}
+
+DPI_EXPORT void tsn_dpi_fail_safe_mark(int handle, int marked) {
+  tsn_model_fail_safe_mark(handle, marked);
+}
+
+DPI_EXPORT void tsn_dpi_set_fail_safe(int on) { tsn_model_set_fail_safe(on); }
+
 DPI_EXPORT void tsn_dpi_set_aging(int enable, int period) {
   tsn_model_set_aging(enable, (uint32_t)period);
 }

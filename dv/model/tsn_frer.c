@@ -19,10 +19,18 @@ typedef struct {
 static frer_instance_t instances[TSN_FRER_INSTANCES];
 static int generators[TSN_FRER_GENERATORS];
 
+static int64_t latent_now(const frer_instance_t *s) {
+  return (int64_t)s->counters[TSN_FRER_PASSED] * (s->config.latent_paths - 1) -
+         (int64_t)s->counters[TSN_FRER_DISCARDED];
+}
+
 static void instance_clear(frer_instance_t *s) {
   s->take_any = 1;
   s->history = 0;
   s->recov_seq = 0;
+  s->latent_base = latent_now(s);
+  s->latent_period_left = s->config.latent_period_msec;
+  s->latent_reset_left = s->config.latent_reset_msec;
 }
 
 void tsn_frer_reset(void) {
@@ -36,14 +44,12 @@ void tsn_frer_configure(int instance, const tsn_frer_config_t *config) {
   s->config = *config;
   if (s->config.history_length < 1) s->config.history_length = 1;
   if (s->config.history_length > 32) s->config.history_length = 32;
+  /* a configuration write resets the instance and keeps its counters */
   instance_clear(s);
   s->remaining = 0;
-  s->latent_base = 0;
-  s->latent_period_left = config->latent_period_msec;
-  s->latent_reset_left = config->latent_reset_msec;
   s->latent_faults = 0;
-  memset(s->counters, 0, sizeof s->counters);
 }
+
 
 static int signed_delta(int seq, int recov_seq) {
   int d = (seq - recov_seq) & 0xFFFF;
@@ -121,11 +127,6 @@ int tsn_frer_recover(int instance, int seq) {
   pass = s->config.algorithm == TSN_FRER_MATCH ? recover_match(s, seq) : recover_vector(s, seq);
   if (pass) s->remaining = s->config.reset_msec;
   return pass;
-}
-
-static int64_t latent_now(const frer_instance_t *s) {
-  return (int64_t)s->counters[TSN_FRER_PASSED] * (s->config.latent_paths - 1) -
-         (int64_t)s->counters[TSN_FRER_DISCARDED];
 }
 
 int tsn_frer_tick(void) {

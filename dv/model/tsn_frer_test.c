@@ -82,7 +82,19 @@ int main(void) {
   configure(TSN_FRER_VECTOR, 4, 0, 1);
   expect(tsn_frer_recover(0, -1) == 1, "take no sequence", 0, 0);
   configure(TSN_FRER_VECTOR, 4, 0, 0);
-  expect(tsn_frer_recover(0, -1) == 0 && tsn_frer_counter(0, TSN_FRER_TAGLESS) == 1, "tagless", 0, 0);
+  expect(tsn_frer_recover(0, -1) == 0 && tsn_frer_counter(0, TSN_FRER_TAGLESS) == 2, "tagless",
+         tsn_frer_counter(0, TSN_FRER_TAGLESS), 2);
+
+  /* a configuration write keeps the counters and takes any number again */
+  tsn_frer_reset();
+  configure(TSN_FRER_VECTOR, 4, 0, 0);
+  tsn_frer_recover(0, 20);
+  tsn_frer_recover(0, 20);
+  configure(TSN_FRER_VECTOR, 4, 0, 0);
+  expect(tsn_frer_recover(0, 20) == 1, "take any after a configuration write", 0, 0);
+  expect(tsn_frer_counter(0, TSN_FRER_PASSED) == 2 && tsn_frer_counter(0, TSN_FRER_DISCARDED) == 1,
+         "counters kept", tsn_frer_counter(0, TSN_FRER_PASSED), 2);
+  tsn_frer_reset();
 
   /* timeout resets between reset_msec - 1 and reset_msec after the last pass */
   configure(TSN_FRER_VECTOR, 4, 3, 0);
@@ -118,6 +130,11 @@ int main(void) {
     for (int s = 4; s < 8; s++) tsn_frer_recover(1, s);
     faults += tsn_frer_tick() + tsn_frer_tick();
     expect(faults == 1, "one path silent", faults, 1);
+
+    /* a reset makes the current difference the base */
+    tsn_frer_configure(1, &c);
+    faults = tsn_frer_tick() + tsn_frer_tick();
+    expect(faults == 0, "base taken at the reset", faults, 0);
   }
 
   /* R-TAG */

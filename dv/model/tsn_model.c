@@ -124,6 +124,14 @@ typedef struct {
   double changed;   /* creation or move */
 } fdb_entry_t;
 
+/* destination identification only, which is what the fail-safe tests use */
+#define MAX_NULL_STREAMS 64
+typedef struct {
+  uint64_t mac;
+  int vid;
+  int handle;
+} null_stream_t;
+
 typedef struct expect {
   int id;
   int epoch;
@@ -160,6 +168,10 @@ static struct {
   int last_id, last_in, last_class;
   double last_t_in;
   uint32_t optional_mask;
+  null_stream_t null_stream[MAX_NULL_STREAMS];
+  int null_streams;
+  uint8_t fail_safe_mark[TSN_STREAM_HANDLES];
+  int fail_safe;
 } m;
 
 static void fifo_free_all(void) {
@@ -194,6 +206,9 @@ static void tables_reset(void) {
   m.age_period = 0;
   m.learn_full = 0;
   memset(m.counter, 0, sizeof(m.counter));
+  m.null_streams = 0;
+  memset(m.fail_safe_mark, 0, sizeof(m.fail_safe_mark));
+  m.fail_safe = 0;
 }
 
 void tsn_model_reset(void) {
@@ -221,6 +236,32 @@ void tsn_model_set_vlan(int vid, int valid, uint32_t member, uint32_t untag) {
   m.vlan[vid & 0xFFF].valid = valid;
   m.vlan[vid & 0xFFF].member = member;
   m.vlan[vid & 0xFFF].untag = untag;
+}
+
+void tsn_model_stream_null(uint64_t mac, int vid, int handle) {
+  for (int i = 0; i < m.null_streams; i++)
+    if (m.null_stream[i].mac == mac && m.null_stream[i].vid == vid) {
+      m.null_stream[i].handle = handle;
+      return;
+    }
+  if (m.null_streams == MAX_NULL_STREAMS) return;
+  m.null_stream[m.null_streams].mac = mac;
+  m.null_stream[m.null_streams].vid = vid;
+  m.null_stream[m.null_streams].handle = handle;
+  m.null_streams++;
+}
+
+void tsn_model_fail_safe_mark(int handle, int marked) {
+  m.fail_safe_mark[handle % TSN_STREAM_HANDLES] = marked != 0;
+}
+
+void tsn_model_set_fail_safe(int on) { m.fail_safe = on; }
+
+static int stream_handle(const tsn_parse_t *p) {
+  int vid = p->tags > 0 ? p->vid[0] : 0;
+  for (int i = 0; i < m.null_streams; i++)
+    if (m.null_stream[i].mac == p->da && m.null_stream[i].vid == vid) return m.null_stream[i].handle;
+  return -1;
 }
 
 void tsn_model_set_aging(int enable, uint32_t age_period) {
@@ -435,8 +476,19 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
 
   /* a frame the switch never took in changes no state, and no copy of it may leave */
   int forbidden = (flags & TSN_RXF_FORBIDDEN) != 0;
+  int learnable = drop == TSN_DROP_NONE;
+
+  /* fail-safe drops after learning, with an empty port mask */
+  if (drop == TSN_DROP_NONE && m.fail_safe) {
+    int handle = stream_handle(&p);
+    if (handle < 0 || !m.fail_safe_mark[handle]) {
+      drop = TSN_DROP_FILTER;
+      egress = 0;
+    }
+  }
+
   if (!forbidden) {
-    if (drop == TSN_DROP_NONE && m.port[port].learn) learn(p.sa, vid, port, t);
+    if (learnable && m.port[port].learn) learn(p.sa, vid, port, t);
     static const int reason_counter[] = {TSN_CNT_RX_OK,    TSN_CNT_RX_FCS, TSN_CNT_RX_ERROR,
                                          TSN_CNT_RX_LENGTH, TSN_CNT_RX_CUT, TSN_CNT_RX_FILTER,
                                          TSN_CNT_RX_ADMISSION};

@@ -17,6 +17,7 @@ extern "C" {
 #define TSN_FDB_SETS 1024
 #define TSN_FDB_WAYS 4
 #define TSN_CORE_PERIOD_NS 1.875
+#define TSN_STREAM_HANDLES 1024
 
 /* receive flags from the driver */
 #define TSN_RXF_ERROR 1 /* /E/, other control character, rx_er, bad preamble */
@@ -99,6 +100,13 @@ void tsn_model_set_vlan(int vid, int valid, uint32_t member, uint32_t untag);
 int tsn_model_fdb_static(uint64_t mac, int vid, uint32_t port_mask);
 void tsn_model_fdb_remove(uint64_t mac, int vid);
 void tsn_model_set_aging(int enable, uint32_t age_period);
+
+/* fail-safe forwarding: only frames of marked stream handles pass, the others are dropped as
+   filtered after learning; streams are known to the model by destination MAC and VID (0 for an
+   untagged frame) */
+void tsn_model_stream_null(uint64_t mac, int vid, int handle);
+void tsn_model_fail_safe_mark(int handle, int marked);
+void tsn_model_set_fail_safe(int on);
 
 /* lookups on the learning table at time t_ns: returns port mask, 0 when absent,
    -1 when the outcome is not predictable (aging window or a change within 100 ns) */

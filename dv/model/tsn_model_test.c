@@ -261,6 +261,37 @@ static void test_scoreboard(void) {
   CHECK(tsn_model_pending(2) == 0 && tsn_model_pending(3) == 1, "optional mask");
 }
 
+static void test_fail_safe(void) {
+  uint8_t b[128];
+  int drop, tclass;
+  uint32_t mask;
+  uint64_t marked = 0x020000005A01ull, plain = 0x020000005A02ull, source = 0x020000000177ull;
+  tsn_model_reset();
+  tsn_model_stream_null(marked, 0, 517);
+  tsn_model_stream_null(plain, 0, 9);
+  tsn_model_fail_safe_mark(517, 1);
+  tsn_model_set_fail_safe(1);
+  frame(b, marked, source, 0, 0, 0, 64);
+  tsn_model_rx(1, b, 64, 0, 0, &drop, &mask, &tclass);
+  CHECK(drop == TSN_DROP_NONE && mask == (ALL_PORTS & ~2u), "marked stream forwarded");
+  frame(b, plain, source + 1, 0, 0, 0, 64);
+  tsn_model_rx(3, b, 64, 0, 100, &drop, &mask, &tclass);
+  CHECK(drop == TSN_DROP_FILTER && mask == 0, "unmarked stream dropped");
+  CHECK(tsn_model_fdb_lookup(source + 1, 0, 1000) == 1 << 3, "learned before the drop");
+  frame(b, 0x020000005A03ull, source, 0, 0, 0, 64);
+  tsn_model_rx(1, b, 64, 0, 200, &drop, &mask, &tclass);
+  CHECK(drop == TSN_DROP_FILTER && mask == 0, "frame without a stream dropped");
+  CHECK(tsn_model_counter(1, TSN_CNT_RX_FILTER) == 1 && tsn_model_counter(3, TSN_CNT_RX_FILTER) == 1,
+        "counted as filtered");
+  frame(b, marked, source, 0x8100, 0, 5, 68);
+  tsn_model_rx(1, b, 68, 0, 300, &drop, &mask, &tclass);
+  CHECK(drop == TSN_DROP_FILTER, "tagged frame matches its own VID");
+  tsn_model_set_fail_safe(0);
+  frame(b, source + 1, source, 0, 0, 0, 64);
+  tsn_model_rx(1, b, 64, 0, 400, &drop, &mask, &tclass);
+  CHECK(drop == TSN_DROP_NONE && mask == 1u << 3, "forwarded after fail-safe");
+}
+
 static void test_generator(void) {
   uint8_t b[2048];
   for (int pat = 0; pat < 3; pat++) {
@@ -323,6 +354,7 @@ int main(void) {
   test_vlan();
   test_aging();
   test_scoreboard();
+  test_fail_safe();
   test_generator();
   test_pcap();
   if (failures)

@@ -157,10 +157,10 @@ task automatic test_safety_fail_safe();
   longint mac_plain = 64'h0000_0200_5AFE_0002;
   int handle_marked = 517, handle_plain = 9;
   bytes_t marked[$], plain[$], other[$], after[$];
-  realtime t0, t1;
   entry_t e;
   int flood = all_line_ports() & ~1;
   int drops;
+  longint filtered;
   max_cycles = core_cycles + 400_000;
   fault_watch = 1;
   fault_monitor();
@@ -169,6 +169,9 @@ task automatic test_safety_fail_safe();
   stream_cam_write(0, mac_marked, handle_marked);
   stream_cam_write(1, mac_plain, handle_plain);
   mark_write(handle_marked / 64, 64'(1) << (handle_marked % 64));
+  tsn_dpi_stream_null(mac_marked, 0, handle_marked);
+  tsn_dpi_stream_null(mac_plain, 0, handle_plain);
+  tsn_dpi_fail_safe_mark(handle_marked, 1);
   tbl_read(TblSafety, SafetyMarks, handle_marked / 64, e);
   if (e[63:0] != 64'(1) << (handle_marked % 64)) sb.fail($sformatf("mark word reads %h", e));
 
@@ -195,6 +198,8 @@ task automatic test_safety_fail_safe();
   wait_line(FaultWatchdog, 2000, drops);
   safety_status(e);
   if (!e[72]) sb.fail("no fail-safe after the watchdog expired");
+  tsn_dpi_set_fail_safe(1);
+  filtered = tsn_dpi_counter(0, CntRxFilter);
   taps_keep(1);
   marked.delete();
   plain.delete();
@@ -204,29 +209,27 @@ task automatic test_safety_fail_safe();
     plain.push_back(make_frame(0, 2, 0, 80 + 60 * k, 0, 0, 0, mac_plain));
     other.push_back(make_frame(0, 2, 0, 80 + 60 * k));
   end
-  t0 = $realtime;
   foreach (marked[i]) begin
     send_frame(0, plain[i]);
     send_frame(0, marked[i]);
     send_frame(0, other[i]);
   end
-  wait_port_idle(0);
-  t1 = $realtime;
-  wait_ns(20_000);
-  // the model forwards every frame, so the frames of the window are optional there
-  tsn_dpi_release_ingress(0, t0 / 1000.0, t1 / 1000.0);
   drain(40_000);
   foreach (marked[i]) begin
     expect_ports($sformatf("marked frame %0d in fail-safe", i), marked[i], flood);
+    expect_same_bytes($sformatf("marked frame %0d in fail-safe", i), marked[i]);
     expect_ports($sformatf("plain frame %0d in fail-safe", i), plain[i], 0);
     expect_ports($sformatf("other frame %0d in fail-safe", i), other[i], 0);
   end
+  filtered = tsn_dpi_counter(0, CntRxFilter) - filtered;
   wdg_read(e);
   drops = int'(e[111:96]);
-  if (drops != 8) sb.fail($sformatf("%0d frames counted as dropped in fail-safe, expected 8", drops));
+  if (drops != filtered)
+    sb.fail($sformatf("%0d frames counted as dropped in fail-safe, model %0d", drops, filtered));
 
   // software leaves fail-safe
   wdg_write(10, 200, 0, 1);
+  tsn_dpi_set_fail_safe(0);
   ack_all();
   taps_keep(1);
   after.push_back(make_frame(0, 2, 0, 300, 0, 0, 0, mac_plain));

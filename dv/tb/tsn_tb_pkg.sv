@@ -40,6 +40,16 @@ package tsn_tb_pkg;
     input int enable,
     input int period
   );
+  import "DPI-C" function void tsn_dpi_stream_null(
+    input longint mac,
+    input int vid,
+    input int handle
+  );
+  import "DPI-C" function void tsn_dpi_fail_safe_mark(
+    input int handle,
+    input int marked
+  );
+  import "DPI-C" function void tsn_dpi_set_fail_safe(input int on);
   import "DPI-C" function int tsn_dpi_rx(
     input int port,
     input byte unsigned data[],
