@@ -209,27 +209,36 @@ task automatic frer_setup(int ports);
   for (int p = 0; p < NumLine; p++) core_port(p, 1, 0);
 endtask
 
+// stream s recovers in instance 2s - 1 and, for a quarter of the streams, also in 2s, so the
+// instances span the whole table and stream 0 wraps from 1023 to 0
+function automatic int frer_stream_instance(int stream, int port_rank);
+  return (2 * stream + 1023 + port_rank) % 1024;
+endfunction
+
 task automatic test_frer_streams();
   int egress = 2;
   int second = 3;
   int streams = 512;
   int rounds = 3;
   bit ok = 1;
+  int instances = 0;
   longint da = longint'(FrerDestBase) | 2;
   max_cycles = core_cycles + 4_000_000;
   frer_setup((1 << egress) | (1 << second));
 
-  // instance s on the egress port, or 512 + s / 2 and the next one for a quarter on two ports
   for (int s = 0; s < streams; s++) begin
     bit written;
-    int first = s % 4 == 0 ? streams + s / 2 : s;
-    regs_frer_instance(first, frer_default(), written);
+    bit both = s % 4 == 0;
+    regs_frer_instance(frer_stream_instance(s, 0), frer_default(), written);
     ok &= written;
-    if (s % 4 == 0) begin
-      regs_frer_instance(first + 1, frer_default(), written);
+    instances++;
+    if (both) begin
+      regs_frer_instance(frer_stream_instance(s, 1), frer_default(), written);
       ok &= written;
+      instances++;
     end
-    regs_frer_stream(s, s % 4 == 0 ? (1 << egress) | (1 << second) : 1 << egress, first, written);
+    regs_frer_stream(s, both ? (1 << egress) | (1 << second) : 1 << egress,
+                     frer_stream_instance(s, 0), written);
     ok &= written;
     if (!ok) break;
   end
@@ -241,18 +250,14 @@ task automatic test_frer_streams();
   frer_destination(da, 1 << egress);
   frer_destination(FrerGroupDest, (1 << egress) | (1 << second));
 
-  // every number of every stream on both member ports
+  // every number of every stream from both member ports
   for (int r = 0; r < rounds; r++) begin
     for (int s = 0; s < streams; s++) begin
-      longint dest = s % 4 == 0 ? longint'(FrerGroupDest) : da;
-      int len = random_between(64, 128);
-      bytes_t b = frer_frame(s, 0, r, len, dest);
-      int first = s % 4 == 0 ? streams + s / 2 : s;
-      frer_offer(first, egress, s, 0, r);
-      frer_offer(first, egress, s, 0, r);
-      if (s % 4 == 0) begin
-        frer_offer(first + 1, second, s, 0, r);
-        frer_offer(first + 1, second, s, 0, r);
+      bit both = s % 4 == 0;
+      bytes_t b = frer_frame(s, 0, r, random_between(64, 128), both ? longint'(FrerGroupDest) : da);
+      for (int copy = 0; copy < 2; copy++) begin
+        frer_offer(frer_stream_instance(s, 0), egress, s, 0, r);
+        if (both) frer_offer(frer_stream_instance(s, 1), second, s, 0, r);
       end
       fork
         frer_send(0, b);
@@ -264,11 +269,15 @@ task automatic test_frer_streams();
 
   frer_check_port(egress, 0);
   frer_check_port(second, 0);
-  for (int s = 1; s < streams; s += 38) frer_check_counters(s, 0);
-  for (int s = 0; s < streams; s += 148) frer_check_counters(streams + s / 2 + 1, 0);
+  for (int s = 1; s < streams; s += 38) frer_check_counters(frer_stream_instance(s, 0), 0);
+  for (int s = 0; s < streams; s += 148) begin
+    frer_check_counters(frer_stream_instance(s, 0), 0);
+    frer_check_counters(frer_stream_instance(s, 1), 0);
+  end
   final_checks();
-  core_finish($sformatf(", %0d and %0d recovered copies on ports %0d and %0d", frer_taps[egress].frames,
-                        frer_taps[second].frames, egress, second));
+  core_finish($sformatf(", %0d instances, %0d and %0d recovered copies on ports %0d and %0d",
+                        instances, frer_taps[egress].frames, frer_taps[second].frames, egress,
+                        second));
 endtask
 
 // member A on a 10G port and member B on a 1G port with losses, gaps and swaps
@@ -371,7 +380,8 @@ task automatic test_frer_wrap();
   end
   frer_destination(da, 1 << egress);
 
-  // stream 20 + n has history n % 4 and lag n / 4
+  // stream 20 + n has history n % 4 and lag n / 4; member B starts 128 bytes late, so that a
+  // copy of A with the same number arrives first as the model assumes
   for (int k = -8; k < 11; k++) begin
     for (int n = 0; n < 16; n++) begin
       int stream = 20 + n;
@@ -384,7 +394,7 @@ task automatic test_frer_wrap();
       if (k - lag >= -8 && k - lag < 8) begin
         int seq = (k - lag + 65536) & 16'hFFFF;
         frer_offer(stream, egress, stream, FrerMemberB, seq);
-        frer_send(1, frer_frame(stream, FrerMemberB, seq, 64, da));
+        frer_send(1, frer_frame(stream, FrerMemberB, seq, 64, da), 128);
       end
       wait_ns(300);
     end
