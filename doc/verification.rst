@@ -158,8 +158,9 @@ on the full build.
    * - ``top-safety_watchdog``
      - services inside the window, an early and a missed service, fail-safe left by software
    * - ``top-safety_fail_safe``
-     - fail-safe after a watchdog expiry forwards only frames of marked streams, drops counted,
-       normal forwarding after software leaves it
+     - fail-safe after a watchdog expiry forwards only frames of marked streams, byte for byte and
+       in order, ``fail_safe_drops`` against the frames the model drops, normal forwarding after
+       software leaves it
    * - ``top-safety_residence``
      - per-queue maxima below the end-to-end latency seen by the testbench, a timing fault per
        copy above a threshold and none below, maxima cleared by a write
@@ -182,11 +183,11 @@ Frame preemption and FRER tests
 -------------------------------
 
 These tests are written from the feature chapters and the top-level ports. Until the MAC merge
-(table port 13) and FRER (table port 9) units are built, their table commands end with an error
-response and each test is listed in ``dv/known_issues.txt``. A test that must configure the unit
-reports the refused command as a failure and ends there, unless the plusarg ``+run_on`` lets it
-carry on to show the checks of the traffic failing as well. The receive tests of preemption need
-no configuration and fail on the traffic.
+unit (table port 13) is built, its table commands end with an error response and each preemption
+test is listed in ``dv/known_issues.txt``. A test that must configure its unit reports a refused
+command as a failure and ends there, unless the plusarg ``+run_on`` lets it carry on to show the
+checks of the traffic failing as well. The receive tests of preemption need no configuration and
+fail on the traffic.
 
 MAC merge decoder
 ~~~~~~~~~~~~~~~~~
@@ -214,7 +215,9 @@ FRER model
 ``dv/model/tsn_frer.c`` holds the recovery instances with the vector and match algorithms, the
 history length and its forward limit of ``max(history_length, 2)``, take-no-sequence, the reset
 timeout, latent-error detection and the eight counters, as well as sequence generation and R-TAG
-insertion and removal with a new FCS. It is checked on its own by ``dv/model/tsn_frer_test.c``:
+insertion and removal with a new FCS. A write of the configuration resets the instance and keeps
+its counters, and every reset takes the current latent difference as the base and restarts both
+latent periods. The model is checked on its own by ``dv/model/tsn_frer_test.c``:
 
 .. code-block:: sh
 
@@ -274,7 +277,8 @@ Tests
        (MM-2 to MM-6)
    * - ``top-frer_streams``
      - 512 recovered streams, each received on two ports, and a quarter of them recovered on a
-       second egress port: every number once per port, counters of sampled instances
+       second egress port, on 640 instances spread over the table (stream 0 wraps from instance
+       1,023 to 0): every number once per port, counters of sampled instances (R-11)
    * - ``top-frer_members``
      - two member streams with their own stream handles on a 10G and a 1G port with losses,
        swaps, jumps ahead of the history and tagless frames, recovered by a vector instance and a
