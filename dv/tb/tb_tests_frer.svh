@@ -27,7 +27,9 @@ class frer_tap extends frame_sink;
       seen[key]++;
       member[key] = f.data[22];
       frames++;
-    end else if (!f.err && f.data.size() >= 24 && f.data[12] == 8'h88 && f.data[13] == 8'hB5) begin
+    end else if (!f.err && f.data.size() >= 24 && f.data[12] == 8'h88 && f.data[13] == 8'hB5 &&
+                 {f.data[6], f.data[7]} == FrerSourceBase[47:32]) begin
+      // other tests' frames carry 0x88B5 too, so the source prefix tells member frames apart
       untagged++;
     end
     if (inner != null) inner.put(f);
