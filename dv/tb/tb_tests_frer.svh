@@ -224,7 +224,8 @@ task automatic test_frer_streams();
   int rounds = 3;
   bit ok = 1;
   int instances = 0;
-  longint da = longint'(FrerDestBase) | 2;
+  // the group address takes the static way of set 372, which the address ending in 2 shares
+  longint da = longint'(FrerDestBase) | 3;
   max_cycles = core_cycles + 4_000_000;
   frer_setup((1 << egress) | (1 << second));
 
