@@ -1,5 +1,6 @@
 rtl/pkg/tsn_pkg.sv
 rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_gate_pkg.sv
 +incdir+rtl/common
 -y rtl/macros
 rtl/common/tsn_cdc_fifo_status.sv
@@ -49,6 +50,11 @@ rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv
 rtl/core/tsn_fwd_fdb.sv
+rtl/core/tsn_gate.sv
+rtl/core/tsn_gate_add.sv
+rtl/core/tsn_gate_core.sv
+rtl/core/tsn_gate_left.sv
+rtl/core/tsn_gate_list.sv
 rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv
@@ -60,6 +66,7 @@ rtl/core/tsn_stream_id_cam.sv
 rtl/core/tsn_stream_id_hash.sv
 rtl/core/tsn_time.sv
 rtl/core/tsn_time_adjust.sv
+rtl/core/tsn_time_cycle.sv
 rtl/core/tsn_time_counter.sv
 rtl/core/tsn_time_rx_capture.sv
 rtl/core/tsn_time_tx_record.sv

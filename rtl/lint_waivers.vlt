@@ -18,6 +18,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'sent_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*host_cell_ready*"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/tsn_switch_top.sv" -match "*HostPort*"
 
+// gate hold, next states, time until open and the stream gates wait for preemption hold and PSFP
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_next'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_hold'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_until_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'stream_gate_*"
+
 // AXI4-Lite protection bits carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*_axil_*prot*"
 

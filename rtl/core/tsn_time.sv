@@ -14,6 +14,8 @@ module tsn_time #(
     input  tsn_pkg::csr_cfg_t                       csr_cfg,
     // verilator lint_on UNUSEDSIGNAL
     output logic               [ tsn_pkg::PtpW-1:0] ptp_now,
+    // a clock set or step has been applied
+    output logic                                    step_announce,
     // ingress SFD events
     input  logic               [      NumLines-1:0] rx_ts_valid,
     output logic               [      NumLines-1:0] rx_ts_ready,
@@ -182,6 +184,14 @@ module tsn_time #(
   assign set_valid = req_valid_q && req_write_q && req_sel_q == TblClock && set_ok;
   assign step_valid = req_valid_q && req_write_q && req_sel_q == TblStep && step_ok;
   assign record_read = req_valid_q && !req_write_q && req_sel_q == TblRecord && record_level != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_announce <= 1'b0;
+    end else begin
+      step_announce <= set_valid || step_valid;
+    end
+  end
 
   // counters, saturating, cleared by a table write
   always_comb begin

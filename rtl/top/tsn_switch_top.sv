@@ -121,6 +121,10 @@ module tsn_switch_top
 
   assign link_up_async = {g_link_up, xg_link_up};
 
+  // gate states
+  logic [NumPorts-1:0][7:0] gate_open;
+  logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_left;
+
   for (genvar port = 0; port < NumLine; port++) begin : g_reset_counts
     assign rx_reset_counts[port] = {rx_reset_frames[port], rx_reset_cells[port]};
   end
@@ -157,7 +161,7 @@ module tsn_switch_top
         .tx_sfd_event   (tx_sfd_event[port]),
         .tx_underrun    (tx_underrun[port]),
         .tx_in_reset    (tx_in_reset[port]),
-        .gate_open      ('1),
+        .gate_open      (gate_open[port]),
         .hold           (1'b0),
         .preempt_enable (1'b0)
     );
@@ -199,7 +203,7 @@ module tsn_switch_top
         .tx_sfd_event   (tx_sfd_event[Port]),
         .tx_underrun    (tx_underrun[Port]),
         .tx_in_reset    (tx_in_reset[Port]),
-        .gate_open      ('1),
+        .gate_open      (gate_open[Port]),
         .hold           (1'b0),
         .preempt_enable (1'b0)
     );
@@ -234,6 +238,8 @@ module tsn_switch_top
   logic                                                       fwd_init_done;
   logic                                                       bufmgr_init_done;
   logic                       [           PtpW-1:0]           ptp_now;
+  logic                                                       step_announce;
+  logic                                                       gate_init_done;
 
   // timestamp lookup
   logic                                                       ts_query_valid;
@@ -331,7 +337,7 @@ module tsn_switch_top
       .csr_cfg       (csr_cfg),
       .tbl_req       (tbl_req),
       .tbl_rsp       (tbl_rsp),
-      .init_done     (stream_id_init_done && fwd_init_done && bufmgr_init_done),
+      .init_done     (stream_id_init_done && fwd_init_done && bufmgr_init_done && gate_init_done),
       .fault         (fault[UnitCsr])
   );
 
@@ -343,6 +349,7 @@ module tsn_switch_top
       .rst_n           (rst_n),
       .csr_cfg         (csr_cfg),
       .ptp_now         (ptp_now),
+      .step_announce   (step_announce),
       .rx_ts_valid     (rx_ts_valid),
       .rx_ts_ready     (rx_ts_ready),
       .rx_ts_event     (rx_ts_event),
@@ -358,6 +365,28 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblTime]),
       .tbl_rsp         (tbl_rsp[TblTime]),
       .fault           (fault[UnitTime])
+  );
+
+  // gate control lists
+  tsn_gate #(
+      .Cfg(Cfg)
+  ) u_gate (
+      .clk             (clk_core),
+      .rst_n           (rst_n),
+      .csr_cfg         (csr_cfg),
+      .ptp_now         (ptp_now),
+      .step_announce   (step_announce),
+      .gate_open       (gate_open),
+      .gate_next       (),
+      .gate_hold       (),
+      .gate_left       (gate_left),
+      .gate_until_open (),
+      .stream_gate_open(),
+      .stream_gate_ipv (),
+      .tbl_req         (tbl_req[TblGate]),
+      .tbl_rsp         (tbl_rsp[TblGate]),
+      .fault           (fault[UnitGate]),
+      .init_done       (gate_init_done)
   );
 
   // ingress
@@ -532,8 +561,8 @@ module tsn_switch_top
       .tx_clear       (sched_tx_clear),
       .port_up        (port_up[NumPorts-1:0]),
       .port_flush     (sched_port_flush),
-      .gate_open      ('1),
-      .gate_left      ('1),
+      .gate_open      (gate_open),
+      .gate_left      (gate_left),
       .shaper_ok      ('1),
       .class_preempt  ('0),
       .preempt_active ('0),
@@ -590,7 +619,6 @@ module tsn_switch_top
   assign fault[UnitFrer]   = '0;
   assign fault[UnitSafety] = '0;
   assign fault[UnitPort]   = '0;
-  assign fault[UnitGate]   = '0;
   assign fault[UnitHost]   = '0;
 
   tsn_safety #(
@@ -612,7 +640,7 @@ module tsn_switch_top
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
-      (1 << TblEditor) | (1 << TblPsfp) | (1 << TblFrer) | (1 << TblGate) | (1 << TblHost) |
+      (1 << TblEditor) | (1 << TblPsfp) | (1 << TblFrer) | (1 << TblHost) |
       (1 << TblStats) | (1 << TblMerge) | (1 << 14) | (1 << 15));
 
   for (genvar port = 0; port < NumTblPorts; port++) begin : g_no_table
