@@ -10,7 +10,9 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency timestamp_sweep \
 	reset_core tx_reset_midframe reset_pulses rx_reset_count first_access random_init_walk \
 	reset_rx admission_limits reset_tx link_down_shared pcap_cases flood_multicast \
-	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines
+	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
+	gate_queued gate_idle_open gate_swap_past gate_swap_all gate_step_30us gate_step_back_30us \
+	gate_step_1s gate_step_back_1s
 
 # constructors and initial blocks run once, so they are compiled without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

@@ -504,3 +504,4 @@ Ordering where requests meet
 .. include:: frer.rst
 .. include:: registers.rst
 .. include:: tables.rst
+.. include:: gates.rst

@@ -1,6 +1,415 @@
+// gate control lists at the MII
+
+localparam int GateTable = 10;
+localparam int GateTimeTable = 5;
+localparam int GateSelEntry = 0;
+localparam int GateSelBase = 2;
+localparam int GateSelCycle = 3;
+localparam int GateSelSwap = 4;
+localparam int GateStreamLists = 64;
+localparam longint GateLookaheadNs = 16_384;
+localparam longint GateLeadXgNs = 13;
+localparam longint GateLeadGNs = 16;
+localparam longint GateQueueNs = 2 * (NumLine + 1 + GateStreamLists) * 200;
+localparam longint GateNsPerSec = 1_000_000_000;
+
+typedef struct {
+  logic [7:0] states;
+  longint interval;
+} gate_entry_t;
+
+typedef struct {
+  longint start;
+  longint base;
+  longint cycle;
+  gate_entry_t entries[$];
+} gate_seg_t;
+
+gate_seg_t gate_segs[NumLine+1][$];
+int gate_violations;
+longint gate_violation_max_ns;
+int gate_frames_checked;
+int gate_meas_count;
+longint gate_meas_min_ps;
+longint gate_meas_max_ps;
+int gate_meas_errors;
+bit gate_meas_on;
+longint gate_relax_until;
+realtime gate_sample_ps[$];
+longint gate_sample_ns[$];
+realtime gate_check_from_ps;
+realtime gate_step_ps;
+realtime gate_resume_ps;
+
+function automatic longint gate_mod(longint a, longint m);
+  longint r = a % m;
+  return (r < 0) ? r + m : r;
+endfunction
+
+function automatic longint gate_ptp_ns();
+  return longint'(dut.ptp_now[79:32]) * GateNsPerSec + longint'(dut.ptp_now[31:0]);
+endfunction
+
+function automatic longint gate_lead(int port);
+  if (port < NumXg) return GateLeadXgNs;
+  if (port < NumLine) return GateLeadGNs;
+  return 0;
+endfunction
+
+// the schedule of a port at a PTP time, from the lists the test wrote
+function automatic logic [7:0] gate_model(int port, longint t);
+  int s = -1;
+  longint off;
+  longint sum = 0;
+  for (int i = 0; i < gate_segs[port].size(); i++) if (gate_segs[port][i].start <= t) s = i;
+  if (s < 0) return 8'hFF;
+  off = gate_mod(t - gate_segs[port][s].base, gate_segs[port][s].cycle);
+  foreach (gate_segs[port][s].entries[k]) begin
+    sum += gate_segs[port][s].entries[k].interval;
+    if (off < sum || k == gate_segs[port][s].entries.size() - 1)
+      return gate_segs[port][s].entries[k].states;
+  end
+  return 8'hFF;
+endfunction
+
+// PTP time of a simulation time, from samples taken every eight core cycles
+function automatic longint gate_ptp_at(realtime t);
+  int lo = 0;
+  int hi = gate_sample_ps.size() - 1;
+  if (hi < 0 || t < gate_sample_ps[0]) return -1;
+  while (lo < hi) begin
+    int mid = (lo + hi + 1) / 2;
+    if (gate_sample_ps[mid] <= t) lo = mid;
+    else hi = mid - 1;
+  end
+  return gate_sample_ns[lo] + longint'((t - gate_sample_ps[lo]) / 1000.0);
+endfunction
+
+// every frame on a transmit MII against the gate of its class
+function automatic void gate_check_frames();
+  for (int p = 0; p < NumLine; p++) begin
+    foreach (tx_tap[p].frames[i]) begin
+      tb_frame f = tx_tap[p].frames[i];
+      longint t_start;
+      longint t_end;
+      int tclass;
+      if (f.data.size() < 16 || f.t_start < gate_check_from_ps) continue;
+      tclass = (f.data[12] == 8'h81 && f.data[13] == 8'h00) ? int'(f.data[14] >> 5) : 0;
+      gate_frames_checked++;
+      // a frame already on the wire at a step belongs to the old time, and one that starts
+      // while the lists realign finds every gate closed
+      if (gate_step_ps > 0 && f.t_start < gate_step_ps && f.t_end >= gate_step_ps) continue;
+      if (gate_step_ps > 0 && f.t_start >= gate_step_ps && f.t_start < gate_resume_ps) begin
+        gate_violations++;
+        if (gate_violations <= 5)
+          $display("gate: port %0d class %0d frame started while the lists realigned", p, tclass);
+        continue;
+      end
+      t_start = gate_ptp_at(f.t_start);
+      t_end = gate_ptp_at(f.t_end);
+      for (longint t = t_start; t <= t_end; t += 2) begin
+        if (!gate_model(p, t)[tclass]) begin
+          longint depth = 0;
+          for (longint u = t; u <= t_end; u += 2) if (!gate_model(p, u)[tclass]) depth = u - t + 2;
+          gate_violations++;
+          if (depth > gate_violation_max_ns) gate_violation_max_ns = depth;
+          if (gate_violations <= 5)
+            $display("gate: port %0d class %0d frame of %0d bytes on the MII from %0d to %0d ns, closed at %0d",
+                     p, tclass, f.wire_len, t_start, t_end, t);
+          break;
+        end
+      end
+    end
+  end
+endfunction
+
+// gate outputs in the core against the schedule, every core cycle
+task automatic gate_measure();
+  logic [NumLine:0][7:0] prev;
+  prev = dut.u_gate.gate_open;
+  forever begin
+    @(negedge clk_core);
+    if (!gate_meas_on) continue;
+    if (dut.step_announce) begin
+      gate_step_ps = $realtime;
+      gate_resume_ps = gate_step_ps + (GateLookaheadNs + 200) * 1000.0;
+      gate_relax_until = core_cycles + (GateLookaheadNs * 1000 / 1875) + 400;
+    end
+    if (core_cycles % 8 == 0) begin
+      gate_sample_ps.push_back($realtime);
+      gate_sample_ns.push_back(gate_ptp_ns());
+    end
+    for (int p = 0; p <= NumLine; p++) begin
+      logic [7:0] now_open = dut.u_gate.gate_open[p];
+      longint t = gate_ptp_ns() + gate_lead(p);
+      if (core_cycles <= gate_relax_until) begin
+        prev[p] = now_open;
+        continue;
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (now_open[c] != prev[p][c]) begin
+          bit found = 0;
+          for (longint ts = t - 6; ts <= t + 3; ts++) begin
+            if (gate_model(p, ts)[c] != gate_model(p, ts - 1)[c] && gate_model(p, ts)[c] == now_open[c]) begin
+              longint err_ps = (t - ts) * 1000;
+              if (gate_meas_count == 0 || err_ps < gate_meas_min_ps) gate_meas_min_ps = err_ps;
+              if (gate_meas_count == 0 || err_ps > gate_meas_max_ps) gate_meas_max_ps = err_ps;
+              gate_meas_count++;
+              found = 1;
+              break;
+            end
+          end
+          if (!found) begin
+            gate_meas_errors++;
+            if (gate_meas_errors <= 5)
+              $display("gate: port %0d class %0d changed to %0d at %0d ns with no transition near",
+                       p, c, now_open[c], t);
+          end
+        end
+      end
+      prev[p] = now_open;
+    end
+  end
+endtask
+
+// list writes; a list is one segment of the model once its change time is read back
+task automatic gate_write_list(int list, longint base, longint cycle, gate_entry_t entries[$]);
+  entry_t e;
+  foreach (entries[k]) begin
+    e = '0;
+    e[31:0] = 32'(entries[k].interval);
+    e[39:32] = entries[k].states;
+    tbl_write(GateTable, GateSelEntry, (list << 8) | k, e);
+  end
+  e = '0;
+  e[29:0] = 30'(base % GateNsPerSec);
+  e[79:32] = 48'(base / GateNsPerSec);
+  tbl_write(GateTable, GateSelBase, list << 8, e);
+  e = '0;
+  e[31:0] = 32'(cycle);
+  e[72:64] = 9'(entries.size());
+  tbl_write(GateTable, GateSelCycle, list << 8, e);
+endtask
+
+task automatic gate_accept(int list, longint base, longint cycle, gate_entry_t entries[$],
+                           longint request);
+  entry_t status;
+  gate_seg_t seg;
+  longint ct;
+  longint earliest;
+  int polls = 0;
+  do begin
+    tbl_read(GateTable, GateSelSwap, list << 8, status);
+    polls++;
+  end while (!status[81] && polls < 200);
+  ct = longint'(status[79:32]) * GateNsPerSec + longint'(status[29:0]);
+  earliest = request + gate_lead(list < NumLine ? list : NumLine) + GateLookaheadNs;
+  if (!status[81]) sb.fail($sformatf("gate list %0d change time not known", list));
+  else if (base >= earliest + GateQueueNs) begin
+    if (ct != base) sb.fail($sformatf("gate list %0d change time %0d, base %0d", list, ct, base));
+  end else if (ct < earliest || ct >= earliest + GateQueueNs + cycle ||
+               gate_mod(ct - base, cycle) != 0)
+    sb.fail($sformatf("gate list %0d change time %0d, base %0d cycle %0d request %0d", list, ct,
+                      base, cycle, request));
+  if (list > NumLine) return;
+  seg.start = ct;
+  seg.base = base;
+  seg.cycle = cycle;
+  seg.entries = entries;
+  gate_segs[list].push_back(seg);
+endtask
+
+// class 7 alone for open_ns, then every class but 7
+function automatic void gate_two_windows(longint open_ns, longint rest_ns, ref gate_entry_t e[$]);
+  e.delete();
+  e.push_back('{states: 8'h80, interval: open_ns});
+  e.push_back('{states: 8'h7F, interval: rest_ns});
+endfunction
+
+task automatic gate_start(int ports_mask);
+  gate_violations = 0;
+  gate_violation_max_ns = 0;
+  gate_frames_checked = 0;
+  gate_meas_count = 0;
+  gate_meas_errors = 0;
+  gate_relax_until = 0;
+  gate_step_ps = 0;
+  foreach (gate_segs[p]) gate_segs[p].delete();
+  install_taps();
+  learn_stations(1, ports_mask);
+  taps_keep(1);
+  gate_check_from_ps = $realtime;
+  fork
+    gate_measure();
+  join_none
+  gate_meas_on = 1;
+endtask
+
+task automatic gate_send(int src, int dst, int count, int len, int pcp);
+  for (int k = 0; k < count; k++) begin
+    int n = tsn_dpi_gen_directed(src, 0, dst, len, 1, pcp, 1, dpi_buf);
+    send_on(src, from_dpi(n));
+  end
+endtask
+
+task automatic gate_finish(string what);
+  drain(400_000);
+  gate_meas_on = 0;
+  gate_check_frames();
+  final_checks();
+  if (gate_violations > 0)
+    sb.fail($sformatf("%0d frames on the MII of a closed class, up to %0d ns inside", gate_violations,
+                      gate_violation_max_ns));
+  if (gate_meas_errors > 0)
+    sb.fail($sformatf("%0d gate changes away from any scheduled transition", gate_meas_errors));
+  if (gate_meas_count > 0 && (gate_meas_min_ps < -1000 || gate_meas_max_ps >= 1875))
+    sb.fail($sformatf("gate transitions %0d to %0d ps from schedule", gate_meas_min_ps,
+                      gate_meas_max_ps));
+  finish($sformatf(", %s, %0d frames checked at the MII, %0d transitions in the core %0d to %0d ps",
+                   what, gate_frames_checked, gate_meas_count, gate_meas_min_ps, gate_meas_max_ps));
+endtask
+
+// a list on port 1 and port 8 running from a base a little ahead
+task automatic gate_setup_two_ports(longint cycle, longint open_ns);
+  gate_entry_t e[$];
+  longint now = gate_ptp_ns();
+  longint base = (now / cycle + 20) * cycle;
+  gate_two_windows(open_ns, cycle - open_ns, e);
+  for (int i = 0; i < 2; i++) begin
+    int port = (i == 0) ? 1 : NumXg;
+    gate_write_list(port, base, cycle, e);
+    tbl_write(GateTable, GateSelSwap, port << 8, '0);
+    gate_accept(port, base, cycle, e, now);
+  end
+  while (gate_ptp_ns() < base + cycle) wait_ns(1000);
+endtask
+
+// frames of class 7 queued while its gate is closed, and of class 0 around them
+task automatic test_gate_queued();
+  max_cycles = core_cycles + 2_000_000;
+  gate_start('b1_0000_0011);
+  gate_setup_two_ports(40_000, 12_000);
+  fork
+    gate_send(0, 1, 40, 1000, 7);
+    gate_send(0, NumXg, 10, 500, 7);
+    gate_send(0, 1, 30, 300, 0);
+  join
+  gate_finish("frames queued before an open");
+endtask
+
+// one class-7 frame sent to an idle port while its gate is closed
+task automatic test_gate_idle_open();
+  max_cycles = core_cycles + 2_000_000;
+  gate_start('b1_0000_0011);
+  gate_setup_two_ports(20_000, 5_000);
+  for (int k = 0; k < 6; k++) begin
+    gate_send(0, 1, 1, 64 + 100 * k, 7);
+    gate_send(0, NumXg, 1, 64, 7);
+    wait_ns(13_000 + 1_100 * k);
+  end
+  gate_finish("idle port at the open");
+endtask
+
+// swap with the base far in the past, so the change time is the first boundary past the lookahead
+task automatic test_gate_swap_past();
+  gate_entry_t e[$];
+  longint now;
+  max_cycles = core_cycles + 2_000_000;
+  gate_start('b11);
+  gate_two_windows(3_000, 7_000, e);
+  gate_write_list(1, 1_234, 10_000, e);
+  now = gate_ptp_ns();
+  tbl_write(GateTable, GateSelSwap, 1 << 8, '0);
+  gate_accept(1, 1_234, 10_000, e, now);
+  // a base inside the lookahead moves to the next boundary past it
+  gate_write_list(2, 0, 10_000, e);
+  now = gate_ptp_ns();
+  gate_write_list(2, now + GateLookaheadNs / 2, 10_000, e);
+  tbl_write(GateTable, GateSelSwap, 2 << 8, '0);
+  gate_accept(2, now + GateLookaheadNs / 2, 10_000, e, now);
+  fork
+    gate_send(0, 1, 40, 700, 7);
+    gate_send(0, 1, 40, 200, 3);
+  join
+  gate_finish("swaps with past bases");
+endtask
+
+// every port and stream gate list requested back to back
+task automatic test_gate_swap_all();
+  gate_entry_t e[$];
+  longint request[NumLine+1+GateStreamLists];
+  max_cycles = core_cycles + 3_000_000;
+  gate_start((1 << NumLine) - 1);
+  gate_two_windows(4_000, 6_000, e);
+  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_write_list(l, 777, 10_000, e);
+  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) begin
+    request[l] = gate_ptp_ns();
+    tbl_write(GateTable, GateSelSwap, l << 8, '0);
+  end
+  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_accept(l, 777, 10_000, e, request[l]);
+  fork
+    gate_send(0, 1, 30, 600, 7);
+    gate_send(2, 3, 30, 600, 1);
+    gate_send(4, NumXg + 1, 10, 300, 7);
+  join
+  gate_finish("all lists swapping together");
+endtask
+
+// clock steps in mid-window; gates stay closed until the lists have realigned
+task automatic gate_step_test(longint delta);
+  entry_t e;
+  max_cycles = core_cycles + 4_000_000;
+  gate_start('b1_0000_0011);
+  gate_setup_two_ports(50_000, 20_000);
+  fork
+    gate_send(0, 1, 60, 800, 7);
+    gate_send(0, NumXg, 12, 400, 7);
+    begin
+      wait_ns(30_000);
+      e = '0;
+      // a second is beyond the step register, so the clock is set instead
+      if (delta > 400_000_000 || delta < -400_000_000) begin
+        longint target = gate_ptp_ns() + delta + 2_000;
+        e[61:32] = 30'(target % GateNsPerSec);
+        e[111:64] = 48'(target / GateNsPerSec);
+        tbl_write(GateTimeTable, 0, 0, e);
+      end else begin
+        e[31:0] = 32'(delta);
+        tbl_write(GateTimeTable, 1, 0, e);
+      end
+      foreach (gate_segs[p]) if (gate_segs[p].size() > 0) gate_segs[p][0].start = -(64'sd1 <<< 62);
+    end
+  join
+  gate_finish($sformatf("step of %0d ns", delta));
+endtask
+
+task automatic test_gate_step_30us();
+  gate_step_test(30_000);
+endtask
+
+task automatic test_gate_step_back_30us();
+  gate_step_test(-30_000);
+endtask
+
+task automatic test_gate_step_1s();
+  gate_step_test(GateNsPerSec);
+endtask
+
+task automatic test_gate_step_back_1s();
+  gate_step_test(-GateNsPerSec);
+endtask
+
 task automatic run_gate_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
+    "gate_queued": test_gate_queued();
+    "gate_idle_open": test_gate_idle_open();
+    "gate_swap_past": test_gate_swap_past();
+    "gate_swap_all": test_gate_swap_all();
+    "gate_step_30us": test_gate_step_30us();
+    "gate_step_back_30us": test_gate_step_back_30us();
+    "gate_step_1s": test_gate_step_1s();
+    "gate_step_back_1s": test_gate_step_back_1s();
     default: handled = 1'b0;
   endcase
 endtask

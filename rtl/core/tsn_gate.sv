@@ -368,12 +368,14 @@ module tsn_gate
   logic req_pending;
   logic req_running;
   logic req_realigning;
+  logic req_change_valid;
 
   assign req_admin = admin_q[req_list];
   assign req_oper = oper_param[req_list];
   assign req_pending = view_a[req_list].pending;
   assign req_running = view_a[req_list].running;
   assign req_realigning = view_a[req_list].realigning;
+  assign req_change_valid = view_a[req_list].change_valid;
   assign param_write_ok = req_list_ok && !req_pending && !init_busy;
   assign base_write_ok = req_wdata_q[31:0] < NsPerSec;
   assign cycle_write_ok = req_wdata_q[31:0] >= MinIntervalNs &&
@@ -486,7 +488,7 @@ module tsn_gate
                 4'd0,
                 req_realigning,
                 req_running,
-                1'b0,
+                req_change_valid,
                 req_pending,
                 change_time[req_list].sec,
                 2'b00,

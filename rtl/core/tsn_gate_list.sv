@@ -531,6 +531,7 @@ module tsn_gate_list
     view.running = running_q;
     view.realigning = running_q && ra_q != RaIdle;
     view.pending = pending_q;
+    view.change_valid = ct_valid_q;
     view.next_valid = ct_event || cyc_event;
     view.next_known = next_known;
     view.next_time = next_time;

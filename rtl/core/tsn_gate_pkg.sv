@@ -114,6 +114,7 @@ package tsn_gate_pkg;
     logic running;
     logic realigning;
     logic pending;
+    logic change_valid;
     // next list event and the states after it
     logic next_valid;
     logic next_known;

@@ -1,0 +1,651 @@
+module tb_gate;
+
+  import tsn_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int NumPorts = num_ports(Cfg);
+  localparam int NumStream = 64;
+  localparam int NumLists = NumPorts + NumStream;
+  localparam int PortEntries = 256;
+  localparam int StreamEntries = 32;
+  localparam longint NsPerSec = 1_000_000_000;
+
+  // figures from the specification
+  localparam longint LookaheadNs = 16_384;
+  localparam longint LeadXgNs = 13;
+  localparam longint LeadGNs = 16;
+  localparam longint MinIntervalNs = 64;
+
+  // clock of the testbench time unit, 1.875 ns a cycle
+  localparam int IncrNs = 1;
+  localparam logic [31:0] IncrFrac = 32'hE000_0000;
+  localparam longint IncrPs = 1875;
+
+  // a change time is computed at most this long after its request (77 lists queued, 90 cycles
+  // each, plus a realignment of every list ahead of them)
+  localparam longint QueueNs = 2 * NumLists * 100 * 2;
+  localparam longint WatchdogCycles = 3_000_000;
+
+  localparam logic [3:0] SelAdminEntry = 4'd0;
+  localparam logic [3:0] SelOperEntry = 4'd1;
+  localparam logic [3:0] SelAdminBase = 4'd2;
+  localparam logic [3:0] SelAdminCycle = 4'd3;
+  localparam logic [3:0] SelSwap = 4'd4;
+
+  typedef struct {
+    logic [7:0] states;
+    logic [1:0] op;
+    logic [3:0] ipv;
+    longint interval;
+  } entry_t;
+
+  typedef struct {
+    longint start;
+    longint base;
+    longint cycle;
+    longint ext;
+    entry_t entries[$];
+  } segment_t;
+
+  typedef struct {
+    logic [7:0] open;
+    logic [3:0] ipv;
+  } state_t;
+
+  logic clk;
+  logic rst_n;
+  csr_cfg_t csr_cfg;
+  logic [PtpW-1:0] ptp_now;
+  logic step_announce;
+  logic [NumPorts-1:0][7:0] gate_open;
+  logic [NumPorts-1:0][7:0] gate_next;
+  logic [NumPorts-1:0] gate_hold;
+  logic [NumPorts-1:0][7:0][15:0] gate_left;
+  logic [NumPorts-1:0][7:0][15:0] gate_until_open;
+  logic [NumStream-1:0] stream_gate_open;
+  logic [NumStream-1:0][3:0] stream_gate_ipv;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+  fault_t fault;
+  logic init_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  tsn_gate #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_cfg         (csr_cfg),
+      .ptp_now         (ptp_now),
+      .step_announce   (step_announce),
+      .gate_open       (gate_open),
+      .gate_next       (gate_next),
+      .gate_hold       (gate_hold),
+      .gate_left       (gate_left),
+      .gate_until_open (gate_until_open),
+      .stream_gate_open(stream_gate_open),
+      .stream_gate_ipv (stream_gate_ipv),
+      .tbl_req         (tbl_req),
+      .tbl_rsp         (tbl_rsp),
+      .fault           (fault),
+      .init_done       (init_done)
+  );
+
+  // testbench clock: 64-bit nanoseconds and a 32-bit fraction
+  longint now_ns;
+  logic [31:0] now_frac;
+  longint cycle_count;
+  logic [NumLists-1:0] flip_value;
+
+  function automatic logic [PtpW-1:0] ptp_of(input longint t);
+    logic [47:0] sec;
+    logic [31:0] ns;
+    sec = 48'(t / NsPerSec);
+    ns  = 32'(t % NsPerSec);
+    return {sec, ns};
+  endfunction
+
+  function automatic longint lead_of(input int list);
+    if (list < Cfg.num_xg) return LeadXgNs;
+    if (list < Cfg.num_xg + Cfg.num_g) return LeadGNs;
+    return 0;
+  endfunction
+
+  function automatic longint floor_mod(input longint a, input longint m);
+    longint r;
+    r = a % m;
+    return (r < 0) ? r + m : r;
+  endfunction
+
+  class gate_test;
+    segment_t segs[NumLists][$];
+    // the checker allows closed gates up to this cycle after a step
+    longint relax_until;
+    int errors;
+    int checks;
+    int transitions;
+    longint err_min_ps;
+    longint err_max_ps;
+    bit check_on;
+    int fault_count;
+    fault_t last_fault;
+
+    function new();
+      errors = 0;
+      checks = 0;
+      transitions = 0;
+      err_min_ps = 0;
+      err_max_ps = 0;
+      relax_until = 0;
+      check_on = 1'b0;
+      fault_count = 0;
+    endfunction
+
+    // schedule model
+    function automatic state_t state_at(input int list, input longint t);
+      state_t st;
+      int s;
+      longint off;
+      longint cum;
+      longint t_eval;
+      longint next_start;
+      st.open = 8'hff;
+      st.ipv  = '0;
+      s = -1;
+      for (int i = 0; i < segs[list].size(); i++) begin
+        if (segs[list][i].start <= t) s = i;
+      end
+      if (s < 0) return st;
+      t_eval = t;
+      // a boundary of the old cycle within the extension of the change time is skipped
+      if (s + 1 < segs[list].size()) begin
+        next_start = segs[list][s+1].start;
+        if (segs[list][s].ext > 0) begin
+          longint b;
+          b = next_start - floor_mod(next_start - segs[list][s].base, segs[list][s].cycle);
+          if (b == next_start) b -= segs[list][s].cycle;
+          if (next_start - b < segs[list][s].ext && b > segs[list][s].start && t >= b) begin
+            t_eval = b - 1;
+          end
+        end
+      end
+      off = floor_mod(t_eval - segs[list][s].base, segs[list][s].cycle);
+      cum = 0;
+      foreach (segs[list][s].entries[k]) begin
+        cum += segs[list][s].entries[k].interval;
+        if (off < cum || k == segs[list][s].entries.size() - 1) begin
+          st.open = segs[list][s].entries[k].states;
+          st.ipv  = segs[list][s].entries[k].ipv;
+          break;
+        end
+      end
+      return st;
+    endfunction
+
+    function automatic logic [7:0] dut_open(input int list);
+      if (list < NumPorts) return gate_open[list];
+      return {7'd0, stream_gate_open[list-NumPorts]};
+    endfunction
+
+    function automatic logic [7:0] model_open(input int list, input longint t);
+      state_t st;
+      st = state_at(list, t);
+      return (list < NumPorts) ? st.open : {7'd0, st.open[0]};
+    endfunction
+
+    // checker, run at every falling edge against the time the design sampled last
+    task automatic check_cycle(input logic [NumLists-1:0][7:0] prev_open);
+      for (int l = 0; l < NumLists; l++) begin
+        longint t;
+        logic [7:0] lo;
+        logic [7:0] hi;
+        logic [7:0] got;
+        logic [7:0] must;
+        t = now_ns + lead_of(l);
+        lo = model_open(l, t - 2);
+        hi = model_open(l, t + 1);
+        got = dut_open(l);
+        must = ~(lo ^ hi);
+        checks++;
+        if (cycle_count <= relax_until) begin
+          if ((got & ~(lo | hi)) != '0) begin
+            errors++;
+            if (errors < 20) begin
+              $display("ERROR list %0d open %h while realigning, schedule %h at %0d ns", l, got,
+                       hi, t);
+            end
+          end
+        end else if (((got ^ hi) & must) != '0) begin
+          errors++;
+          if (errors < 20) begin
+            $display("ERROR list %0d open %h expected %h at %0d ns (cycle %0d)", l, got, hi, t,
+                     cycle_count);
+          end
+        end
+        if (l >= NumPorts && cycle_count > relax_until && got[0] &&
+            stream_gate_ipv[l-NumPorts] != state_at(l, t).ipv &&
+            state_at(l, t - 2).ipv == state_at(l, t + 1).ipv) begin
+          errors++;
+          if (errors < 20) begin
+            $display("ERROR stream gate %0d ipv %h expected %h", l - NumPorts,
+                     stream_gate_ipv[l-NumPorts], state_at(l, t).ipv);
+          end
+        end
+        // transition error against the scheduled time, from the model
+        if (got != prev_open[l] && cycle_count > relax_until) begin
+          for (int c = 0; c < 8; c++) begin
+            if (got[c] != prev_open[l][c]) begin
+              for (longint ts = t - 6; ts <= t + 3; ts++) begin
+                if (model_open(l, ts)[c] != model_open(l, ts - 1)[c]) begin
+                  longint err_ps;
+                  err_ps = (t - ts) * 1000 + longint'(now_frac >> 22) * 1000 / 1024;
+                  transitions++;
+                  if (transitions == 1 || err_ps < err_min_ps) err_min_ps = err_ps;
+                  if (transitions == 1 || err_ps > err_max_ps) err_max_ps = err_ps;
+                  break;
+                end
+              end
+            end
+          end
+        end
+      end
+    endtask
+
+    // table access
+    task automatic table_access(input logic write, input logic [3:0] sel, input logic [15:0] index,
+                                input logic [127:0] wdata, output logic error,
+                                output logic [127:0] rdata);
+      @(negedge clk);
+      tbl_req.valid = 1'b1;
+      tbl_req.write = write;
+      tbl_req.table_sel = sel;
+      tbl_req.index = index;
+      tbl_req.wdata = wdata;
+      @(negedge clk);
+      tbl_req.valid = 1'b0;
+      while (!tbl_rsp.valid) @(negedge clk);
+      error = tbl_rsp.error;
+      rdata = tbl_rsp.rdata;
+    endtask
+
+    task automatic write_ok(input logic [3:0] sel, input logic [15:0] index,
+                            input logic [127:0] wdata);
+      logic error;
+      logic [127:0] rdata;
+      table_access(1'b1, sel, index, wdata, error, rdata);
+      if (error) begin
+        errors++;
+        $display("ERROR table write sel %0d index %h refused", sel, index);
+      end
+    endtask
+
+    task automatic write_refused(input logic [3:0] sel, input logic [15:0] index,
+                                 input logic [127:0] wdata);
+      logic error;
+      logic [127:0] rdata;
+      table_access(1'b1, sel, index, wdata, error, rdata);
+      if (!error) begin
+        errors++;
+        $display("ERROR table write sel %0d index %h accepted", sel, index);
+      end
+    endtask
+
+    task automatic read_word(input logic [3:0] sel, input logic [15:0] index,
+                             output logic [127:0] rdata);
+      logic error;
+      table_access(1'b0, sel, index, '0, error, rdata);
+      if (error) begin
+        errors++;
+        $display("ERROR table read sel %0d index %h refused", sel, index);
+      end
+    endtask
+
+    // admin list, parameters and swap request; returns the change time read back
+    task automatic load_admin(input int list, input segment_t seg);
+      for (int k = 0; k < seg.entries.size(); k++) begin
+        write_ok(SelAdminEntry, 16'({7'(list), 8'(k)}),
+                 128'({seg.entries[k].ipv, seg.entries[k].op, seg.entries[k].states,
+                       32'(seg.entries[k].interval)}));
+      end
+      write_ok(SelAdminBase, 16'({7'(list), 8'd0}), 128'(ptp_of(seg.base)));
+      write_ok(SelAdminCycle, 16'({7'(list), 8'd0}),
+               128'({9'(seg.entries.size()), 32'(seg.ext), 32'(seg.cycle)}));
+    endtask
+
+    task automatic request_swap(input int list);
+      write_ok(SelSwap, 16'({7'(list), 8'd0}), '0);
+    endtask
+
+    // reads the change time once it is known and checks it against the base and the lookahead
+    task automatic accept_change(input int list, input segment_t seg, input longint request_ns);
+      logic [127:0] status;
+      longint ct;
+      longint earliest;
+      int polls;
+      polls = 0;
+      do begin
+        read_word(SelSwap, 16'({7'(list), 8'd0}), status);
+        polls++;
+      end while (!status[81] && status[80] && polls < 1000);
+      if (!status[80] || !status[81]) begin
+        errors++;
+        $display("ERROR list %0d change time not pending or not valid (%h)", list, status[83:80]);
+        return;
+      end
+      ct = longint'(status[79:32]) * NsPerSec + longint'(status[29:0]);
+      earliest = request_ns + lead_of(list) + LookaheadNs;
+      if (seg.base >= earliest + QueueNs) begin
+        if (ct != seg.base) begin
+          errors++;
+          $display("ERROR list %0d change time %0d, base %0d is far enough ahead", list, ct,
+                   seg.base);
+        end
+      end else if (ct < earliest || ct >= earliest + QueueNs + seg.cycle ||
+                   floor_mod(ct - seg.base, seg.cycle) != 0) begin
+        errors++;
+        $display("ERROR list %0d change time %0d, base %0d cycle %0d request %0d", list, ct,
+                 seg.base, seg.cycle, request_ns);
+      end
+      seg.start = ct;
+      segs[list].push_back(seg);
+    endtask
+
+    function automatic segment_t make_list(input longint base, input longint cycle,
+                                           input longint ext, input int count,
+                                           input longint interval, input int seed);
+      segment_t seg;
+      seg.start = 0;
+      seg.base  = base;
+      seg.cycle = cycle;
+      seg.ext   = ext;
+      for (int k = 0; k < count; k++) begin
+        entry_t e;
+        e.states = 8'((seed * 37 + k * 91 + 5) ^ (k << 3));
+        if (k == 0) e.states = 8'h80 | e.states;
+        e.op = (k == 0) ? 2'd2 : 2'd0;
+        e.ipv = 4'(8 | ((seed + k) & 7));
+        e.interval = interval + longint'((seed * 13 + k * 7) % 5) * 8;
+        seg.entries.push_back(e);
+      end
+      return seg;
+    endfunction
+
+    task automatic settle(input int cycles);
+      repeat (cycles) @(negedge clk);
+    endtask
+
+    // a step of the clock as the time unit announces it; the operational list of each list stays
+    // in force whatever the new time, and pending changes are taken again later
+    task automatic step_clock(input longint delta);
+      @(negedge clk);
+      for (int l = 0; l < NumLists; l++) begin
+        int s;
+        s = -1;
+        for (int i = 0; i < segs[l].size(); i++) begin
+          if (segs[l][i].start <= now_ns + lead_of(l)) s = i;
+        end
+        for (int i = 0; i < s; i++) void'(segs[l].pop_front());
+        if (s >= 0) segs[l][0].start = -(64'sd1 <<< 62);
+      end
+      now_ns += delta;
+      step_announce = 1'b1;
+      relax_until = cycle_count + (LookaheadNs * 1000 / IncrPs) + 64;
+      @(negedge clk);
+      step_announce = 1'b0;
+    endtask
+
+    // every running list's pending change time is read again after a step
+    task automatic reaccept_pending(input int list, input longint step_ns);
+      segment_t seg;
+      seg = segs[list][$];
+      void'(segs[list].pop_back());
+      accept_change(list, seg, step_ns);
+    endtask
+
+    // tests
+    task automatic test_future_base();
+      segment_t seg;
+      longint t;
+      $display("test future base");
+      t = now_ns + 200_000;
+      seg = make_list(t, 10_000, 0, 4, 2_000, 1);
+      load_admin(0, seg);
+      request_swap(0);
+      accept_change(0, seg, now_ns);
+      seg = make_list(now_ns + 300_000, 3_000, 0, 3, 640, 2);
+      load_admin(NumPorts + 5, seg);
+      request_swap(NumPorts + 5);
+      accept_change(NumPorts + 5, seg, now_ns);
+      // writes to a pending list are refused
+      write_refused(SelAdminBase, 16'({7'd0, 8'd0}), '0);
+      write_refused(SelAdminEntry, 16'({7'd0, 8'd1}), 128'(64'd1000));
+      settle(200_000);
+    endtask
+
+    task automatic test_past_base();
+      segment_t seg;
+      longint request;
+      $display("test past base");
+      seg = make_list(5 * NsPerSec + 123, 7_777, 0, 5, 1_000, 3);
+      request = now_ns;
+      load_admin(1, seg);
+      request = now_ns;
+      request_swap(1);
+      accept_change(1, seg, request);
+      settle(40_000);
+    endtask
+
+    task automatic test_inside_lookahead();
+      segment_t seg;
+      longint request;
+      $display("test base inside the lookahead");
+      seg = make_list(0, 9_000, 0, 3, 2_000, 4);
+      load_admin(8, seg);
+      seg.base = now_ns + LookaheadNs / 2;
+      write_ok(SelAdminBase, 16'({7'd8, 8'd0}), 128'(ptp_of(seg.base)));
+      request = now_ns;
+      request_swap(8);
+      accept_change(8, seg, request);
+      settle(40_000);
+    endtask
+
+    task automatic test_extension();
+      segment_t seg;
+      longint base;
+      $display("test cycle time extension");
+      // port 2 runs a 10 us cycle, then changes 3 us past a boundary with a 5 us extension;
+      // port 3 does the same with a 2 us extension and is truncated instead
+      base = (now_ns / 10_000 + 30) * 10_000;
+      for (int p = 2; p <= 3; p++) begin
+        seg = make_list(base, 10_000, (p == 2) ? 5_000 : 2_000, 4, 2_000, p);
+        load_admin(p, seg);
+        request_swap(p);
+        accept_change(p, seg, now_ns);
+      end
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 100);
+      for (int p = 2; p <= 3; p++) begin
+        seg = make_list(base + 200_000 + 3_000, 6_000, 0, 3, 1_500, p + 10);
+        load_admin(p, seg);
+        request_swap(p);
+        accept_change(p, seg, now_ns);
+      end
+      settle(int'(250_000 * 1000 / IncrPs));
+    endtask
+
+    task automatic test_step(input longint delta, input bit use_long_list);
+      segment_t seg;
+      logic [NumLists-1:0] pending;
+      logic [127:0] status;
+      longint base;
+      longint step_ns;
+      $display("test step %0d ns", delta);
+      base = (now_ns / 10_000 + 20) * 10_000;
+      if (use_long_list) begin
+        // 200 entries, so the walk after the step is long
+        seg = make_list(base, 200 * 80, 0, 200, 64, 9);
+        load_admin(4, seg);
+        request_swap(4);
+        accept_change(4, seg, now_ns);
+      end
+      seg = make_list(base, 50_000, 0, 4, 12_000, 7);
+      load_admin(5, seg);
+      request_swap(5);
+      accept_change(5, seg, now_ns);
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 20_000);
+      // a list with a swap pending across the step
+      seg = make_list(now_ns - 10_000_000, 20_000, 0, 2, 9_000, 8);
+      load_admin(6, seg);
+      request_swap(6);
+      accept_change(6, seg, now_ns);
+      step_clock(delta);
+      step_ns = now_ns;
+      for (int l = 0; l < NumLists; l++) begin
+        read_word(SelSwap, 16'({7'(l), 8'd0}), status);
+        pending[l] = status[80];
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        if (pending[l]) reaccept_pending(l, step_ns);
+      end
+      settle(int'(2 * LookaheadNs * 1000 / IncrPs) + 30_000);
+    endtask
+
+    task automatic test_all_lists();
+      segment_t seg[NumLists];
+      longint request[NumLists];
+      $display("test all lists swapping together");
+      for (int l = 0; l < NumLists; l++) begin
+        int count;
+        count = (l < NumPorts) ? 3 + l % 4 : 2 + l % 3;
+        seg[l] = make_list(NsPerSec * 3 + l * 1_111, 8_000 + l * 64, 0, count, 1_200, l);
+        load_admin(l, seg[l]);
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        request[l] = now_ns;
+        request_swap(l);
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        accept_change(l, seg[l], request[l]);
+      end
+      settle(60_000);
+    endtask
+
+    task automatic test_comparator();
+      int faults_before;
+      $display("test comparator");
+      faults_before = fault_count;
+      settle(100);
+      flip_value = ~dut.bank_b;
+      force dut.bank_b = flip_value;
+      settle(20);
+      release dut.bank_b;
+      settle(20);
+      if (fault_count == faults_before || last_fault.fault_class != FaultTiming ||
+          last_fault.unit != UnitGate) begin
+        errors++;
+        $display("ERROR comparator raised no timing fault (%0d faults)", fault_count - faults_before);
+      end
+    endtask
+
+    task automatic test_oper_readback();
+      logic [127:0] word;
+      $display("test operational list readback");
+      read_word(SelOperEntry, 16'({7'd1, 8'd2}), word);
+      if (word[31:0] != 32'(segs[1][$].entries[2].interval) ||
+          word[39:32] != segs[1][$].entries[2].states) begin
+        errors++;
+        $display("ERROR operational entry read back %h", word[45:0]);
+      end
+    endtask
+  endclass
+
+  gate_test test;
+  logic [NumLists-1:0][7:0] prev_open;
+
+  // time and checks
+  initial begin
+    now_ns = 64'd1_700_000_000 * NsPerSec + 1_234;
+    now_frac = '0;
+    cycle_count = 0;
+    ptp_now = ptp_of(now_ns);
+    step_announce = 1'b0;
+    prev_open = '1;
+    forever begin
+      @(negedge clk);
+      cycle_count++;
+      if (test != null && test.check_on) begin
+        test.check_cycle(prev_open);
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        prev_open[l] = (l < NumPorts) ? gate_open[l] : {7'd0, stream_gate_open[l-NumPorts]};
+      end
+      if (33'(now_frac) + 33'(IncrFrac) > 33'hFFFF_FFFF) now_ns += 1;
+      now_frac += IncrFrac;
+      now_ns += IncrNs;
+      ptp_now = ptp_of(now_ns);
+      if (cycle_count > WatchdogCycles) begin
+        $display("FAIL  watchdog");
+        $finish;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fault.valid && test != null) begin
+      test.fault_count++;
+      test.last_fault = fault;
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    tbl_req = '0;
+    csr_cfg = '0;
+    csr_cfg.time_incr_ns = 8'(IncrNs);
+    csr_cfg.time_incr_frac = IncrFrac;
+    test = new();
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+    repeat (10) @(negedge clk);
+    test.check_on = 1'b1;
+
+    test.test_future_base();
+    test.test_past_base();
+    test.test_inside_lookahead();
+    test.test_oper_readback();
+    test.test_extension();
+    test.test_step(30_000, 1'b1);
+    test.test_step(-30_000, 1'b0);
+    test.test_step(NsPerSec, 1'b0);
+    test.test_step(-NsPerSec, 1'b0);
+    test.test_all_lists();
+    test.test_step(-30_000, 1'b0);
+    if (test.fault_count != 0) begin
+      test.errors++;
+      $display("ERROR %0d faults before the comparator test", test.fault_count);
+    end
+    test.test_comparator();
+
+    $display("checks %0d, transitions measured %0d, error %0d ps to %0d ps", test.checks,
+             test.transitions, test.err_min_ps, test.err_max_ps);
+    if (test.transitions < 1000) begin
+      test.errors++;
+      $display("ERROR too few transitions measured");
+    end
+    if (test.err_min_ps < -1000 || test.err_max_ps >= IncrPs) begin
+      test.errors++;
+      $display("ERROR transition error outside one core cycle");
+    end
+    if (test.errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL  %0d errors", test.errors);
+    end
+    $finish;
+  end
+
+endmodule
