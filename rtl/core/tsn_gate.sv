@@ -299,7 +299,8 @@ module tsn_gate
   logic tbl_read_go;
   logic entry_write;
   logic [ListW-1:0] read_list_q;
-  logic [AddrW-1:0] read_addr_q;
+  logic read_bank_q;
+  logic [7:0] read_entry_q;
 
   assign init_busy = !init_addr_q[AddrW];
   assign init_done = !init_busy;
@@ -332,7 +333,8 @@ module tsn_gate
     end
 
     assign re = rd_req_a[l] || (tbl_read_go && read_list_q == ListW'(l));
-    assign raddr = rd_req_a[l] ? RamAddrW'(rd_addr_a[l]) : RamAddrW'(read_addr_q);
+    assign raddr = rd_req_a[l] ? RamAddrW'(rd_addr_a[l]) :
+        {read_bank_q, read_entry_q[RamAddrW-2:0]};
 
     tsn_ram_1r1w #(
         .Depth(2 * Entries),
@@ -397,13 +399,14 @@ module tsn_gate
       for (int l = 0; l < NumLists; l++) begin
         admin_q[l] <= '0;
       end
-      init_addr_q <= '0;
-      tbl_state_q <= TblIdle;
-      read_list_q <= '0;
-      read_addr_q <= '0;
-      rsp_valid_q <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
+      init_addr_q  <= '0;
+      tbl_state_q  <= TblIdle;
+      read_list_q  <= '0;
+      read_bank_q  <= 1'b0;
+      read_entry_q <= '0;
+      rsp_valid_q  <= 1'b0;
+      rsp_error_q  <= 1'b0;
+      rsp_rdata_q  <= '0;
     end else begin
       rsp_valid_q <= 1'b0;
       if (init_busy) begin
@@ -442,10 +445,11 @@ module tsn_gate
               rsp_error_q <= !entry_write;
             end else if (req_list_ok && req_entry_ok && !init_busy) begin
               // the answer comes from the ram once the lists leave it a read slot
-              rsp_valid_q <= 1'b0;
-              read_list_q <= req_list;
-              read_addr_q <= {(req_sel_q == SelOperEntry) ~^ bank_a[req_list], req_entry};
-              tbl_state_q <= TblSlot;
+              rsp_valid_q  <= 1'b0;
+              read_list_q  <= req_list;
+              read_bank_q  <= (req_sel_q == SelOperEntry) ~^ bank_a[req_list];
+              read_entry_q <= req_entry;
+              tbl_state_q  <= TblSlot;
             end
           end
 

@@ -86,7 +86,6 @@ module tsn_gate_list
   // realignment
   realign_e ra_q;
   logic realign_req_q;
-  gtime_t resume_q;
   logic [IntervalW-1:0] ra_offset_q;
   logic [IntervalW-1:0] ra_cyc_off_q;
   logic [IntervalW-1:0] ra_cur_off_q;
@@ -212,7 +211,7 @@ module tsn_gate_list
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear_ra),
-      .time_in(resume_q),
+      .time_in(resume_time),
       .offset (ra_cyc_off_q),
       .sum    (ra_cyc_end),
       .ready  (ra_cyc_ready)
@@ -222,7 +221,7 @@ module tsn_gate_list
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear_ra),
-      .time_in(resume_q),
+      .time_in(resume_time),
       .offset (ra_cur_off_q),
       .sum    (ra_cur_end),
       .ready  (ra_cur_ready)
@@ -325,7 +324,6 @@ module tsn_gate_list
       errors_q           <= '0;
       ra_q               <= RaIdle;
       realign_req_q      <= 1'b0;
-      resume_q           <= '0;
       ra_offset_q        <= '0;
       ra_cyc_off_q       <= '0;
       ra_cur_off_q       <= '0;
@@ -420,7 +418,6 @@ module tsn_gate_list
         if (running_q) begin
           ra_q          <= RaArith;
           realign_req_q <= 1'b1;
-          resume_q      <= resume_time;
           next_valid_q  <= 1'b0;
           want_next_q   <= 1'b0;
         end
@@ -476,7 +473,7 @@ module tsn_gate_list
           end
 
           RaResume: begin
-            if (time_ge(now, resume_q)) begin
+            if (time_ge(now, resume_time)) begin
               ra_q <= RaIdle;
             end
           end

@@ -576,16 +576,17 @@ module tb_gate;
     forever begin
       @(negedge clk);
       cycle_count++;
+      // the time advances first, because the time unit's output changes at the rising edge
+      if (33'(now_frac) + 33'(IncrFrac) > 33'hFFFF_FFFF) now_ns += 1;
+      now_frac += IncrFrac;
+      now_ns += IncrNs;
+      ptp_now = ptp_of(now_ns);
       if (test != null && test.check_on) begin
         test.check_cycle(prev_open);
       end
       for (int l = 0; l < NumLists; l++) begin
         prev_open[l] = (l < NumPorts) ? gate_open[l] : {7'd0, stream_gate_open[l-NumPorts]};
       end
-      if (33'(now_frac) + 33'(IncrFrac) > 33'hFFFF_FFFF) now_ns += 1;
-      now_frac += IncrFrac;
-      now_ns += IncrNs;
-      ptp_now = ptp_of(now_ns);
       if (cycle_count > WatchdogCycles) begin
         $display("FAIL  watchdog");
         $finish;
