@@ -158,7 +158,9 @@ its own four-cycle pipeline from the programmed clock increment.
 
 An output of a list changes in the first core cycle whose PTP time plus the lead is at or past the
 scheduled time of the transition. The difference between the PTP time plus lead in that cycle and
-the scheduled time lies between -1 ns and one core cycle.
+the scheduled time must lie between -1 ns and one core cycle. The unit testbench (``make
+unit-gate``) checks this for every transition of every list against a schedule it computes
+itself, and the top-level gate tests check it at ``u_gate`` in the core.
 
 Two list events must be at least 64 ns apart, which the interval and cycle limits above ensure
 inside one list. A cycle boundary or a change time that cuts an entry short is applied on time
@@ -235,18 +237,3 @@ writes every RAM word with good check bits (512 cycles) and refuses table reques
 
 The admin base time, cycle time, extension and length are held in flip-flops without SECDED, and
 so are the operational copies inside each engine copy (the comparator covers the latter).
-
-Results
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - transition time against schedule, in the core
-     - within one core cycle
-     - see below
-     - ``unit-gate``
