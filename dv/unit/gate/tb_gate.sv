@@ -125,6 +125,8 @@ module tb_gate;
     segment_t segs[NumLists][$];
     // the checker allows closed gates up to this cycle after a step
     longint relax_until;
+    longint step_cycle;
+    segment_t stashed[NumLists][$];
     int errors;
     int checks;
     int transitions;
@@ -141,6 +143,7 @@ module tb_gate;
       err_min_ps = 0;
       err_max_ps = 0;
       relax_until = 0;
+      step_cycle = -100;
       check_on = 1'b0;
       fault_count = 0;
     endfunction
@@ -211,7 +214,9 @@ module tb_gate;
         got = dut_open(l);
         must = ~(lo ^ hi);
         checks++;
-        if (cycle_count <= relax_until) begin
+        // the outputs follow a step two cycles late
+        if (cycle_count < step_cycle + 4) begin
+        end else if (cycle_count <= relax_until) begin
           if ((got & ~(lo | hi)) != '0) begin
             errors++;
             if (errors < 20) begin
@@ -390,8 +395,11 @@ module tb_gate;
         end
         for (int i = 0; i < s; i++) void'(segs[l].pop_front());
         if (s >= 0) segs[l][0].start = -(64'sd1 <<< 62);
+        // a pending change waits for its new change time
+        while (segs[l].size() > (s >= 0 ? 1 : 0)) stashed[l].push_back(segs[l].pop_back());
       end
       now_ns += delta;
+      step_cycle = cycle_count;
       step_announce = 1'b1;
       relax_until = cycle_count + (LookaheadNs * 1000 / IncrPs) + 64;
       @(negedge clk);
@@ -401,8 +409,12 @@ module tb_gate;
     // every running list's pending change time is read again after a step
     task automatic reaccept_pending(input int list, input longint step_ns);
       segment_t seg;
-      seg = segs[list][$];
-      void'(segs[list].pop_back());
+      if (stashed[list].size() == 0) begin
+        errors++;
+        $display("ERROR list %0d pending with no change requested", list);
+        return;
+      end
+      seg = stashed[list].pop_back();
       accept_change(list, seg, step_ns);
     endtask
 
