@@ -509,7 +509,7 @@ module tb_gate;
       accept_change(5, seg, now_ns);
       settle(int'((base - now_ns) * 1000 / IncrPs) + 20_000);
       // a list with a swap pending across the step
-      seg = make_list(now_ns - 10_000_000, 20_000, 0, 2, 9_000, 8);
+      seg = make_list(now_ns - 3 * NsPerSec, 20_000, 0, 2, 9_000, 8);
       load_admin(6, seg);
       request_swap(6);
       accept_change(6, seg, now_ns);
