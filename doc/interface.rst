@@ -504,4 +504,7 @@ Ordering where requests meet
 .. include:: frer.rst
 .. include:: registers.rst
 .. include:: tables.rst
+.. include:: psfp.rst
+.. include:: safety.rst
+.. include:: egress.rst
 .. include:: gates.rst

@@ -1,7 +1,8 @@
 module tsn_fwd #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     parameter type req_t = tsn_pkg::tbl_req_t,
-    parameter type rsp_t = tsn_pkg::tbl_rsp_t
+    parameter type rsp_t = tsn_pkg::tbl_rsp_t,
+    localparam int unsigned NumStreams = 1 << tsn_pkg::StreamW
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -23,10 +24,22 @@ module tsn_fwd #(
     // verilator lint_on UNUSEDSIGNAL
     input logic              [tsn_pkg::MaxPorts-1:0] port_up,
 
+    // replication list of the stream, answered by the FRER unit two cycles after the read
+    output logic                         repl_re,
+    output logic [ tsn_pkg::StreamW-1:0] repl_stream,
+    input  logic [tsn_pkg::MaxPorts-1:0] repl_ports,
+
     input  req_t            tbl_req,
     output rsp_t            tbl_rsp,
     output tsn_pkg::fault_t fault,
-    output logic            init_done
+    output logic            init_done,
+
+    // fail-safe forwarding and scrubbing, from the safety unit
+    input  logic                                 fail_safe,
+    input  logic                [NumStreams-1:0] fail_safe_mark,
+    output logic                                 fail_safe_drop,
+    input  tsn_pkg::scrub_req_t                  scrub_req,
+    output tsn_pkg::scrub_rsp_t                  scrub_rsp
 );
 
   import tsn_pkg::num_ports;
@@ -86,6 +99,9 @@ module tsn_fwd #(
     logic direct;
     logic [PortW-1:0] port;
     logic [MaxPorts-1:0] host_mask;
+    logic stream_valid;
+    logic [tsn_pkg::StreamW-1:0] stream;
+    logic blocked;
     logic [MacW-1:0] dmac;
     logic [MacW-1:0] smac;
     logic has_tag;
@@ -104,6 +120,8 @@ module tsn_fwd #(
     logic filtered;
     dest_e dest;
     logic [MaxPorts-1:0] dest_port;
+    logic repl_read;
+    logic [MaxPorts-1:0] repl;
   } ctx_t;
 
   typedef struct packed {
@@ -233,11 +251,25 @@ module tsn_fwd #(
     captured.port = in_desc.in_port;
     captured.direct = in_desc.in_port == PortW'(host_port(Cfg)) && in_desc.host_mask != '0;
     captured.host_mask = in_desc.host_mask;
+    captured.stream_valid = in_desc.stream_valid;
+    captured.stream = in_desc.stream;
     captured.dmac = in_desc.parse.dmac;
     captured.smac = in_desc.parse.smac;
     captured.has_tag = in_desc.parse.vlan_valid;
     captured.tag_vid = in_desc.parse.vid;
     captured.tag_pcp = in_desc.parse.pcp;
+    captured.repl_read = repl_re;
+  end
+
+  // replication list read
+  ctx_t s2_next;
+
+  assign repl_re = accept && in_desc.drop == DropNone && in_desc.stream_valid;
+  assign repl_stream = in_desc.stream;
+
+  always_comb begin
+    s2_next = s2;
+    s2_next.repl = s2.repl_read ? repl_ports : '0;
   end
 
   // stage 1: VLAN and class of the frame, set indices, VLAN table read
@@ -259,6 +291,7 @@ module tsn_fwd #(
     s1_next.da_set = fdb_hash(s1.dmac, s1_next.key_vid);
     s1_next.sa_set = fdb_hash(s1.smac, s1_next.key_vid);
     s1_next.broadcast = &s1.dmac;
+    s1_next.blocked = s1.active && fail_safe && !(s1.stream_valid && fail_safe_mark[s1.stream]);
     // the I/G bit is the least significant bit of the first address octet
     s1_next.learn_candidate = s1.active && !s1.direct && csr_cfg.learn_enable[s1.port]
         && !s1.smac[MacW-8];
@@ -325,19 +358,31 @@ module tsn_fwd #(
       DestDirect: dest_mask = s9.host_mask;
       default: dest_mask = s9.member;
     endcase
+    // a stream with a replication list goes to the ports of the list
+    if (s9.repl != '0 && s9.dest != DestDirect) begin
+      dest_mask = s9.repl & s9.member;
+    end
     result.apply = s9.active;
-    result.drop = s9.filtered ? DropFilter : DropNone;
+    result.drop = (s9.filtered || s9.blocked) ? DropFilter : DropNone;
     result.vid = s9.vid;
     result.pcp = s9.pcp;
     result.tclass = s9.tclass;
-    result.port_mask = s9.filtered ? '0 : dest_mask & usable_ports;
+    result.port_mask = (s9.filtered || s9.blocked) ? '0 : dest_mask & usable_ports;
     result.untag_mask = s9.untag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_safe_drop <= 1'b0;
+    end else begin
+      fail_safe_drop <= stage_valid[LastStage] && s9.blocked;
+    end
   end
 
   always_ff @(posedge clk) begin
     s1 <= captured;
     s2 <= s1_next;
-    s3 <= s2;
+    s3 <= s2_next;
     s4 <= s3_next;
     s5 <= s4;
     s6 <= s5;
@@ -441,8 +486,11 @@ module tsn_fwd #(
     end
   end
 
-  // learning and aging table
+  // learning and aging table; the VLAN and group tables take no scrub requests
   fault_t [3:0] fdb_fault;
+  logic         fdb_scrub_ready;
+
+  assign scrub_rsp.ready = fdb_scrub_ready && scrub_req.table_sel == TableFdb;
 
   tsn_fwd_fdb #(
       .Cfg(Cfg)
@@ -470,6 +518,11 @@ module tsn_fwd #(
       .tbl_done      (fdb_tbl_done),
       .tbl_error     (fdb_tbl_error),
       .tbl_rdata     (fdb_tbl_rdata),
+      .scrub_valid   (scrub_req.valid && scrub_req.table_sel == TableFdb),
+      .scrub_ready   (fdb_scrub_ready),
+      .scrub_set     (scrub_req.index[SetW-1:0]),
+      .scrub_done    (scrub_rsp.done),
+      .scrub_cancel  (scrub_rsp.cancelled),
       .init_done     (fdb_init_done),
       .fault         (fdb_fault)
   );

@@ -123,7 +123,11 @@ module tsn_switch_top
 
   // gate states
   logic [NumPorts-1:0][7:0] gate_open;
+  logic [NumPorts-1:0] gate_hold;
   logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_left;
+  logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_until_open;
+  logic [tsn_gate_pkg::NumStreamGates-1:0] stream_gate_open;
+  logic [tsn_gate_pkg::NumStreamGates-1:0][3:0] stream_gate_ipv;
 
   for (genvar port = 0; port < NumLine; port++) begin : g_reset_counts
     assign rx_reset_counts[port] = {rx_reset_frames[port], rx_reset_cells[port]};
@@ -236,10 +240,18 @@ module tsn_switch_top
   fault_t                     [NumFaultSources-1:0]           fault;
   logic                                                       stream_id_init_done;
   logic                                                       fwd_init_done;
+  logic                                                       psfp_init_done;
   logic                                                       bufmgr_init_done;
+  logic                                                       frer_init_done;
   logic                       [           PtpW-1:0]           ptp_now;
   logic                                                       step_announce;
   logic                                                       gate_init_done;
+  scrub_req_t                 [                1:0]           scrub_req;
+  scrub_rsp_t                 [                1:0]           scrub_rsp;
+  logic                                                       fail_safe;
+  logic                       [ (1 << StreamW)-1:0]           fail_safe_mark;
+  logic                                                       fail_safe_drop;
+  logic                       [       NumPorts-1:0]           stats_underrun;
 
   // timestamp lookup
   logic                                                       ts_query_valid;
@@ -266,12 +278,18 @@ module tsn_switch_top
   logic                                                       sid_valid;
   logic                                                       sid_ready;
   frame_desc_t                                                sid_desc;
+  logic                                                       psfp_valid;
+  logic                                                       psfp_ready;
+  frame_desc_t                                                psfp_desc;
   logic                                                       fwd_valid;
   logic                                                       fwd_ready;
   frame_desc_t                                                fwd_desc;
   logic                                                       adm_valid;
   logic                                                       adm_ready;
   frame_desc_t                                                adm_desc;
+  logic                                                       repl_re;
+  logic                       [        StreamW-1:0]           repl_stream;
+  logic                       [       MaxPorts-1:0]           repl_ports;
   logic                                                       enq_valid;
   logic                                                       enq_ready;
   frame_desc_t                                                enq_desc;
@@ -337,7 +355,8 @@ module tsn_switch_top
       .csr_cfg       (csr_cfg),
       .tbl_req       (tbl_req),
       .tbl_rsp       (tbl_rsp),
-      .init_done     (stream_id_init_done && fwd_init_done && bufmgr_init_done && gate_init_done),
+      .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
+                      frer_init_done && gate_init_done),
       .fault         (fault[UnitCsr])
   );
 
@@ -378,11 +397,11 @@ module tsn_switch_top
       .step_announce   (step_announce),
       .gate_open       (gate_open),
       .gate_next       (),
-      .gate_hold       (),
+      .gate_hold       (gate_hold),
       .gate_left       (gate_left),
-      .gate_until_open (),
-      .stream_gate_open(),
-      .stream_gate_ipv (),
+      .gate_until_open (gate_until_open),
+      .stream_gate_open(stream_gate_open),
+      .stream_gate_ipv (stream_gate_ipv),
       .tbl_req         (tbl_req[TblGate]),
       .tbl_rsp         (tbl_rsp[TblGate]),
       .fault           (fault[UnitGate]),
@@ -442,29 +461,61 @@ module tsn_switch_top
       .tbl_req  (tbl_req[TblStreamId]),
       .tbl_rsp  (tbl_rsp[TblStreamId]),
       .fault    (fault[UnitStreamId]),
-      .init_done(stream_id_init_done)
+      .init_done(stream_id_init_done),
+      .scrub_req(scrub_req[0]),
+      .scrub_rsp(scrub_rsp[0])
+  );
+
+  tsn_psfp #(
+      .Cfg(Cfg)
+  ) u_psfp (
+      .clk             (clk_core),
+      .rst_n           (rst_n),
+      .in_valid        (sid_valid),
+      .in_ready        (sid_ready),
+      .in_desc         (sid_desc),
+      .out_valid       (psfp_valid),
+      .out_ready       (psfp_ready),
+      .out_desc        (psfp_desc),
+      .csr_cfg         (csr_cfg),
+      .stream_gate_open(stream_gate_open),
+      .stream_gate_ipv (stream_gate_ipv),
+      .rx_cut          (rx_cut),
+      .port_isolated   (port_isolated),
+      .tbl_req         (tbl_req[TblPsfp]),
+      .tbl_rsp         (tbl_rsp[TblPsfp]),
+      .fault           (fault[UnitPsfp]),
+      .init_done       (psfp_init_done)
   );
 
   tsn_fwd #(
       .Cfg(Cfg)
   ) u_fwd (
-      .clk      (clk_core),
-      .rst_n    (rst_n),
-      .in_valid (sid_valid),
-      .in_ready (sid_ready),
-      .in_desc  (sid_desc),
-      .out_valid(fwd_valid),
-      .out_ready(fwd_ready),
-      .out_desc (fwd_desc),
-      .csr_cfg  (csr_cfg),
-      .port_up  (port_ready),
-      .tbl_req  (tbl_req[TblFwd]),
-      .tbl_rsp  (tbl_rsp[TblFwd]),
-      .fault    (fault[UnitFwd]),
-      .init_done(fwd_init_done)
+      .clk           (clk_core),
+      .rst_n         (rst_n),
+      .in_valid      (psfp_valid),
+      .in_ready      (psfp_ready),
+      .in_desc       (psfp_desc),
+      .out_valid     (fwd_valid),
+      .out_ready     (fwd_ready),
+      .out_desc      (fwd_desc),
+      .csr_cfg       (csr_cfg),
+      .port_up       (port_ready),
+      .repl_re       (repl_re),
+      .repl_stream   (repl_stream),
+      .repl_ports    (repl_ports),
+      .tbl_req       (tbl_req[TblFwd]),
+      .tbl_rsp       (tbl_rsp[TblFwd]),
+      .fault         (fault[UnitFwd]),
+      .init_done     (fwd_init_done),
+      .fail_safe     (fail_safe),
+      .fail_safe_mark(fail_safe_mark),
+      .fail_safe_drop(fail_safe_drop),
+      .scrub_req     (scrub_req[1]),
+      .scrub_rsp     (scrub_rsp[1])
   );
 
-  // buffer; a register slice holds the place of recovery between admission and enqueue
+  // buffer, with recovery between admission and enqueue
   tsn_bufmgr #(
       .Cfg(Cfg)
   ) u_bufmgr (
@@ -508,17 +559,25 @@ module tsn_switch_top
       .init_done         (bufmgr_init_done)
   );
 
-  tsn_pipe_reg #(
-      .T(frame_desc_t)
-  ) u_admitted_reg (
-      .clk      (clk_core),
-      .rst_n    (rst_n),
-      .in_valid (adm_valid),
-      .in_ready (adm_ready),
-      .in_data  (adm_desc),
-      .out_valid(enq_valid),
-      .out_ready(enq_ready),
-      .out_data (enq_desc)
+  tsn_frer #(
+      .Cfg(Cfg)
+  ) u_frer (
+      .clk        (clk_core),
+      .rst_n      (rst_n),
+      .in_valid   (adm_valid),
+      .in_ready   (adm_ready),
+      .in_desc    (adm_desc),
+      .out_valid  (enq_valid),
+      .out_ready  (enq_ready),
+      .out_desc   (enq_desc),
+      .repl_re    (repl_re),
+      .repl_stream(repl_stream),
+      .repl_ports (repl_ports),
+      .ptp_now    (ptp_now),
+      .tbl_req    (tbl_req[TblFrer]),
+      .tbl_rsp    (tbl_rsp[TblFrer]),
+      .fault      (fault[UnitFrer]),
+      .init_done  (frer_init_done)
   );
 
   // egress
@@ -563,6 +622,8 @@ module tsn_switch_top
       .port_flush     (sched_port_flush),
       .gate_open      (gate_open),
       .gate_left      (gate_left),
+      .gate_opens     (gate_until_open),
+      .gate_hold      (gate_hold),
       .shaper_ok      ('1),
       .class_preempt  ('0),
       .preempt_active ('0),
@@ -615,33 +676,54 @@ module tsn_switch_top
   end
 
   // safety
-  assign fault[UnitPsfp]   = '0;
-  assign fault[UnitFrer]   = '0;
-  assign fault[UnitSafety] = '0;
   assign fault[UnitPort]   = '0;
   assign fault[UnitHost]   = '0;
+
+  always_comb begin
+    stats_underrun = '0;
+    stats_underrun[NumLine-1:0] = tx_underrun;
+  end
 
   tsn_safety #(
       .Cfg(Cfg)
   ) u_safety (
-      .clk        (clk_core),
-      .rst_n      (rst_n),
-      .fault_in   (fault),
-      .ptp_now    (ptp_now),
-      .fault_ack  (fault_ack),
-      .fault_line (fault_line),
-      .rec_valid  (fault_rec_valid),
-      .rec_ready  (fault_rec_ready),
-      .rec        (fault_rec),
-      .wdg_service(wdg_service),
-      .tbl_req    (tbl_req[TblSafety]),
-      .tbl_rsp    (tbl_rsp[TblSafety])
+      .clk           (clk_core),
+      .rst_n         (rst_n),
+      .fault_in      (fault),
+      .ptp_now       (ptp_now),
+      .fault_ack     (fault_ack),
+      .fault_line    (fault_line),
+      .rec_valid     (fault_rec_valid),
+      .rec_ready     (fault_rec_ready),
+      .rec           (fault_rec),
+      .wdg_service   (wdg_service),
+      .tbl_req       (tbl_req[TblSafety]),
+      .tbl_rsp       (tbl_rsp[TblSafety]),
+      .fault_out     (fault[UnitSafety]),
+      .fail_safe     (fail_safe),
+      .fail_safe_mark(fail_safe_mark),
+      .fail_safe_drop(fail_safe_drop),
+      .deq_fire      (deq_valid && deq_ready),
+      .deq_queue     (deq_req.queue),
+      .deq_rsp_valid (deq_rsp_valid),
+      .deq_ts        (deq_rsp.frame.ts),
+      .rx_valid      (arb_valid && arb_ready),
+      .rx_port       (arb_desc.in_port),
+      .rx_length     (arb_desc.length),
+      .rx_drop       (arb_desc.drop),
+      .tx_valid      (sent_valid),
+      .tx_port       (sent_port),
+      .tx_length     (sent_length),
+      .tx_underrun   (stats_underrun),
+      .stats_tbl_req (tbl_req[TblStats]),
+      .stats_tbl_rsp (tbl_rsp[TblStats]),
+      .scrub_req     (scrub_req),
+      .scrub_rsp     (scrub_rsp)
   );
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
-      (1 << TblEditor) | (1 << TblPsfp) | (1 << TblFrer) | (1 << TblHost) |
-      (1 << TblStats) | (1 << TblMerge) | (1 << 14) | (1 << 15));
+      (1 << TblEditor) | (1 << TblHost) | (1 << TblMerge) | (1 << 14) | (1 << 15));
 
   for (genvar port = 0; port < NumTblPorts; port++) begin : g_no_table
     if (NoTablePorts[port]) begin : g_error
@@ -664,7 +746,6 @@ module tsn_switch_top
   assign host_tx_tkeep  = '0;
   assign host_tx_tlast  = 1'b0;
   assign host_tx_tuser  = '0;
-  assign port_isolated  = '0;
 
   // checks
   // Beats already on their way when a transmit reset blocks the crossing are refused and lost,
