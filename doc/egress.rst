@@ -35,9 +35,8 @@ Gate engine interface
      - hold request to the MAC merge sublayer
 
 Both times look across a pending list change into the admin list. A saturated ``gate_left`` is
-taken as a close beyond every frame. The top level ties ``gate_open``, ``gate_left`` and
-``gate_opens`` high and ``gate_hold`` low until the gate engine is connected. The host port has
-no gate list and its inputs stay open.
+taken as a close beyond every frame. ``gate_opens`` is the gate engine's ``gate_until_open``
+output. The host port's inputs come from its own gate control list, which runs without a lead.
 
 Guard band
 ~~~~~~~~~~

@@ -183,7 +183,8 @@ Transitions that a forward step skips are not replayed. The hold request after t
 from the set and hold or set and release operations of the entries up to the resume entry, and is
 released if there is none. Realignments are served ahead of change times, so all 77 lists resume
 at the resume time. A pending swap has its change time computed again from the new time, and the
-swap waits for it.
+swap waits for it. The swap status shows the change time as not valid until then, which can take
+up to 15,400 cycles (77 realignments and 77 change times of at most 100 cycles each).
 
 Outputs
 ~~~~~~~
@@ -230,7 +231,8 @@ Protection
 The list engines run as two copies. Copy B gets every input two cycles after copy A, including
 the RAM read data, and copy A drives the outputs. A comparator checks the gate states, hold, list
 flags and RAM reads of every list every cycle, and the first cycle of a disagreement raises a
-timing fault on ``fault[UnitGate]`` with the list number as index. A corrected or uncorrectable
+timing fault on ``fault[UnitGate]`` with the list number as index. The comparison starts in the
+third cycle after reset, the first in which the delayed copy A state exists. A corrected or uncorrectable
 error in a list RAM read raises a corrected or uncorrectable fault with the list number. An
 uncorrectable error in a table read also answers the read with an error. After reset the unit
 writes every RAM word with good check bits (512 cycles) and refuses table requests until then.

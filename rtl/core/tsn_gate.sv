@@ -581,6 +581,7 @@ module tsn_gate
   check_t [1:0][NumLists-1:0] check_a_q;
   check_t [NumLists-1:0] check_a;
   check_t [NumLists-1:0] check_b;
+  logic [1:0] armed_q;
   logic [NumLists-1:0] differ;
   logic differ_q;
   logic [ListW-1:0] differ_list;
@@ -608,14 +609,17 @@ module tsn_gate
             rd_req: rd_req_b[l],
             rd_addr: rd_req_b[l] ? rd_addr_b[l] : '0
         };
-    assign differ[l] = check_a_q[1][l] != check_b[l];
+    assign differ[l] = armed_q[1] && check_a_q[1][l] != check_b[l];
   end
 
+  // the delay line holds no copy A state for the first two cycles after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_a_q <= '0;
+      armed_q   <= '0;
     end else begin
       check_a_q <= {check_a_q[0], check_a};
+      armed_q   <= {armed_q[0], 1'b1};
     end
   end
 

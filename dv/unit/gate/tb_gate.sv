@@ -330,12 +330,12 @@ module tb_gate;
       logic [127:0] status;
       longint ct;
       longint earliest;
-      int polls;
-      polls = 0;
+      longint deadline;
+      // after a step every running list is realigned ahead of this one
+      deadline = cycle_count + QueueNs * 1000 / IncrPs;
       do begin
         read_word(SelSwap, 16'({7'(list), 8'd0}), status);
-        polls++;
-      end while (!status[81] && status[80] && polls < 1000);
+      end while (!status[81] && status[80] && cycle_count < deadline);
       if (!status[80] || !status[81]) begin
         errors++;
         $display("ERROR list %0d change time not pending or not valid (%h)", list, status[83:80]);
