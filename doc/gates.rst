@@ -239,3 +239,26 @@ writes every RAM word with good check bits (512 cycles) and refuses table reques
 
 The admin base time, cycle time, extension and length are held in flip-flops without SECDED, and
 so are the operational copies inside each engine copy (the comparator covers the latter).
+
+Results
+~~~~~~~
+
+Measured by ``make unit-gate`` with seed 1, over the swap, extension, clock step (+30 us, -30 us,
++1 s, -1 s, and -30 us again with all 77 lists running) and comparator cases. The testbench clock
+runs at 1.875 ns a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Design
+     - Limit
+   * - transitions measured
+     - 107,954
+     - at least 1,000
+   * - transition error against the schedule
+     - -500 to +1,250 ps
+     - -1,000 ps to one core cycle
+   * - timing faults before the comparator test
+     - 0
+     - 0
