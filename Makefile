@@ -15,7 +15,9 @@ TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency ti
 	preempt_reassembly frer_members frer_wrap frer_hazard frer_admission \
 	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv \
 	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence \
-	safety_watchdog safety_inject
+	safety_watchdog safety_inject \
+	gate_queued gate_idle_open gate_swap_past gate_swap_all gate_step_30us gate_step_back_30us \
+	gate_step_1s gate_step_back_1s
 
 # constructors and initial blocks run once, so they are compiled without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

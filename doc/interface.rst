@@ -615,3 +615,4 @@ Ordering where requests meet
 .. include:: psfp.rst
 .. include:: safety.rst
 .. include:: egress.rst
+.. include:: gates.rst

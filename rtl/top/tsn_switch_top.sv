@@ -124,6 +124,14 @@ module tsn_switch_top
 
   assign link_up_async = {g_link_up, xg_link_up};
 
+  // gate states
+  logic [NumPorts-1:0][7:0] gate_open;
+  logic [NumPorts-1:0] gate_hold;
+  logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_left;
+  logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_until_open;
+  logic [tsn_gate_pkg::NumStreamGates-1:0] stream_gate_open;
+  logic [tsn_gate_pkg::NumStreamGates-1:0][3:0] stream_gate_ipv;
+
   for (genvar port = 0; port < NumLine; port++) begin : g_reset_counts
     assign rx_reset_counts[port] = {rx_reset_frames[port], rx_reset_cells[port]};
   end
@@ -163,7 +171,7 @@ module tsn_switch_top
         .tx_sfd_event   (tx_sfd_event[port]),
         .tx_underrun    (tx_underrun[port]),
         .tx_in_reset    (tx_in_reset[port]),
-        .gate_open      ('1),
+        .gate_open      (gate_open[port]),
         .hold           (1'b0),
         .preempt_enable (1'b0)
     );
@@ -208,7 +216,7 @@ module tsn_switch_top
         .tx_sfd_event   (tx_sfd_event[Port]),
         .tx_underrun    (tx_underrun[Port]),
         .tx_in_reset    (tx_in_reset[Port]),
-        .gate_open      ('1),
+        .gate_open      (gate_open[Port]),
         .hold           (1'b0),
         .preempt_enable (1'b0)
     );
@@ -245,6 +253,8 @@ module tsn_switch_top
   logic                                                       bufmgr_init_done;
   logic                                                       frer_init_done;
   logic                       [           PtpW-1:0]           ptp_now;
+  logic                                                       step_announce;
+  logic                                                       gate_init_done;
   scrub_req_t                 [                1:0]           scrub_req;
   scrub_rsp_t                 [                1:0]           scrub_rsp;
   logic                                                       fail_safe;
@@ -359,7 +369,7 @@ module tsn_switch_top
       .tbl_req       (tbl_req),
       .tbl_rsp       (tbl_rsp),
       .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
-                      frer_init_done),
+                      frer_init_done && gate_init_done),
       .fault         (fault[UnitCsr])
   );
 
@@ -371,6 +381,7 @@ module tsn_switch_top
       .rst_n           (rst_n),
       .csr_cfg         (csr_cfg),
       .ptp_now         (ptp_now),
+      .step_announce   (step_announce),
       .rx_ts_valid     (rx_ts_valid),
       .rx_ts_ready     (rx_ts_ready),
       .rx_ts_event     (rx_ts_event),
@@ -386,6 +397,28 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblTime]),
       .tbl_rsp         (tbl_rsp[TblTime]),
       .fault           (fault[UnitTime])
+  );
+
+  // gate control lists
+  tsn_gate #(
+      .Cfg(Cfg)
+  ) u_gate (
+      .clk             (clk_core),
+      .rst_n           (rst_n),
+      .csr_cfg         (csr_cfg),
+      .ptp_now         (ptp_now),
+      .step_announce   (step_announce),
+      .gate_open       (gate_open),
+      .gate_next       (),
+      .gate_hold       (gate_hold),
+      .gate_left       (gate_left),
+      .gate_until_open (gate_until_open),
+      .stream_gate_open(stream_gate_open),
+      .stream_gate_ipv (stream_gate_ipv),
+      .tbl_req         (tbl_req[TblGate]),
+      .tbl_rsp         (tbl_rsp[TblGate]),
+      .fault           (fault[UnitGate]),
+      .init_done       (gate_init_done)
   );
 
   // ingress
@@ -446,7 +479,6 @@ module tsn_switch_top
       .scrub_rsp(scrub_rsp[0])
   );
 
-  // the stream gates stay open and carry no IPV until the gate unit drives them
   tsn_psfp #(
       .Cfg(Cfg)
   ) u_psfp (
@@ -459,8 +491,8 @@ module tsn_switch_top
       .out_ready       (psfp_ready),
       .out_desc        (psfp_desc),
       .csr_cfg         (csr_cfg),
-      .stream_gate_open('1),
-      .stream_gate_ipv ('0),
+      .stream_gate_open(stream_gate_open),
+      .stream_gate_ipv (stream_gate_ipv),
       .rx_cut          (rx_cut),
       .port_isolated   (port_isolated),
       .tbl_req         (tbl_req[TblPsfp]),
@@ -612,10 +644,10 @@ module tsn_switch_top
       .tx_clear       (sched_tx_clear),
       .port_up        (port_up[NumPorts-1:0]),
       .port_flush     (sched_port_flush),
-      .gate_open      ('1),
-      .gate_left      ('1),
-      .gate_opens     ('1),
-      .gate_hold      ('0),
+      .gate_open      (gate_open),
+      .gate_left      (gate_left),
+      .gate_opens     (gate_until_open),
+      .gate_hold      (gate_hold),
       .shaper_ok      ('1),
       .class_preempt  ('0),
       .preempt_active ('0),
@@ -669,7 +701,6 @@ module tsn_switch_top
 
   // safety
   assign fault[UnitPort]   = '0;
-  assign fault[UnitGate]   = '0;
   assign fault[UnitHost]   = '0;
 
   always_comb begin
@@ -716,8 +747,7 @@ module tsn_switch_top
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
-      (1 << TblEditor) | (1 << TblGate) | (1 << TblHost) |
-      (1 << TblMerge) | (1 << 14) | (1 << 15));
+      (1 << TblEditor) | (1 << TblHost) | (1 << TblMerge) | (1 << 14) | (1 << 15));
 
   for (genvar port = 0; port < NumTblPorts; port++) begin : g_no_table
     if (NoTablePorts[port]) begin : g_error
