@@ -53,6 +53,10 @@ rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_frer_recover.sv
 rtl/core/tsn_frer_pipe.sv
 rtl/core/tsn_frer.sv
+rtl/core/tsn_host_info.sv
+rtl/core/tsn_host_rx.sv
+rtl/core/tsn_host_ts.sv
+rtl/core/tsn_host_tx.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv
 rtl/core/tsn_fwd_fdb.sv

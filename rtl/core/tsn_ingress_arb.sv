@@ -22,6 +22,7 @@ module tsn_ingress_arb #(
     output logic                                                 host_cell_ready,
     input  tsn_pkg::rx_cell_t                                    host_cell,
     input  tsn_pkg::host_rx_user_t                               host_user,
+    input  logic                   [    tsn_pkg::PtpW-1:0]       host_ts,
     // timestamp lookup
     output logic                                                 ts_query_valid,
     output logic                   [   tsn_pkg::PortW-1:0]       ts_query_port,
@@ -272,6 +273,7 @@ module tsn_ingress_arb #(
   rx_state_t c_state_q;
   rx_cell_t c_cell_q;
   host_rx_user_t c_user_q;
+  logic [PtpW-1:0] c_ts_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,6 +297,7 @@ module tsn_ingress_arb #(
     if (gnt_valid_q) begin
       c_cell_q <= pop_cell;
       c_user_q <= host_user;
+      c_ts_q   <= host_ts;
     end
   end
 
@@ -412,6 +415,7 @@ module tsn_ingress_arb #(
   logic [2:0] rec_line_q;
   logic [2:0][RecAddrW-1:0] rec_addr_q;
   host_rx_user_t [2:0] rec_user_q;
+  logic [2:0][PtpW-1:0] rec_ts_q;
   record_t rec_wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,12 +432,19 @@ module tsn_ingress_arb #(
     end
   end
 
+  // host frames bring their own time
+  always_ff @(posedge clk) begin
+    rec_ts_q <= {rec_ts_q[1:0], c_ts_q};
+  end
+
   always_comb begin
     rec_wdata = '0;
     rec_wdata.parse = parse_result;
     rec_wdata.ts = ts_result;
     rec_wdata.ts_valid = rec_line_q[2] && ts_result_valid && ts_result_found;
     if (!rec_line_q[2]) begin
+      rec_wdata.ts          = rec_ts_q[2];
+      rec_wdata.ts_valid    = 1'b1;
       rec_wdata.host_mask   = rec_user_q[2].direct ? MaxPorts'(rec_user_q[2].dest_mask) : '0;
       rec_wdata.host_ts_req = rec_user_q[2].ts_req;
     end

@@ -81,6 +81,8 @@ module tsn_switch_top
   localparam int unsigned NumPorts = num_ports(Cfg);
   localparam int unsigned NumQueues = num_queues(Cfg);
   localparam int unsigned HostPort = host_port(Cfg);
+  localparam int unsigned HostContext = 2 * NumLine;
+  localparam int unsigned NumHostEvents = 11;
 
   // core reset
   logic rst_n;
@@ -223,6 +225,8 @@ module tsn_switch_top
       port_up[port] = link_up[port] && !tx_in_reset[port];
       port_ready[port] = port_up[port] && !sched_port_flush[port];
     end
+    port_up[HostPort] = 1'b1;
+    port_ready[HostPort] = !sched_port_flush[HostPort];
   end
 
   // configuration, tables and faults
@@ -319,6 +323,20 @@ module tsn_switch_top
   logic                       [         ClassW-1:0]           sent_class;
   logic                       [      FrameLenW-1:0]           sent_length;
 
+  // host port
+  logic                                                       host_cell_valid;
+  logic                                                       host_cell_ready;
+  rx_cell_t                                                   host_cell;
+  host_rx_user_t                                              host_user;
+  logic                       [           PtpW-1:0]           host_ts;
+  logic                                                       host_tx_valid;
+  tx_beat_t                                                   host_tx_beat;
+  logic                       [                4:0]           host_tx_space;
+  logic                                                       host_tx_started;
+  logic                                                       host_info_valid;
+  host_tx_user_t                                              host_info;
+  logic                       [   NumHostEvents-1:0]           host_events;
+
   // registers
   tsn_csr #(
       .Cfg(Cfg)
@@ -388,10 +406,11 @@ module tsn_switch_top
       .rx_cell           (rx_cell),
       .rx_in_reset       (rx_in_reset),
       .rx_reset_counts   (rx_reset_counts),
-      .host_cell_valid   (1'b0),
-      .host_cell_ready   (),
-      .host_cell         ('0),
-      .host_user         ('0),
+      .host_cell_valid   (host_cell_valid),
+      .host_cell_ready   (host_cell_ready),
+      .host_cell         (host_cell),
+      .host_user         (host_user),
+      .host_ts           (host_ts),
       .ts_query_valid    (ts_query_valid),
       .ts_query_port     (ts_query_port),
       .ts_query_preempt  (ts_query_preempt),
@@ -560,6 +579,9 @@ module tsn_switch_top
       sched_tx_underrun[port] = tx_underrun[port];
       sched_tx_clear[port]    = tx_in_reset[port];
     end
+    sched_tx_space[HostPort][0]   = host_tx_space;
+    sched_tx_started[HostPort][0] = host_tx_started;
+    sched_tx_clear[HostPort]      = 1'b0;
   end
 
   tsn_egress_sched #(
@@ -643,10 +665,98 @@ module tsn_switch_top
     end
   end
 
+  // host port adapters
+  tsn_host_rx u_host_rx (
+      .clk       (clk_core),
+      .rst_n     (rst_n),
+      .enable    (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
+                  frer_init_done),
+      .ptp_now   (ptp_now),
+      .s_tvalid  (host_rx_tvalid),
+      .s_tready  (host_rx_tready),
+      .s_tdata   (host_rx_tdata),
+      .s_tkeep   (host_rx_tkeep),
+      .s_tlast   (host_rx_tlast),
+      .s_tuser   (host_rx_tuser),
+      .out_valid (host_cell_valid),
+      .out_ready (host_cell_ready),
+      .out_cell  (host_cell),
+      .out_user  (host_user),
+      .out_ts    (host_ts),
+      .ev_frame  (host_events[0]),
+      .ev_runt   (host_events[1]),
+      .ev_cut    (host_events[2]),
+      .ev_resync (host_events[3]),
+      .ev_stall  (host_events[4])
+  );
+
+  tsn_host_info u_host_info (
+      .clk          (clk_core),
+      .rst_n        (rst_n),
+      .deq_fire     (deq_valid && deq_ready),
+      .deq_host     (32'(deq_req.queue) >= HostPort * NumClasses),
+      .deq_rsp_valid(deq_rsp_valid),
+      .deq_port     (deq_rsp.frame.in_port),
+      .deq_ts       (deq_rsp.frame.ts),
+      .info_valid   (host_info_valid),
+      .info         (host_info)
+  );
+
+  assign host_tx_valid = editor_tx_valid && 32'(editor_tx_context) == HostContext;
+  assign host_tx_beat  = editor_tx_beat;
+
+  tsn_host_tx u_host_tx (
+      .clk         (clk_core),
+      .rst_n       (rst_n),
+      .in_valid    (host_tx_valid),
+      .in_beat     (host_tx_beat),
+      .space       (host_tx_space),
+      .permit      (sched_tx_permit[HostPort][0]),
+      .started     (host_tx_started),
+      .info_valid  (host_info_valid),
+      .info        (host_info),
+      .info_unused (edit_fin_valid && !edit_fin.sof_written &&
+                    32'(edit_fin.context_id) == HostContext),
+      .m_tvalid    (host_tx_tvalid),
+      .m_tready    (host_tx_tready),
+      .m_tdata     (host_tx_tdata),
+      .m_tkeep     (host_tx_tkeep),
+      .m_tlast     (host_tx_tlast),
+      .m_tuser     (host_tx_tuser),
+      .ev_frame    (host_events[5]),
+      .ev_error    (host_events[6]),
+      .ev_stall    (host_events[7]),
+      .ev_info_lost(host_events[8])
+  );
+
+  assign host_events[9]  = host_rx_tvalid && host_rx_tready && host_rx_tlast;
+  assign host_events[10] = host_tx_tvalid && host_tx_tready;
+
+  tsn_host_ts #(
+      .Cfg      (Cfg),
+      .NumEvents(NumHostEvents)
+  ) u_host_ts (
+      .clk         (clk_core),
+      .rst_n       (rst_n),
+      .ptp_now     (ptp_now),
+      .beat_valid  (editor_tx_valid),
+      .beat_context(editor_tx_context),
+      .beat_sof    (editor_tx_beat.sof),
+      .beat_eof    (editor_tx_beat.eof),
+      .beat_err    (editor_tx_beat.err),
+      .beat_ts_req (editor_tx_beat.ts_req),
+      .tx_in_reset (tx_in_reset),
+      .tx_sfd_valid(tx_sfd_valid),
+      .tx_sfd_event(tx_sfd_event),
+      .events      (host_events),
+      .tbl_req     (tbl_req[TblHost]),
+      .tbl_rsp     (tbl_rsp[TblHost]),
+      .fault       (fault[UnitHost])
+  );
+
   // safety
   assign fault[UnitPort]   = '0;
   assign fault[UnitGate]   = '0;
-  assign fault[UnitHost]   = '0;
 
   always_comb begin
     stats_underrun = '0;
@@ -692,7 +802,7 @@ module tsn_switch_top
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
-      (1 << TblEditor) | (1 << TblGate) | (1 << TblHost) |
+      (1 << TblEditor) | (1 << TblGate) |
       (1 << TblMerge) | (1 << 14) | (1 << 15));
 
   for (genvar port = 0; port < NumTblPorts; port++) begin : g_no_table
@@ -708,14 +818,6 @@ module tsn_switch_top
       end
     end
   end
-
-  // host port adapters are not built: the host port accepts and offers nothing
-  assign host_rx_tready = 1'b0;
-  assign host_tx_tvalid = 1'b0;
-  assign host_tx_tdata  = '0;
-  assign host_tx_tkeep  = '0;
-  assign host_tx_tlast  = 1'b0;
-  assign host_tx_tuser  = '0;
 
   // checks
   // Beats already on their way when a transmit reset blocks the crossing are refused and lost,

@@ -102,6 +102,7 @@ module tb_ingress;
       .host_cell_ready   (host_cell_ready),
       .host_cell         (host_cell),
       .host_user         (host_user),
+      .host_ts           ('0),
       .ts_query_valid    (ts_query_valid),
       .ts_query_port     (ts_query_port),
       .ts_query_preempt  (ts_query_preempt),
