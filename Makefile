@@ -13,7 +13,8 @@ TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency ti
 	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
 	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched \
 	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence \
-	safety_watchdog safety_inject
+	safety_watchdog safety_inject \
+	host_to_line host_directed host_from_line host_backpressure host_reset host_ts_record
 
 # constructors and initial blocks run once, so they are compiled without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

@@ -904,7 +904,10 @@ package tsn_tb_pkg;
     int ready_percent = 100;
     int keep_violations;
     int stability_violations;
+    int user_violations;
     int frames;
+    logic [127:0] frame_user;
+    logic [127:0] last_user;
 
     function new(virtual tsn_axis_if vif, int port, frame_sink sink);
       this.vif = vif;
@@ -935,6 +938,9 @@ package tsn_tb_pkg;
             f = new();
             f.port = port;
             f.t_first = $realtime;
+            frame_user = vif.tuser;
+          end else if (vif.tuser != frame_user) begin
+            user_violations++;
           end
           for (int i = 0; i < 32; i++) begin
             if (vif.tkeep[i]) begin
@@ -949,6 +955,7 @@ package tsn_tb_pkg;
           f.t_last = $realtime;
           if (vif.tlast) begin
             frames++;
+            last_user = frame_user;
             if (sink != null) sink.put(f);
             f = null;
           end
@@ -956,6 +963,55 @@ package tsn_tb_pkg;
         vif.tready <= (ready_percent >= 100) || (($urandom % 100) < ready_percent);
       end
     endtask
+  endclass
+
+  // passes host frames on and compares the sideband with the frame the model matched
+  class axis_user_check extends frame_sink;
+    frame_sink next;
+    axis_sink source;
+    real ptp_offset_ns;
+    real slack_ns = 300.0;
+    real time_from_ns = 0.0;
+    int checked;
+    int port_errors;
+    int time_errors;
+    int last_id = -1;
+    string first_error;
+
+    function new(frame_sink next, axis_sink source);
+      this.next = next;
+      this.source = source;
+    endfunction
+
+    virtual function void put(tb_frame f);
+      int id, in_port, tclass;
+      real t_in, ts_ns;
+      logic [3:0] user_port;
+      logic [79:0] user_ts;
+      next.put(f);
+      tsn_dpi_last_match(id, in_port, tclass, t_in);
+      if (id == last_id) return;
+      last_id = id;
+      user_ts = source.last_user[79:0];
+      user_port = source.last_user[83:80];
+      ts_ns = real'(user_ts[79:32]) * 1.0e9 + real'(user_ts[31:0]) + ptp_offset_ns;
+      checked++;
+      if (int'(user_port) != in_port) begin
+        port_errors++;
+        if (first_error == "")
+          first_error = $sformatf("frame %0d: sideband port %0d, model port %0d", id, user_port,
+                                  in_port);
+      end
+      // the ingress time is taken at the SFD and the model time at the last byte
+      if (t_in < time_from_ns) return;
+      if (ts_ns > t_in + slack_ns ||
+          ts_ns < t_in - real'(f.len() + 8) * (in_port < 8 ? 0.8 : 8.0) - slack_ns) begin
+        time_errors++;
+        if (first_error == "")
+          first_error = $sformatf("frame %0d: sideband time %0.1f ns, model end %0.1f ns", id,
+                                  ts_ns, t_in);
+      end
+    endfunction
   endclass
 
 endpackage
