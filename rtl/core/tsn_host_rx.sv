@@ -57,7 +57,18 @@ module tsn_host_rx #(
   logic dropping;
   logic over;
 
-  assign s_tready = enable && move && !extra_q;
+  logic live_q;
+
+  // tready stays low in reset, where the pipeline flops would otherwise let it rise
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign s_tready = live_q && enable && move && !extra_q;
   assign accept = s_tvalid && s_tready;
   assign dropping = resync_q || discard_q;
   assign total = (FrameLenW + 2)'(bytes_q) + (FrameLenW + 2)'(keep_count);
