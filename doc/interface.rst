@@ -507,3 +507,4 @@ Ordering where requests meet
 .. include:: psfp.rst
 .. include:: safety.rst
 .. include:: egress.rst
+.. include:: host.rst

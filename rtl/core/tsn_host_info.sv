@@ -1,18 +1,18 @@
 module tsn_host_info #(
     parameter int unsigned Depth = 8
 ) (
-    input  logic                   clk,
+    input  logic                                        clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                   rst_n,
+    input  logic                                        rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                   deq_fire,
-    input  logic                   deq_host,
-    input  logic                   deq_rsp_valid,
-    input  logic [tsn_pkg::PortW-1:0] deq_port,
-    input  logic [ tsn_pkg::PtpW-1:0] deq_ts,
-    output logic                   info_valid,
-    output tsn_pkg::host_tx_user_t info
+    input  logic                                        deq_fire,
+    input  logic                                        deq_host,
+    input  logic                                        deq_rsp_valid,
+    input  logic                   [tsn_pkg::PortW-1:0] deq_port,
+    input  logic                   [ tsn_pkg::PtpW-1:0] deq_ts,
+    output logic                                        info_valid,
+    output tsn_pkg::host_tx_user_t                      info
 );
 
   localparam int unsigned AddrW = $clog2(Depth);

@@ -1,32 +1,32 @@
 module tsn_host_rx #(
     parameter int unsigned Depth = 4
 ) (
-    input  logic                                     clk,
+    input  logic                                            clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                     rst_n,
+    input  logic                                            rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                     enable,
-    input  logic                  [tsn_pkg::PtpW-1:0] ptp_now,
+    input  logic                                            enable,
+    input  logic                   [     tsn_pkg::PtpW-1:0] ptp_now,
     // host stream
-    input  logic                                     s_tvalid,
-    output logic                                     s_tready,
-    input  logic                  [tsn_pkg::BeatBits-1:0] s_tdata,
-    input  logic                  [tsn_pkg::BeatBytes-1:0] s_tkeep,
-    input  logic                                     s_tlast,
-    input  tsn_pkg::host_rx_user_t                   s_tuser,
+    input  logic                                            s_tvalid,
+    output logic                                            s_tready,
+    input  logic                   [ tsn_pkg::BeatBits-1:0] s_tdata,
+    input  logic                   [tsn_pkg::BeatBytes-1:0] s_tkeep,
+    input  logic                                            s_tlast,
+    input  tsn_pkg::host_rx_user_t                          s_tuser,
     // arbiter source
-    output logic                                     out_valid,
-    input  logic                                     out_ready,
-    output tsn_pkg::rx_cell_t                        out_cell,
-    output tsn_pkg::host_rx_user_t                   out_user,
-    output logic                  [tsn_pkg::PtpW-1:0] out_ts,
+    output logic                                            out_valid,
+    input  logic                                            out_ready,
+    output tsn_pkg::rx_cell_t                               out_cell,
+    output tsn_pkg::host_rx_user_t                          out_user,
+    output logic                   [     tsn_pkg::PtpW-1:0] out_ts,
     // events
-    output logic                                     ev_frame,
-    output logic                                     ev_runt,
-    output logic                                     ev_cut,
-    output logic                                     ev_resync,
-    output logic                                     ev_stall
+    output logic                                            ev_frame,
+    output logic                                            ev_runt,
+    output logic                                            ev_cut,
+    output logic                                            ev_resync,
+    output logic                                            ev_stall
 );
 
   import tsn_pkg::*;
@@ -282,7 +282,7 @@ module tsn_host_rx #(
     c_data  = b_data_q | BeatBits'(spill_q);
     c_bytes = b_bytes_q + 6'(spill_bytes_q);
     if (b_fcs_q) begin
-      c_data  = c_data | fcs_placed[BeatBits-1:0];
+      c_data = c_data | fcs_placed[BeatBits-1:0];
       c_bytes = ({1'b0, b_offset_q} + 6'd4 > 6'(BeatBytes)) ? 6'(BeatBytes) :
           {1'b0, b_offset_q} + 6'd4;
     end
@@ -313,7 +313,7 @@ module tsn_host_rx #(
     build = build_q;
     if (b_first_q) begin
       build.user = b_user_q;
-      build.ts = b_ts_q;
+      build.ts   = b_ts_q;
     end
     if (c_slot == 2'd0) begin
       build.content.data = '0;

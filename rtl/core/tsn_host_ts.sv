@@ -5,30 +5,30 @@ module tsn_host_ts #(
     parameter int unsigned NumEvents = 11,
     localparam int unsigned NL = tsn_pkg::line_ports(Cfg)
 ) (
-    input  logic                                          clk,
+    input  logic                                       clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                          rst_n,
+    input  logic                                       rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                   [   tsn_pkg::PtpW-1:0] ptp_now,
+    input  logic               [    tsn_pkg::PtpW-1:0] ptp_now,
     // editor beats toward the line ports
-    input  logic                                          beat_valid,
-    input  logic                   [tsn_pkg::ContextW-1:0] beat_context,
-    input  logic                                          beat_sof,
-    input  logic                                          beat_eof,
-    input  logic                                          beat_err,
-    input  logic                                          beat_ts_req,
-    input  logic                   [              NL-1:0] tx_in_reset,
-    input  logic                   [              NL-1:0] tx_sfd_valid,
-    input  tsn_pkg::ts_event_t     [              NL-1:0] tx_sfd_event,
+    input  logic                                       beat_valid,
+    input  logic               [tsn_pkg::ContextW-1:0] beat_context,
+    input  logic                                       beat_sof,
+    input  logic                                       beat_eof,
+    input  logic                                       beat_err,
+    input  logic                                       beat_ts_req,
+    input  logic               [               NL-1:0] tx_in_reset,
+    input  logic               [               NL-1:0] tx_sfd_valid,
+    input  tsn_pkg::ts_event_t [               NL-1:0] tx_sfd_event,
     // adapter counts
-    input  logic                   [       NumEvents-1:0] events,
+    input  logic               [        NumEvents-1:0] events,
     // verilator lint_off UNUSEDSIGNAL
     // nothing here takes write data
-    input  req_t                                          tbl_req,
+    input  req_t                                       tbl_req,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t                                          tbl_rsp,
-    output tsn_pkg::fault_t                               fault
+    output rsp_t                                       tbl_rsp,
+    output tsn_pkg::fault_t                            fault
 );
 
   import tsn_pkg::*;
@@ -80,7 +80,7 @@ module tsn_host_ts #(
       queue_lost <= 1'b0;
       for (int unsigned p = 0; p < NL; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          logic [QueueDepth-1:0] bits;
+          logic [ QueueDepth-1:0] bits;
           logic [QueueCountW-1:0] level;
           bits  = queue_q[p][m];
           level = level_q[p][m];
@@ -189,12 +189,12 @@ module tsn_host_ts #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_dropped_q <= '0;
-      fifo_dropped_q <= 1'b0;
+      hold_dropped_q   <= '0;
+      fifo_dropped_q   <= 1'b0;
       record_written_q <= 1'b0;
     end else begin
-      hold_dropped_q <= hold_dropped;
-      fifo_dropped_q <= fifo_dropped;
+      hold_dropped_q   <= hold_dropped;
+      fifo_dropped_q   <= fifo_dropped;
       record_written_q <= record_written;
     end
   end
@@ -203,7 +203,7 @@ module tsn_host_ts #(
     for (int unsigned i = 0; i < NumEvents; i++) begin
       counter_add[i] = (LineW + 2)'(events[i]);
     end
-    counter_add[NumEvents] = (LineW + 2)'(record_written_q);
+    counter_add[NumEvents]   = (LineW + 2)'(record_written_q);
     counter_add[NumEvents+1] = (LineW + 2)'(hold_dropped_q) + (LineW + 2)'(fifo_dropped_q);
     counter_add[NumEvents+2] = (LineW + 2)'(queue_lost);
   end

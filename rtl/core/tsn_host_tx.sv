@@ -2,36 +2,36 @@ module tsn_host_tx #(
     parameter int unsigned Depth = 16,
     parameter int unsigned InfoDepth = 4
 ) (
-    input  logic                                          clk,
+    input  logic                                            clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                          rst_n,
+    input  logic                                            rst_n,
     // verilator lint_on SYNCASYNCNET
     // editor beats of the host context
-    input  logic                                          in_valid,
+    input  logic                                            in_valid,
     // verilator lint_off UNUSEDSIGNAL
     // the host port makes no egress timestamp, so ts_req is not read
-    input  tsn_pkg::tx_beat_t                             in_beat,
+    input  tsn_pkg::tx_beat_t                               in_beat,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  [                  4:0] space,
-    input  logic                                          permit,
-    output logic                                          started,
+    output logic                   [                   4:0] space,
+    input  logic                                            permit,
+    output logic                                            started,
     // ingress port and time of every host copy, in dequeue order
-    input  logic                                          info_valid,
-    input  tsn_pkg::host_tx_user_t                        info,
-    input  logic                                          info_unused,
+    input  logic                                            info_valid,
+    input  tsn_pkg::host_tx_user_t                          info,
+    input  logic                                            info_unused,
     // host stream
-    output logic                                          m_tvalid,
-    input  logic                                          m_tready,
-    output logic                  [ tsn_pkg::BeatBits-1:0] m_tdata,
-    output logic                  [tsn_pkg::BeatBytes-1:0] m_tkeep,
-    output logic                                          m_tlast,
-    output tsn_pkg::host_tx_user_t                        m_tuser,
+    output logic                                            m_tvalid,
+    input  logic                                            m_tready,
+    output logic                   [ tsn_pkg::BeatBits-1:0] m_tdata,
+    output logic                   [tsn_pkg::BeatBytes-1:0] m_tkeep,
+    output logic                                            m_tlast,
+    output tsn_pkg::host_tx_user_t                          m_tuser,
     // events
-    output logic                                          ev_frame,
-    output logic                                          ev_error,
-    output logic                                          ev_stall,
-    output logic                                          ev_info_lost
+    output logic                                            ev_frame,
+    output logic                                            ev_error,
+    output logic                                            ev_stall,
+    output logic                                            ev_info_lost
 );
 
   import tsn_pkg::*;
@@ -216,14 +216,14 @@ module tsn_host_tx #(
         m_tvalid <= 1'b0;
       end
       if (marker) begin
-        in_frame_q <= 1'b0;
-        discard_q <= 1'b0;
+        in_frame_q  <= 1'b0;
+        discard_q   <= 1'b0;
         terminate_q <= in_frame_q;
       end else begin
         if (load_end) begin
           terminate_q <= 1'b0;
-          in_frame_q <= 1'b0;
-          discard_q <= !terminate_q && !head.eof;
+          in_frame_q  <= 1'b0;
+          discard_q   <= !terminate_q && !head.eof;
         end else if (load_beat) begin
           in_frame_q <= !head.eof;
         end

@@ -170,8 +170,8 @@ module tb_host;
         beats = (n + 31) / 32;
         for (int i = 0; i < n; i++) f.data.push_back(8'($urandom));
         f.user = 128'(user);
-        sent = f.data;
-        f.cut = n > 1518;
+        sent   = f.data;
+        f.cut  = n > 1518;
         if (!f.cut) begin
           while (f.data.size() < 60) f.data.push_back(8'h00);
           begin
@@ -180,7 +180,7 @@ module tb_host;
           end
         end
         for (int b = 0; b < beats; b++) begin
-          logic [BeatBits-1:0] d;
+          logic [ BeatBits-1:0] d;
           logic [BeatBytes-1:0] keep;
           while ($urandom % 4 == 0) begin
             @(negedge clk);
@@ -191,15 +191,15 @@ module tb_host;
           for (int i = 0; i < BeatBytes; i++) begin
             if (b * 32 + i < n) begin
               d[8*i+:8] = sent[b*32+i];
-              keep[i] = 1'b1;
+              keep[i]   = 1'b1;
             end
           end
           @(negedge clk);
           s_tvalid = 1'b1;
-          s_tdata = d;
-          s_tkeep = keep;
-          s_tlast = b == beats - 1;
-          s_tuser = b == 0 ? user : host_rx_user_t'($urandom);
+          s_tdata  = d;
+          s_tkeep  = keep;
+          s_tlast  = b == beats - 1;
+          s_tuser  = b == 0 ? user : host_rx_user_t'($urandom);
           do @(posedge clk); while (!s_tready);
           // the frame is expected from its first beat, because a cut frame ends before its tlast
           if (b == 0) begin
@@ -240,9 +240,12 @@ module tb_host;
           fail("ingress cell without a frame start");
           continue;
         end
-        for (int i = 0; i <= int'(cell_data.last_byte); i++) rx_got.data.push_back(cell_data.data[8*i+:8]);
-        if (cell_data.preempt || cell_data.tag != '0) fail("ingress cell marked preemptable or tagged");
-        if (!cell_data.eof && cell_data.last_byte != 7'd127) fail("ingress cell short before the end");
+        for (int i = 0; i <= int'(cell_data.last_byte); i++)
+        rx_got.data.push_back(cell_data.data[8*i+:8]);
+        if (cell_data.preempt || cell_data.tag != '0)
+          fail("ingress cell marked preemptable or tagged");
+        if (!cell_data.eof && cell_data.last_byte != 7'd127)
+          fail("ingress cell short before the end");
         if (cell_data.eof) begin
           rx_got.cut = cell_data.status == RxCut;
           if (cell_data.status != RxOk && cell_data.status != RxCut) fail("ingress cell status");
@@ -269,24 +272,33 @@ module tb_host;
         if (got.data.size() < 1519 || got.data.size() > 1536)
           fail($sformatf("cut frame ends after %0d bytes", got.data.size()));
         foreach (got.data[i])
-          if (i < want.data.size() && got.data[i] != want.data[i]) begin
-            fail($sformatf("cut frame byte %0d", i));
-            break;
-          end
+        if (i < want.data.size() && got.data[i] != want.data[i]) begin
+          fail($sformatf("cut frame byte %0d", i));
+          break;
+        end
         return;
       end
       if (want.data.size() == 64) rx_padded++;
       if (got.data.size() != want.data.size()) begin
-        fail($sformatf("ingress frame %0d has %0d bytes, expected %0d", rx_checked,
-                       got.data.size(), want.data.size()));
+        fail($sformatf(
+             "ingress frame %0d has %0d bytes, expected %0d",
+             rx_checked,
+             got.data.size(),
+             want.data.size()
+             ));
         return;
       end
       foreach (got.data[i])
-        if (got.data[i] != want.data[i]) begin
-          fail($sformatf("ingress frame %0d byte %0d is %02h, expected %02h", rx_checked, i,
-                         got.data[i], want.data[i]));
-          break;
-        end
+      if (got.data[i] != want.data[i]) begin
+        fail($sformatf(
+             "ingress frame %0d byte %0d is %02h, expected %02h",
+             rx_checked,
+             i,
+             got.data[i],
+             want.data[i]
+             ));
+        break;
+      end
       if (got.user[$bits(host_rx_user_t)-1:0] != want.user[$bits(host_rx_user_t)-1:0])
         fail($sformatf("ingress frame %0d sideband", rx_checked));
       if (got.ts != want.ts)
@@ -333,9 +345,9 @@ module tb_host;
           while (space == '0 || $urandom % 4 == 0) @(negedge clk);
           if (tx_drop_current) break;
           in_valid = 1'b1;
-          in_beat = '0;
+          in_beat  = '0;
           for (int i = 0; i < BeatBytes; i++)
-            in_beat.data[8*i+:8] = (b * 32 + i < n) ? f.data[b*32+i] : 8'($urandom);
+          in_beat.data[8*i+:8] = (b * 32 + i < n) ? f.data[b*32+i] : 8'($urandom);
           in_beat.sof = b == 0;
           in_beat.eof = b == beats - 1;
           in_beat.last_byte = 5'((n - 1) % 32);
@@ -395,24 +407,26 @@ module tb_host;
       tx_checked++;
       length = want.error ? want.error_beat * 32 : want.data.size();
       if (got.error != want.error) begin
-        fail($sformatf("egress frame %0d error end %0d, expected %0d", tx_checked, got.error,
-                       want.error));
+        fail($sformatf(
+             "egress frame %0d error end %0d, expected %0d", tx_checked, got.error, want.error));
         return;
       end
       if (want.error) tx_errors++;
       if (got.data.size() != length) begin
-        fail($sformatf("egress frame %0d has %0d bytes, expected %0d", tx_checked,
-                       got.data.size(), length));
+        fail($sformatf(
+             "egress frame %0d has %0d bytes, expected %0d", tx_checked, got.data.size(), length));
         return;
       end
       foreach (got.data[i])
-        if (got.data[i] != want.data[i]) begin
-          fail($sformatf("egress frame %0d byte %0d", tx_checked, i));
-          break;
-        end
+      if (got.data[i] != want.data[i]) begin
+        fail($sformatf("egress frame %0d byte %0d", tx_checked, i));
+        break;
+      end
       if (got.user != want.user)
-        fail($sformatf("egress frame %0d sideband %h, expected %h", tx_checked, got.user[83:0],
-                       want.user[83:0]));
+        fail(
+            $sformatf(
+            "egress frame %0d sideband %h, expected %h", tx_checked, got.user[83:0], want.user[83:0]
+            ));
     endfunction
 
     // resets land inside frames on both sides; what was inside the adapters is lost
@@ -490,22 +504,40 @@ module tb_host;
     join_none
     while (!(env.rx_done && env.tx_done)) @(negedge clk);
     repeat (3000) @(negedge clk);
-    if (env.rx_expect.size() != 0) fail($sformatf("%0d ingress frames never left", env.rx_expect.size()));
-    if (env.tx_expect.size() != 0) fail($sformatf("%0d egress frames never left", env.tx_expect.size()));
-    if (env.rx_checked < RxFrames / 2) fail($sformatf("only %0d ingress frames checked", env.rx_checked));
-    if (env.tx_checked < TxFrames / 2) fail($sformatf("only %0d egress frames checked", env.tx_checked));
+    if (env.rx_expect.size() != 0)
+      fail($sformatf("%0d ingress frames never left", env.rx_expect.size()));
+    if (env.tx_expect.size() != 0)
+      fail($sformatf("%0d egress frames never left", env.tx_expect.size()));
+    if (env.rx_checked < RxFrames / 2)
+      fail($sformatf("only %0d ingress frames checked", env.rx_checked));
+    if (env.tx_checked < TxFrames / 2)
+      fail($sformatf("only %0d egress frames checked", env.tx_checked));
     if (env.rx_padded == 0 || env.rx_cut == 0 || env.tx_errors == 0 || env.tx_unused == 0)
       fail("a frame kind was never checked");
     // an event register cleared by a reset in the cycle after the frame end is not counted
     if (env.rx_count_frames - rx_frames_seen > RxResets + TxResets || rx_frames_seen > env.rx_count_frames ||
         env.rx_count_runts - rx_runts_seen > RxResets + TxResets || rx_runts_seen > env.rx_count_runts ||
         env.rx_count_cut - rx_cuts_seen > RxResets + TxResets || rx_cuts_seen > env.rx_count_cut)
-      fail($sformatf("ingress counts %0d/%0d/%0d, sent %0d/%0d/%0d", rx_frames_seen, rx_runts_seen,
-                     rx_cuts_seen, env.rx_count_frames, env.rx_count_runts, env.rx_count_cut));
+      fail($sformatf(
+           "ingress counts %0d/%0d/%0d, sent %0d/%0d/%0d",
+           rx_frames_seen,
+           rx_runts_seen,
+           rx_cuts_seen,
+           env.rx_count_frames,
+           env.rx_count_runts,
+           env.rx_count_cut
+           ));
     if (errors == 0)
-      $display("PASS unit-host: %0d ingress frames (%0d padded, %0d cut, %0d lost to resets), %0d egress frames (%0d ended early, %0d unused copies)",
-               env.rx_checked, env.rx_padded, env.rx_cut, env.rx_lost, env.tx_checked,
-               env.tx_errors, env.tx_unused);
+      $display(
+          "PASS unit-host: %0d ingress frames (%0d padded, %0d cut, %0d lost to resets), %0d egress frames (%0d ended early, %0d unused copies)",
+          env.rx_checked,
+          env.rx_padded,
+          env.rx_cut,
+          env.rx_lost,
+          env.tx_checked,
+          env.tx_errors,
+          env.tx_unused
+      );
     else $display("FAIL unit-host: %0d errors", errors);
     $finish;
   end
