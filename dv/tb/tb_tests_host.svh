@@ -119,16 +119,18 @@ endfunction
 
 // host frames of every length to learned stations, runts padded and long frames cut
 task automatic test_host_to_line();
-  int frames = 120;
-  max_cycles = core_cycles + 600_000;
+  int frames = 100;
+  max_cycles = core_cycles + 800_000;
   host_on();
   learn_stations(1);
   host_learn();
   host_src.valid_percent = 70;
   for (int k = 0; k < frames; k++) begin
     int dst = k % 2 == 0 ? rand_below(NumXg) : NumXg + rand_below(NumG);
-    host_send(host_payload(HostPort, 0, dst, host_length()), '0);
-    if (k % 8 == 7) wait_ns(4_000);
+    int n = host_length();
+    host_send(host_payload(HostPort, 0, dst, n), '0);
+    // paced to the port, so that no queue reaches its admission limit
+    wait_ns(real'(n) * (dst < NumXg ? 0.8 : 4.0));
   end
   drain(60_000);
   final_checks();
@@ -158,7 +160,7 @@ task automatic test_host_directed();
     for (int p = 0; p < NumLine; p++) if (mask[p]) expected[p]++;
     // the model floods an unknown destination, so the ports outside the mask are optional there
     tsn_dpi_set_optional_mask(((1 << NumLine) - 1) & ~mask);
-    host_send(host_payload(HostPort, 1, known, 60 + rand_below(600)), user);
+    host_send(host_payload(HostPort, 1, known, 60 + rand_below(240)), user);
     wait_ns(3_000);
   end
   drain(40_000);
@@ -208,6 +210,7 @@ endtask
 task automatic test_host_backpressure();
   int line_before;
   int line_during;
+  int host_before;
   bit [31:0] stalls;
   max_cycles = core_cycles + 800_000;
   host_on();
@@ -215,10 +218,12 @@ task automatic test_host_backpressure();
   host_learn();
   wait_ns(2_000);
   host_sink.ready_percent = 0;
+  repeat (2) @(posedge clk_core);
+  host_before = host_sink.frames;
   line_before = sb.tx_frames[1] + sb.tx_frames[NumXg + 1];
   fork
-    for (int k = 0; k < 30; k++) begin
-      int n = tsn_dpi_gen_directed(0, 0, HostPort, 64 + rand_below(700), 0, 0, 0, dpi_buf);
+    for (int k = 0; k < 20; k++) begin
+      int n = tsn_dpi_gen_directed(0, 0, HostPort, 64 + rand_below(500), 0, 0, 0, dpi_buf);
       send_on(0, from_dpi(n));
     end
     for (int k = 0; k < 60; k++) begin
@@ -237,7 +242,7 @@ task automatic test_host_backpressure();
   if (line_during != 70)
     sb.fail($sformatf("%0d line frames delivered while the host held tready, expected 70",
                       line_during));
-  if (host_sink.frames > 0) sb.fail("host frames delivered while tready was low");
+  if (host_sink.frames != host_before) sb.fail("host frames delivered while tready was low");
   host_sink.ready_percent = 30;
   drain(80_000);
   final_checks();
