@@ -57,6 +57,12 @@ module tb_ingress;
   logic host_cell_ready;
   rx_cell_t host_cell;
   host_rx_user_t host_user;
+  logic [PtpW-1:0] host_ts;
+
+  // the host adapter stamps its frames itself; here the time is made from the sideband
+  function automatic logic [PtpW-1:0] host_time(input host_rx_user_t user);
+    return PtpW'({user, 7'h5a, user, 7'h33, user, 7'h0f});
+  endfunction
   logic ts_query_valid;
   logic [PortW-1:0] ts_query_port;
   logic ts_query_preempt;
@@ -102,7 +108,7 @@ module tb_ingress;
       .host_cell_ready   (host_cell_ready),
       .host_cell         (host_cell),
       .host_user         (host_user),
-      .host_ts           ('0),
+      .host_ts           (host_ts),
       .ts_query_valid    (ts_query_valid),
       .ts_query_port     (ts_query_port),
       .ts_query_preempt  (ts_query_preempt),
@@ -318,6 +324,7 @@ module tb_ingress;
         host_cell_valid <= 1'b1;
         host_cell <= fifo_q[NL][0];
         host_user <= user_q[0];
+        host_ts <= host_time(user_q[0]);
       end else begin
         host_cell_valid <= 1'b0;
       end
@@ -470,7 +477,8 @@ module tb_ingress;
         fail($sformatf("%s: parse\n  got %p\n  exp %p", id, d.parse, f.exp));
       end
       if (f.host) begin
-        if (d.ts_valid) fail($sformatf("%s: host frame with time stamp", id));
+        if (!d.ts_valid || d.ts != host_time(f.user))
+          fail($sformatf("%s: host frame time stamp", id));
         if (d.host_ts_req != f.user.ts_req ||
             d.host_mask != (f.user.direct ? MaxPorts'(f.user.dest_mask) : '0))
           fail($sformatf("%s: host fields", id));
