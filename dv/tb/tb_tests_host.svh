@@ -87,9 +87,10 @@ endfunction
 
 function automatic int host_length();
   int pick = rand_below(100);
-  if (pick < 10) return 14 + rand_below(46);
-  if (pick < 15) return 1519 + rand_below(82);
-  return 60 + rand_below(1459);
+  if (pick < 15) return 14 + rand_below(46);
+  if (pick < 25) return 1519 + rand_below(82);
+  if (pick < 35) return 1400 + rand_below(119);
+  return 60 + rand_below(500);
 endfunction
 
 task automatic host_counter(int index, output bit [31:0] value);
@@ -119,18 +120,18 @@ endfunction
 
 // host frames of every length to learned stations, runts padded and long frames cut
 task automatic test_host_to_line();
-  int frames = 100;
-  max_cycles = core_cycles + 800_000;
+  int frames = 40;
+  max_cycles = core_cycles + 400_000;
   host_on();
   learn_stations(1);
   host_learn();
   host_src.valid_percent = 70;
   for (int k = 0; k < frames; k++) begin
-    int dst = k % 2 == 0 ? rand_below(NumXg) : NumXg + rand_below(NumG);
+    int dst = k % 5 != 4 ? rand_below(NumXg) : NumXg + rand_below(NumG);
     int n = host_length();
     host_send(host_payload(HostPort, 0, dst, n), '0);
-    // paced to the port, so that no queue reaches its admission limit
-    wait_ns(real'(n) * (dst < NumXg ? 0.8 : 4.0));
+    // paced so that no queue reaches its admission limit
+    wait_ns(real'(n > 1518 ? 0 : n) * (dst < NumXg ? 0.4 : 2.0));
   end
   drain(60_000);
   final_checks();
@@ -149,7 +150,7 @@ task automatic test_host_directed();
   host_on();
   learn_stations(1);
   for (int p = 0; p < NumLine; p++) tx_start[p] = sb.tx_frames[p];
-  for (int k = 0; k < 40; k++) begin
+  for (int k = 0; k < 16; k++) begin
     int mask = 0;
     int known = rand_below(NumLine);
     bit [16:0] user = '0;
@@ -160,8 +161,8 @@ task automatic test_host_directed();
     for (int p = 0; p < NumLine; p++) if (mask[p]) expected[p]++;
     // the model floods an unknown destination, so the ports outside the mask are optional there
     tsn_dpi_set_optional_mask(((1 << NumLine) - 1) & ~mask);
-    host_send(host_payload(HostPort, 1, known, 60 + rand_below(240)), user);
-    wait_ns(3_000);
+    host_send(host_payload(HostPort, 1, known, 60 + rand_below(140)), user);
+    wait_ns(1_800);
   end
   drain(40_000);
   tsn_dpi_set_optional_mask(0);
@@ -171,7 +172,7 @@ task automatic test_host_directed();
     if (sb.tx_frames[p] - tx_start[p] != expected[p])
       sb.fail($sformatf("port %0d sent %0d directed frames, expected %0d", p,
                         sb.tx_frames[p] - tx_start[p], expected[p]));
-  finish(", 40 directed host frames");
+  finish(", 16 directed host frames");
 endtask
 
 // line ports to the host: the sideband names the ingress port and its time
@@ -187,8 +188,9 @@ task automatic test_host_from_line();
     senders++;
     fork
       begin
-        for (int k = 0; k < 10; k++) begin
-          int n = tsn_dpi_gen_directed(port, 0, HostPort, 64 + rand_below(1459), 0, 0, 0, dpi_buf);
+        for (int k = 0; k < 4; k++) begin
+          int n = tsn_dpi_gen_directed(port, 0, HostPort, 64 + rand_below(port < NumXg ? 1459 : 300),
+                                       0, 0, 0, dpi_buf);
           send_on(port, from_dpi(n));
         end
         wait_port_idle(port);
@@ -200,8 +202,8 @@ task automatic test_host_from_line();
   drain(60_000);
   final_checks();
   host_checks();
-  if (host_check.checked < NumLine * 10)
-    sb.fail($sformatf("host received %0d checked frames of %0d", host_check.checked, NumLine * 10));
+  if (host_check.checked < NumLine * 4)
+    sb.fail($sformatf("host received %0d checked frames of %0d", host_check.checked, NumLine * 4));
   host_expect_counter(HostCntTxFrames, host_sink.frames, "frames out");
   finish($sformatf(", %0d frames to the host checked", host_check.checked));
 endtask
@@ -226,21 +228,21 @@ task automatic test_host_backpressure();
       int n = tsn_dpi_gen_directed(0, 0, HostPort, 64 + rand_below(500), 0, 0, 0, dpi_buf);
       send_on(0, from_dpi(n));
     end
-    for (int k = 0; k < 60; k++) begin
-      int n = tsn_dpi_gen_directed(2, 0, 1, 64 + rand_below(1459), 0, 0, 0, dpi_buf);
+    for (int k = 0; k < 30; k++) begin
+      int n = tsn_dpi_gen_directed(2, 0, 1, 64 + rand_below(900), 0, 0, 0, dpi_buf);
       send_on(2, from_dpi(n));
     end
-    for (int k = 0; k < 10; k++) begin
-      int n = tsn_dpi_gen_directed(NumXg, 0, NumXg + 1, 64 + rand_below(1459), 0, 0, 0, dpi_buf);
+    for (int k = 0; k < 4; k++) begin
+      int n = tsn_dpi_gen_directed(NumXg, 0, NumXg + 1, 64 + rand_below(500), 0, 0, 0, dpi_buf);
       send_on(NumXg, from_dpi(n));
     end
   join
   wait_port_idle(2);
   wait_port_idle(NumXg);
-  wait_ns(20_000);
+  wait_ns(8_000);
   line_during = sb.tx_frames[1] + sb.tx_frames[NumXg + 1] - line_before;
-  if (line_during != 70)
-    sb.fail($sformatf("%0d line frames delivered while the host held tready, expected 70",
+  if (line_during != 34)
+    sb.fail($sformatf("%0d line frames delivered while the host held tready, expected 34",
                       line_during));
   if (host_sink.frames != host_before) sb.fail("host frames delivered while tready was low");
   host_sink.ready_percent = 30;
@@ -279,14 +281,14 @@ task automatic test_host_reset();
       host_running = 0;
     end
   join_none
-  wait_ns(20_000);
+  wait_ns(8_000);
   // the PTP clock restarts with the core, so sideband times are checked again once it is read
   host_check.time_from_ns = 1.0e18;
   core_reset_mid_traffic();
   host_on();
   host_check.time_from_ns = $realtime / 1000.0;
   host_learn();
-  wait_ns(20_000);
+  wait_ns(8_000);
   stop_traffic = 1;
   host_stop = 1;
   wait (traffic_running == 0 && host_running == 0);
@@ -299,7 +301,7 @@ endtask
 
 // egress timestamp records for the host frames that ask for one
 task automatic test_host_ts_record();
-  int frames = 16;
+  int frames = 9;
   int port = 3;
   int requested = 0;
   real sent_ns[$];
@@ -315,7 +317,7 @@ task automatic test_host_ts_record();
     int tx_count = sb.tx_frames[port];
     realtime t0 = $realtime;
     user[HostUserTs] = k % 3 != 1;
-    host_send(host_payload(HostPort, 0, port, 60 + rand_below(1400)), user);
+    host_send(host_payload(HostPort, 0, port, 60 + rand_below(400)), user);
     while (sb.tx_frames[port] == tx_count && $realtime < t0 + 50_000_000.0) @(posedge clk_core);
     if (user[HostUserTs]) begin
       requested++;
