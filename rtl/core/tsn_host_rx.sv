@@ -59,7 +59,8 @@ module tsn_host_rx #(
 
   logic live_q;
 
-  // tready stays low in reset, where the pipeline flops would otherwise let it rise
+  // tready stays low in reset, where the pipeline flops would otherwise let it rise; a beat
+  // offered across the reset is taken for the middle of a frame, so the frame is dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -88,10 +89,12 @@ module tsn_host_rx #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame_q <= 1'b0;
-      resync_q   <= 1'b1;
+      resync_q   <= 1'b0;
       discard_q  <= 1'b0;
       bytes_q    <= '0;
       index_q    <= '0;
+    end else if (!live_q) begin
+      resync_q <= s_tvalid;
     end else if (accept) begin
       if (dropping) begin
         if (s_tlast) begin

@@ -433,10 +433,12 @@ module tb_host;
     task automatic resets();
       for (int r = 0; r < RxResets + TxResets; r++) begin
         repeat (2000 + $urandom % 4000) @(negedge clk);
+        // a frame interrupted in a tvalid gap would come back as a new frame, so resets meet
+        // ingress frames with tvalid high
         if (r < RxResets) begin
-          while (!rx_in_frame) @(negedge clk);
+          while (!rx_in_frame || !s_tvalid) @(negedge clk);
         end else begin
-          while (tx_got == null) @(negedge clk);
+          while (tx_got == null || (rx_in_frame && !s_tvalid)) @(negedge clk);
         end
         // the reset falls between the clock edges, away from the drivers
         @(posedge clk);
@@ -445,7 +447,6 @@ module tb_host;
         $display("reset %0d at cycle %0d", r, cycle);
         rx_expect.delete();
         rx_got = null;
-        rx_resync = 1'b1;
         tx_lost += tx_expect.size();
         tx_expect.delete();
         tx_got = null;
@@ -454,6 +455,8 @@ module tb_host;
         repeat (3) @(negedge clk);
         #100;
         rst_n = 1'b1;
+        @(posedge clk);
+        rx_resync = s_tvalid;
       end
     endtask
 
@@ -492,8 +495,6 @@ module tb_host;
     m_tready = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    // a reset at time zero leaves the adapter dropping up to the first tlast
-    env.rx_resync = 1'b1;
     fork
       env.rx_drive();
       env.rx_check();
