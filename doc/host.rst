@@ -186,9 +186,12 @@ are cleared by a write to their index. An index above 13 gets an error response.
 Reset
 ~~~~~
 
-Both adapters are reset with the core, and their FIFOs, records and counters are cleared. After a
-reset the ingress adapter cannot tell whether the next beat starts a frame, so it discards every
-beat up to and including the first ``tlast``. A frame that was in progress when the reset came is
-discarded whole, and a host that was idle at the reset loses its next frame. Either is counted
-in counter 3. A frame partly delivered to the host when the reset came ends without ``tlast``,
-and its bytes run into the next frame, which then fails its FCS check.
+Both adapters are reset with the core, and their FIFOs, records and counters are cleared. The
+ingress adapter cannot tell from a beat whether it starts a frame. If ``host_rx_tvalid`` is high
+in the first cycle after the reset, the beat offered across the reset is taken for the middle of
+a frame, and every beat up to and including the first ``tlast`` is discarded (counter 3). A host
+that was in the middle of a frame when the core reset came must therefore keep ``tvalid`` high
+until the reset has ended, which it does while it waits for ``tready``. The tail of a frame whose
+``tvalid`` was low across the reset is taken as a new frame. A frame partly delivered to the
+host when the reset came ends without ``tlast``, and its bytes run into the next frame, which
+then fails its FCS check.
