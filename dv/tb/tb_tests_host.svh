@@ -268,7 +268,8 @@ task automatic test_host_reset();
   learn_stations(4);
   host_learn();
   host_sink.ready_percent = 70;
-  host_src.valid_percent = 80;
+  // tvalid stays high inside a frame, so the reset finds the host between frames or holding a beat
+  host_src.valid_percent = 100;
   end_time = $realtime + 1.0e9;
   traffic((1 << NumLine) - 1, end_time);
   fork
