@@ -616,3 +616,4 @@ Ordering where requests meet
 .. include:: safety.rst
 .. include:: egress.rst
 .. include:: gates.rst
+.. include:: host.rst
