@@ -80,8 +80,8 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-# The upset campaign simulates about a millisecond under traffic on every port, longer than the
-# suite's time limit allows, so it has its own target and is not in TOP_TESTS.
+# the upset campaign simulates about a millisecond under traffic on every port, past the
+# suite's per-test limit, so it has its own target and limit
 UPSETS ?= 10000
 
 top-fault_campaign: $(TOP_BIN)
@@ -91,7 +91,7 @@ top-fault_campaign: $(TOP_BIN)
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) +out=$(BUILD)/top/$*
 
-test: top unit
+test: top unit top-fault_campaign
 
 # planted faults against the unit tests that pass
 MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \

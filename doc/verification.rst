@@ -209,8 +209,9 @@ every miss is counted per instance. Frames that the
 scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
 the used upsets are handled in bound or when a frame escapes.
 
-The campaign simulates about 0.9 ms and takes about 11 minutes, longer than the time limit of
-the suite, so it is not part of ``make test``. The figures below were measured at seed 1.
+The campaign simulates about 0.9 ms and takes about 11 minutes, longer than the per-test limit
+of the suite, so it has its own target with a longer limit. ``make test`` runs it next to the
+other top-level tests. The figures below were measured at seed 1.
 
 .. list-table:: ``make top-fault_campaign``, seed 1
    :header-rows: 1
