@@ -282,6 +282,36 @@ module tsn_psfp #(
 
   assign map_raddr = accept ? in_desc.stream : tbl_index_q[StreamW-1:0];
 
+  // corrected words are written back
+  // A write-back is skipped when the port is taken or the word may have been written after it
+  // was read, because the read data is then stale. The next read reports the word again.
+  logic map_table_we;
+  logic map_port_we;
+  logic map_fix;
+  logic [2:1] map_we_q;
+  logic wild_table_we;
+  logic wild_port_we;
+  logic wild_fix;
+  logic [2:1] wild_we_q;
+
+  assign map_table_we = tbl_pending_q && tbl_write_q && tbl_map;
+  assign map_port_we = walk_q || map_table_we;
+  assign map_fix = map_rd_valid && map_single && !map_double && !map_port_we && map_we_q == '0;
+  assign wild_table_we = tbl_pending_q && tbl_write_q && tbl_wild;
+  assign wild_port_we = (walk_q && walk_index_q == '0) || wild_table_we;
+  assign wild_fix = wild_rd_valid && wild_single && !wild_double && !wild_port_we
+      && wild_we_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_we_q  <= '0;
+      wild_we_q <= '0;
+    end else begin
+      map_we_q  <= {map_we_q[1], map_port_we};
+      wild_we_q <= {wild_we_q[1], wild_port_we};
+    end
+  end
+
   tsn_ram_1r1w #(
       .Depth(Streams),
       .Width(MapW),
@@ -289,10 +319,10 @@ module tsn_psfp #(
   ) u_map_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (walk_q || (tbl_pending_q && tbl_write_q && tbl_map)),
-      .waddr     (walk_q ? walk_index_q : tbl_index_q[StreamW-1:0]),
-      .wdata     (walk_q ? '0 : tbl_wdata_q[MapW-1:0]),
-      .inject    (walk_q ? 2'b00 : tbl_inject),
+      .we        (map_port_we || map_fix),
+      .waddr     (map_fix ? map_raddr_q[2] : (walk_q ? walk_index_q : tbl_index_q[StreamW-1:0])),
+      .wdata     (map_fix ? map_rdata : (walk_q ? '0 : tbl_wdata_q[MapW-1:0])),
+      .inject    ((walk_q || map_fix) ? 2'b00 : tbl_inject),
       .re        (accept || (tbl_ram_read && tbl_map)),
       .raddr     (map_raddr),
       .rd_valid  (map_rd_valid),
@@ -308,10 +338,10 @@ module tsn_psfp #(
   ) u_wild_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        ((walk_q && walk_index_q == '0) || (tbl_pending_q && tbl_write_q && tbl_wild)),
+      .we        (wild_port_we || wild_fix),
       .waddr     ('0),
-      .wdata     (walk_q ? '0 : tbl_wdata_q[MapW-1:0]),
-      .inject    (walk_q ? 2'b00 : tbl_inject),
+      .wdata     (wild_fix ? wild_rdata : (walk_q ? '0 : tbl_wdata_q[MapW-1:0])),
+      .inject    ((walk_q || wild_fix) ? 2'b00 : tbl_inject),
       .re        (accept || (tbl_ram_read && tbl_wild)),
       .raddr     ('0),
       .rd_valid  (wild_rd_valid),
@@ -351,6 +381,25 @@ module tsn_psfp #(
 
   assign filter_raddr = stage_valid[2] ? s3_next.filter : tbl_index_q[FilterW-1:0];
 
+  // corrected words are written back, as for the map
+  logic filter_table_we;
+  logic filter_port_we;
+  logic filter_fix;
+  logic [2:1] filter_we_q;
+
+  assign filter_table_we = tbl_pending_q && tbl_write_q && tbl_filter;
+  assign filter_port_we = (walk_q && 32'(walk_index_q) < Filters) || filter_table_we;
+  assign filter_fix = filter_rd_valid && filter_single && !filter_double && !filter_port_we
+      && filter_we_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_we_q <= '0;
+    end else begin
+      filter_we_q <= {filter_we_q[1], filter_port_we};
+    end
+  end
+
   tsn_ram_1r1w #(
       .Depth(Filters),
       .Width(FilterCfgW),
@@ -358,10 +407,11 @@ module tsn_psfp #(
   ) u_filter_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .we((walk_q && 32'(walk_index_q) < Filters) || (tbl_pending_q && tbl_write_q && tbl_filter)),
-      .waddr(walk_q ? walk_index_q[FilterW-1:0] : tbl_index_q[FilterW-1:0]),
-      .wdata(walk_q ? '0 : tbl_wdata_q[FilterCfgW-1:0]),
-      .inject(walk_q ? 2'b00 : tbl_inject),
+      .we(filter_port_we || filter_fix),
+      .waddr(filter_fix ? filter_raddr_q[2] :
+          (walk_q ? walk_index_q[FilterW-1:0] : tbl_index_q[FilterW-1:0])),
+      .wdata(filter_fix ? filter_rdata : (walk_q ? '0 : tbl_wdata_q[FilterCfgW-1:0])),
+      .inject((walk_q || filter_fix) ? 2'b00 : tbl_inject),
       .re(stage_valid[2] || (tbl_ram_read && tbl_filter)),
       .raddr(filter_raddr),
       .rd_valid(filter_rd_valid),
@@ -651,20 +701,10 @@ module tsn_psfp #(
 
   // faults
   fault_t [FaultSources-1:0] fault_events;
-  logic [2:1] map_frame_rd_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_frame_rd_q <= '0;
-    end else begin
-      map_frame_rd_q <= {map_frame_rd_q[1], accept};
-    end
-  end
 
   always_comb begin
     fault_events = '0;
-    fault_events[0].valid = map_rd_valid && (map_single || map_double)
-        && (!map_frame_rd_q[2] || s2.stream_valid);
+    fault_events[0].valid = map_rd_valid && (map_single || map_double);
     fault_events[0].fault_class = map_double ? FaultUncorrectable : FaultCorrected;
     fault_events[0].unit = UnitPsfp;
     fault_events[0].index = {6'h0, map_raddr_q[2]};

@@ -117,6 +117,10 @@ module tsn_psfp_meter #(
   logic table_cfg_written_q;
   logic refresh_issue;
   op_t  op0;
+  op_t  op1;
+  op_t  op2;
+  op_t  op3;
+  op_t  op4;
 
   assign refresh_issue = !walk && step[0];
   assign table_issue = tbl_valid && !table_sent_q && !walk && !step[0] && !req_valid
@@ -156,9 +160,26 @@ module tsn_psfp_meter #(
   logic cfg_single;
   logic cfg_double;
 
-  assign cfg_we = walk || (tbl_valid && tbl_write && !tbl_state && !table_cfg_written_q);
-  assign cfg_waddr = walk ? walk_index[MeterW-1:0] : tbl_index;
-  assign cfg_wdata = walk ? '0 : meter_cfg_t'(tbl_wdata);
+  logic cfg_port_we;
+  logic cfg_fix;
+  logic [2:1] cfg_we_q;
+
+  // A corrected word is written back unless the port is taken or the word may have been written
+  // after it was read. The next read reports a word that was not written back.
+  assign cfg_port_we = (walk && 32'(walk_index) < Meters) ||
+      (tbl_valid && tbl_write && !tbl_state && !table_cfg_written_q);
+  assign cfg_fix = cfg_rd_valid && cfg_single && !cfg_double && !cfg_port_we && cfg_we_q == '0;
+  assign cfg_we = cfg_port_we || cfg_fix;
+  assign cfg_waddr = cfg_fix ? op2.meter : (walk ? walk_index[MeterW-1:0] : tbl_index);
+  assign cfg_wdata = cfg_fix ? cfg_rdata : (walk ? '0 : meter_cfg_t'(tbl_wdata));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_we_q <= '0;
+    end else begin
+      cfg_we_q <= {cfg_we_q[1], cfg_port_we};
+    end
+  end
 
   tsn_ram_1r1w #(
       .Depth(Meters),
@@ -167,10 +188,10 @@ module tsn_psfp_meter #(
   ) u_cfg_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (cfg_we && (!walk || 32'(walk_index) < Meters)),
+      .we        (cfg_we),
       .waddr     (cfg_waddr),
       .wdata     (cfg_wdata),
-      .inject    (walk ? 2'b00 : tbl_inject),
+      .inject    ((walk || cfg_fix) ? 2'b00 : tbl_inject),
       .re        (op0.valid),
       .raddr     (op0.meter),
       .rd_valid  (cfg_rd_valid),
@@ -180,10 +201,6 @@ module tsn_psfp_meter #(
   );
 
   // pipeline: configuration read, wait, state read, bounds, compute, write back
-  op_t op1;
-  op_t op2;
-  op_t op3;
-  op_t op4;
   derived_t derived3;
   bounds_t bounds4;
   meter_cfg_t cfg3;
@@ -426,7 +443,7 @@ module tsn_psfp_meter #(
         table_sent_q <= 1'b0;
         table_cfg_written_q <= 1'b0;
       end else begin
-        if (cfg_we && !walk) begin
+        if (cfg_port_we && !walk) begin
           table_cfg_written_q <= 1'b1;
         end
         if (table_issue) begin

@@ -705,67 +705,37 @@ module tsn_stream_id #(
     end
   end
 
-  // faults, uncorrectable before corrected
-  logic [Ways-1:0] a_err_double;
-  logic [Ways-1:0] a_err_single;
-  logic [Ways-1:0] b_err_double;
-  logic [Ways-1:0] b_err_single;
-  fault_t fault_next;
+  // faults, one source per way of each copy and one for the CAM
+  localparam int unsigned FaultSources = 2 * Ways + 1;
+
+  fault_t [FaultSources-1:0] fault_events;
 
   always_comb begin
-    a_err_double = a_rd_valid & a_double;
-    a_err_single = a_rd_valid & a_single;
-    b_err_double = b_rd_valid & b_double;
-    b_err_single = b_rd_valid & b_single;
-    fault_next = '0;
-    fault_next.unit = UnitStreamId;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (b_err_single[w]) begin
-        fault_next.valid = 1'b1;
-        fault_next.fault_class = FaultCorrected;
-        fault_next.index = 16'({b_set_q[1], 2'(w)});
-      end
+    fault_events = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      fault_events[w].valid = a_rd_valid[w] && (a_single[w] || a_double[w]);
+      fault_events[w].fault_class = a_double[w] ? FaultUncorrectable : FaultCorrected;
+      fault_events[w].unit = UnitStreamId;
+      fault_events[w].index = 16'({a_set_q[1], 2'(w)});
+      fault_events[Ways+w].valid = b_rd_valid[w] && (b_single[w] || b_double[w]);
+      fault_events[Ways+w].fault_class = b_double[w] ? FaultUncorrectable : FaultCorrected;
+      fault_events[Ways+w].unit = UnitStreamId;
+      fault_events[Ways+w].index = 16'({b_set_q[1], 2'(w)});
     end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (a_err_single[w]) begin
-        fault_next.valid = 1'b1;
-        fault_next.fault_class = FaultCorrected;
-        fault_next.index = 16'({a_set_q[1], 2'(w)});
-      end
-    end
-    if (cam_err_valid && !cam_err_double && !fault_next.valid) begin
-      fault_next.valid = 1'b1;
-      fault_next.fault_class = FaultCorrected;
-      fault_next.index = 16'(HashEntries) + 16'(cam_err_index);
-    end
-    if (cam_err_valid && cam_err_double) begin
-      fault_next.valid = 1'b1;
-      fault_next.fault_class = FaultUncorrectable;
-      fault_next.index = 16'(HashEntries) + 16'(cam_err_index);
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (b_err_double[w]) begin
-        fault_next.valid = 1'b1;
-        fault_next.fault_class = FaultUncorrectable;
-        fault_next.index = 16'({b_set_q[1], 2'(w)});
-      end
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (a_err_double[w]) begin
-        fault_next.valid = 1'b1;
-        fault_next.fault_class = FaultUncorrectable;
-        fault_next.index = 16'({a_set_q[1], 2'(w)});
-      end
-    end
+    fault_events[2*Ways].valid = cam_err_valid;
+    fault_events[2*Ways].fault_class = cam_err_double ? FaultUncorrectable : FaultCorrected;
+    fault_events[2*Ways].unit = UnitStreamId;
+    fault_events[2*Ways].index = 16'(HashEntries) + 16'(cam_err_index);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault <= '0;
-    end else begin
-      fault <= fault_next;
-    end
-  end
+  tsn_fwd_fault #(
+      .Sources(FaultSources)
+  ) u_fault (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .event_in(fault_events),
+      .fault   (fault)
+  );
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !in_ready);
