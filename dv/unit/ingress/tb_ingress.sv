@@ -1212,6 +1212,35 @@ module tb_ingress;
       end
     endtask
 
+    // a frame that looks up one MAC entry
+    function automatic frame_c mac_frame(input entry_c e);
+      frame_c f;
+      f = make_frame(0, 100, 0, 1'b0);
+      f.exp = '0;
+      f.exp.dmac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
+      f.exp.smac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
+      if (e.kind == KindSource) f.exp.smac = e.mac;
+      else f.exp.dmac = e.mac;
+      f.bytes.delete();
+      f.pn(f.exp.dmac, 6);
+      f.pn(f.exp.smac, 6);
+      if (e.vid != 0) begin
+        f.exp.vlan_valid = 1'b1;
+        f.exp.vid = e.vid;
+        f.exp.pcp = 3'd5;
+      end
+      f.exp.ethertype = 16'h88B5;
+      if (e.vid != 0) begin
+        f.p16('h8100);
+        f.p16({3'd5, 1'b0, e.vid});
+      end
+      f.p16('h88B5);
+      while (f.bytes.size() < 100) f.p8($urandom);
+      f.length = f.bytes.size();
+      f.split();
+      return f;
+    endfunction
+
     task automatic injected_errors();
       entry_c e;
       // injected errors: hash and CAM entries, single and double
@@ -1255,29 +1284,7 @@ module tb_ingress;
               entries[i] == double_cam) begin
             frame_c f;
             e = entries[i];
-            f = make_frame(0, 100, 0, 1'b0);
-            f.exp = '0;
-            f.exp.dmac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
-            f.exp.smac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
-            if (e.kind == KindSource) f.exp.smac = e.mac;
-            else f.exp.dmac = e.mac;
-            f.bytes.delete();
-            f.pn(f.exp.dmac, 6);
-            f.pn(f.exp.smac, 6);
-            if (e.vid != 0) begin
-              f.exp.vlan_valid = 1'b1;
-              f.exp.vid = e.vid;
-              f.exp.pcp = 3'd5;
-            end
-            f.exp.ethertype = 16'h88B5;
-            if (e.vid != 0) begin
-              f.p16('h8100);
-              f.p16({3'd5, 1'b0, e.vid});
-            end
-            f.p16('h88B5);
-            while (f.bytes.size() < 100) f.p8($urandom);
-            f.length = f.bytes.size();
-            f.split();
+            f = mac_frame(e);
             expect_q[0].push_back(f);
             for (int c = 0; c < f.cell_data.size(); c++) fifo_q[0].push_back(make_cell(f, c));
             drain(3000);
@@ -1287,6 +1294,46 @@ module tb_ingress;
           if (!sid_fault_seen.exists(key)) fail($sformatf("stream fault %s not reported", key));
         end
       end
+    endtask
+
+    task automatic same_set_errors();
+      entry_c first;
+      entry_c second;
+      frame_c f;
+      string first_key;
+      string second_key;
+      int set;
+      // two corrected ways of one set, read by one lookup
+      first = new_entry(KindDest);
+      set = int'(model_hash(entry_key(first)));
+      while (way_used.exists(set) && way_used[set] > 2) begin
+        first.mac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
+        set = int'(model_hash(entry_key(first)));
+      end
+      second = new_entry(KindDest);
+      second.vid = first.vid;
+      second.mac = first.mac;
+      while (second.mac == first.mac || model_hash(entry_key(second)) != SetW'(set)) begin
+        second.mac = {$urandom, $urandom} & 48'hFEFF_FFFF_FFFF;
+      end
+      add_entry(first, 1);
+      add_entry(second, 1);
+      if (first.index / 4 != set || second.index / 4 != set)
+        fail("same-set error entries did not land in one set");
+      first_key = $sformatf("%0d:%0d", FaultCorrected, first.index);
+      second_key = $sformatf("%0d:%0d", FaultCorrected, second.index);
+      sid_fault_allowed[first_key] = 1'b1;
+      sid_fault_allowed[second_key] = 1'b1;
+      sid_fault_seen.delete();
+      repeat (20) @(posedge clk);
+      f = mac_frame(first);
+      expect_q[0].push_back(f);
+      for (int c = 0; c < f.cell_data.size(); c++) fifo_q[0].push_back(make_cell(f, c));
+      drain(3000);
+      if (!sid_fault_seen.exists(first_key) || !sid_fault_seen.exists(second_key))
+        fail($sformatf("one lookup of two corrected ways reported %0d of them",
+                       int'(sid_fault_seen.exists(first_key)) +
+                       int'(sid_fault_seen.exists(second_key))));
     endtask
 
     task automatic check_counters();
@@ -1341,6 +1388,7 @@ module tb_ingress;
     tests.express_probes();
     tests.lookup_order();
     tests.injected_errors();
+    tests.same_set_errors();
     tests.check_counters();
 
     repeat (50) @(posedge clk);
