@@ -807,6 +807,58 @@ module tb_psfp;
       table_write(SelFilter, 91, '0);
     endtask
 
+    function automatic int records_of(int first, int index);
+      int n;
+      n = 0;
+      for (int i = first; i < fault_log.size(); i++) begin
+        if (fault_log[i].fault_class == FaultCorrected && int'(fault_log[i].index) == index) n++;
+      end
+      return n;
+    endfunction
+
+    task automatic test_write_back();
+      logic [127:0] wild;
+      logic [127:0] filter_word;
+      logic [127:0] meter_word;
+      logic [127:0] r;
+      bit error;
+      int first;
+      int pcp;
+      int filter;
+      int indexes[3];
+      // corrected words are reported once and written back
+      table_read(SelMap, Streams, wild);
+      pcp = -1;
+      for (int p = 7; p >= 0; p--) if (wild[9*p+8]) pcp = p;
+      if (pcp < 0) fail("wildcard row maps no priority");
+      filter = int'(wild[9*pcp+:8]);
+      table_read(SelFilter, filter, filter_word);
+      table_read(SelMeter, 40, meter_word);
+      first = fault_log.size();
+      table_write(SelMap, Streams, {2'b01, wild[125:0]});
+      table_write(SelFilter, filter, {2'b01, filter_word[125:0]});
+      table_write(SelMeter, 40, {2'b01, meter_word[125:0]});
+      model.meter_restart(40, cycle);
+      for (int k = 0; k < 30; k++) send(stream_frame(-1, pcp), 1);
+      drain();
+      repeat (1200) @(negedge clk);
+      indexes = '{16'h0400, 16'h1000 | filter, 16'h5000 | 40};
+      foreach (indexes[i]) begin
+        if (records_of(first, indexes[i]) != 1)
+          fail($sformatf("corrected word 0x%04h reported %0d times", indexes[i],
+                         records_of(first, indexes[i])));
+      end
+      first = fault_log.size();
+      table_op(SelMap, Streams, 1'b0, '0, r, error);
+      if (error || r[71:0] != wild[71:0]) fail("wildcard row not written back intact");
+      table_op(SelFilter, filter, 1'b0, '0, r, error);
+      if (error || r[32:0] != filter_word[32:0]) fail("filter entry not written back intact");
+      table_op(SelMeter, 40, 1'b0, '0, r, error);
+      if (error || r[91:0] != meter_word[91:0]) fail("meter entry not written back intact");
+      repeat (10) @(negedge clk);
+      if (fault_log.size() != first) fail("written-back words still report errors");
+    endtask
+
     task automatic run();
       test_unmatched();
       $display("unmatched done, %0d frames checked", checked);
@@ -825,6 +877,7 @@ module tb_psfp;
       test_isolation();
       $display("isolation done, %0d frames checked", checked);
       test_ecc();
+      test_write_back();
     endtask
   endclass
 
