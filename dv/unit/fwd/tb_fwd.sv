@@ -895,6 +895,15 @@ module tb_fwd;
     return 1'b0;
   endfunction
 
+  function automatic int fault_count(fault_class_e fault_class, logic [15:0] index);
+    int n;
+    n = 0;
+    foreach (fault_log[i]) begin
+      if (fault_log[i].fault_class == fault_class && fault_log[i].index == index) n++;
+    end
+    return n;
+  endfunction
+
   initial begin
     logic [127:0] rdata;
     bit error;
@@ -905,6 +914,8 @@ module tb_fwd;
     logic [MacW-1:0] ecc_mac;
     logic [MacW-1:0] bad_mac;
     int unsigned bad_set;
+    logic [MacW-1:0] pair_mac;
+    int unsigned pair_set;
     logic [15:0] allowed_faults[$];
     fault_class_e allowed_class[$];
     int unsigned full_set;
@@ -1168,6 +1179,43 @@ module tb_fwd;
     end
     quiesce();
     if (!fault_seen(FaultCorrected, 16'(ecc_set * 4 + 1))) fail("no corrected FDB fault");
+
+    // single errors in two ways of one set, read by one lookup
+    pair_mac = unicast_mac();
+    pair_set = fwd_model::set_of(pair_mac, '0);
+    while (pair_set == ecc_set) begin
+      pair_mac = unicast_mac();
+      pair_set = fwd_model::set_of(pair_mac, '0);
+    end
+    for (int w = 0; w < 4; w += 2) begin
+      fdb_write(pair_set, w,
+                '{
+                    valid: 1'b1,
+                    is_static: 1'b1,
+                    age: 1'b0,
+                    mcast: 1'b0,
+                    dest: 8'(3 + w),
+                    vid: '0,
+                    mac: (w == 0) ? pair_mac : pair_mac ^ 48'h100
+                },
+                2'b01);
+      allowed_faults.push_back(16'(pair_set * 4 + w));
+      allowed_class.push_back(FaultCorrected);
+    end
+    begin
+      frame_desc_t d;
+      d = fwd_model::random_desc(4);
+      d.parse.smac = unicast_mac();
+      d.parse.dmac = pair_mac;
+      send(d, 1);
+    end
+    quiesce();
+    for (int w = 0; w < 4; w += 2) begin
+      if (fault_count(FaultCorrected, 16'(pair_set * 4 + w)) != 1)
+        fail($sformatf("corrected FDB way %0d of one lookup reported %0d times", w,
+                       fault_count(FaultCorrected, 16'(pair_set * 4 + w))));
+    end
+    check_set(pair_set);
 
     // double error in an FDB entry: treated as invalid, then relearned over
     bad_mac = unicast_mac();
