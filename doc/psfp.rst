@@ -287,8 +287,12 @@ Faults
 A corrected or uncorrectable error found in a table read is reported with its class. The fault
 index is the stream handle for the stream map (1,024 for the wildcard row), 0x1000 plus the filter
 for the filter configuration, 0x2000 plus the filter for counters, and 0x5000 plus the meter for
-meter configuration (0x5100 plus the meter for meter state). An isolated port raises a stream
-fault with the port number as index. A frame whose filter configuration cannot be read is
+meter configuration (0x5100 plus the meter for meter state). A corrected word of the stream map,
+the filter configuration or the meter configuration is written back two cycles after its read, so
+it is reported once. The write-back is skipped when a table write or the reset walk has the write
+port in that cycle or wrote the RAM in the two cycles before, and the next read then reports the
+word again. Counters and meter state are rewritten by every update. An isolated port raises a
+stream fault with the port number as index. A frame whose filter configuration cannot be read is
 discarded. A meter whose state cannot be read restarts with empty buckets and discards the frame.
 Counters that cannot be read restart from zero.
 

@@ -54,6 +54,12 @@ key the hash ways come before the overflow entries, and the lowest way or index 
 without a VLAN tag matches VID 0. The set of a key is the 16-bit CRC (polynomial 0x1021, initial
 value 0, most significant bit first) of the key, folded to eight bits by XOR.
 
+Every way that a lookup, a table read or a scrub reads with a corrected or uncorrectable error is
+reported with its entry index (set × 4 + way), so several errors of one set read in one cycle give
+one record each. Each way of each of the two copies and the overflow entries hold up to two
+pending events, and a repeat of the newest one is merged. Lookups do not write corrected words
+back. The scrubber does.
+
 .. list-table:: Stream entry, word 0
    :header-rows: 1
 
