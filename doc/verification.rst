@@ -222,29 +222,33 @@ other top-level tests. The figures below were measured at seed 1.
    * - upsets injected
      - 10,000
    * - used
-     - 3,775
+     - 3,765
    * - corrected
-     - 3,356
+     - 3,709
    * - reported uncorrectable
-     - 102
+     - 9
    * - missed
-     - 317
-   * - not used (2,857 overwritten before a read, 3,368 never read)
-     - 6,225
+     - 47
+   * - not used (2,856 overwritten before a read, 3,379 never read)
+     - 6,235
    * - escaped frames
      - 0
    * - handled in bound
-     - 91.60%
+     - 98.75%
 
-The target of 99% is not met. Of the misses, 271 are in the stream identification ways. Many of
-them are two upsets of one set that are read in the same cycle, which raises one record, so the
-second upset is counted as missed. Another 34 are in the buffer link RAM, and in the printed
-misses no record of the buffer manager follows the read. During the run 143,567 records were
-written and 691 were lost to a full record FIFO. The records around the misses are mostly repeated
-reports of the policing unit for the same indexes (for example 0x0400), whose cause has not been
-analysed. Records are matched by unit, class and time. The index is not required to match,
-because the index of most units is not the RAM word address, so a repeated report of an older
-error can be credited to a later upset of the same unit.
+The target of 99% is not met. Of the 47 misses, 34 are in the buffer link RAM and 6 in the copy
+link RAM of the buffer manager. None of their words was written between the upset and the read
+(3,232 to 193,491 cycles later). The link of a cell that has a successor is written before the
+cell is read, so these reads are of the link of a last cell or copy, whose pointer the buffer
+manager discards without reporting its errors. They are counted as uses although their data is
+not used. Five misses are in the stream identification ways and one each in the free cell FIFO
+and the frame record RAM of the buffer manager. For six of these seven the printed records show
+one of the owning unit within five cycles of the read, with the index of the word (set × 4 + way
+for the stream ways, the RAM number for the buffer manager), credited to another upset of the same
+unit. The index preference compares the record index with the word address, which differs from
+the index for these RAMs. During the run 22,459 records were written and 127 were lost to a full
+record FIFO. The printed records include repeated reports of the same stream identification
+indexes (for example 0x0216), because lookups do not write corrected words back.
 
 Release path models
 -------------------

@@ -42,6 +42,16 @@ module tsn_fwd_fault #(
   // A repeat of the newest held event is merged, because a word read again before its record
   // leaves must not fill the queue. With both entries full, an uncorrectable event replaces a
   // corrected tail and any other event is dropped.
+  logic [Sources-1:0] popped;
+  logic [Sources-1:0] repeated;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Sources; s++) begin
+      popped[s]   = pick_valid && pick == PickW'(s);
+      repeated[s] = tail_q[s].valid ? tail_q[s] == event_in[s] : head_q[s] == event_in[s];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -52,21 +62,17 @@ module tsn_fwd_fault #(
         last_q <= pick;
       end
       for (int unsigned s = 0; s < Sources; s++) begin
-        logic popped;
-        logic repeated;
-        popped   = pick_valid && pick == PickW'(s);
-        repeated = tail_q[s].valid ? tail_q[s] == event_in[s] : head_q[s] == event_in[s];
-        if (popped) begin
+        if (popped[s]) begin
           head_q[s] <= tail_q[s];
           tail_q[s].valid <= 1'b0;
           if (event_in[s].valid) begin
             if (!tail_q[s].valid) begin
               head_q[s] <= event_in[s];
-            end else if (!repeated) begin
+            end else if (!repeated[s]) begin
               tail_q[s] <= event_in[s];
             end
           end
-        end else if (event_in[s].valid && !repeated) begin
+        end else if (event_in[s].valid && !repeated[s]) begin
           if (!head_q[s].valid) begin
             head_q[s] <= event_in[s];
           end else if (!tail_q[s].valid || (event_in[s].fault_class == FaultUncorrectable
