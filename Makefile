@@ -65,6 +65,9 @@ UNIT_VFLAGS := --output-groups 0
 
 unit: $(addprefix unit-,$(UNITS))
 
+# the gate and MAC benches run for several minutes, past the default limit on a loaded machine
+unit-gate unit-mac: export TEST_TIMEOUT := 3600
+
 unit-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(VFLAGS) $(UNIT_VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
@@ -100,7 +103,7 @@ test: top unit top-fault_campaign
 
 # planted faults against the unit tests that pass
 MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \
-	unit-frer unit-sched
+	unit-frer unit-sched unit-gate
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)

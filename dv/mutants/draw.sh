@@ -21,6 +21,7 @@ test_of() {
     tsn_egress*) echo unit-egress ;;
     tsn_psfp*) echo unit-psfp ;;
     tsn_frer*) echo unit-frer ;;
+    tsn_gate* | tsn_time_cycle*) echo unit-gate ;;
     tsn_time* | tsn_csr* | tsn_safety*) echo unit-csr ;;
     *) case $1 in
       rtl/common/*) echo unit-common ;;
@@ -63,6 +64,7 @@ candidates() {
         line=${hit%%:*}
         text=${hit#*:}
         mutate "$text" >/dev/null && printf '%s:%s:%s\n' "$file" "$line" "$text"
+        true
       done
   done
 }
