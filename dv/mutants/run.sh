@@ -42,8 +42,10 @@ run_one() {
     echo "ERROR m$id does not build ($file:$line)"
   elif grep -qE 'exit 124' "$copy.log"; then
     echo "ERROR m$id wall-clock time-out ($file:$line)"
-  else
+  elif grep -q "^FAIL  $test " "$copy.log"; then
     echo "KILLED m$id by $test ($file:$line)"
+  else
+    echo "ERROR m$id stopped without a test result ($file:$line)"
   fi
   rm -rf "$copy/build"
 }
