@@ -90,8 +90,10 @@ issues of the README.
      - major
      - Gates are enforced at the MAC with synchronized gate states and a start permit per frame.
        The gate engine runs ahead by the fixed crossing latency.
-     - Not written yet (gate engine not built). Start permits are in place and exercised by
-       ``unit-mac`` and ``unit-egress``.
+     - ``unit-gate`` (transitions against a model of the lists, within one core cycle),
+       ``unit-sched`` (guard band and permit timing), and the top-level gate tests
+       ``top-gate_queued`` and ``top-gate_idle_open``, which check every byte on the MII against
+       the gate states.
    * - DR-9
      - With 8-beat 10G TX FIFOs, a common gate open with eight 10G ports and host load makes the
        last context wait longer than its slack, and its frame underruns.
@@ -107,7 +109,8 @@ issues of the README.
      - major
      - The change time is the first boundary at least a fixed lookahead from now. Guard bands
        and hold look across the change time into the admin list.
-     - Not written yet (gate engine not built).
+     - ``unit-gate`` (base time in the past, next boundary inside the lookahead, all 77 lists
+       swapping together) and ``top-gate_swap_past`` and ``top-gate_swap_all``.
    * - DR-11
      - The new FCS of an edited frame computed over the shifter output lets an upset in the
        shifter leave as a frame with a valid FCS.
@@ -129,10 +132,10 @@ issues of the README.
        preemptable remainder blocks the other preemptable classes the same way, for good if a
        list swap leaves its gate closed.
      - critical
-     - Not built yet. The rule for the gate engine: a copy keeps its cells until it has been sent
-       completely. An unstarted frame whose window has closed is withdrawn from its TX FIFO and
-       its copy returns to the head of its queue, and a preempted remainder whose gate stays
-       closed beyond its window is abandoned and resent whole.
+     - Partly built. A copy keeps its cells until the MAC reports it sent, flushed or dropped
+       (R-8). Withdrawal of an unstarted frame whose window has closed, and the abandon and
+       resend of a preempted remainder, are not built, so a frame that misses its window still
+       waits at the head of its TX FIFO for the next window of its class.
      - Not written yet. Test plan: gate closes on a waiting frame of class 6 while class 7
        opens; list swap that keeps the class of a held remainder closed.
    * - R-2
@@ -156,10 +159,10 @@ issues of the README.
      - Software steps the PTP clock back by one second. The gate engine still waits for the
        transition it computed from the old time, so class 7 stays closed for about one second.
      - major
-     - Not built yet. The rule for the gate engine: a clock step realigns every gate control
-       list from its base time, in the way R-9 sets out.
-     - Not written yet (gate engine not built). Test plan: steps forward and back in the middle
-       of a cycle, with every gate following the new time.
+     - A clock step realigns every gate control list from its base time, in the way R-9 sets
+       out.
+     - ``unit-gate`` (steps of +1 s and -1 s against the list model) and ``top-gate_step_1s``
+       and ``top-gate_step_back_1s``.
    * - R-5
      - A port reset asserted in mid-traffic resets the core side of its crossing asynchronously.
        The shared ingress arbiter samples a valid or data bit that changes in mid-cycle and can
@@ -198,24 +201,22 @@ issues of the README.
        the frame is then withdrawn, the cell goes to frame G, and the resent copy leaves the port
        of frame F with the bytes and valid FCS of G.
      - critical
-     - Not built yet. Cells are released on the sent report of the MAC, on a flush or on a drop,
-       never on a read, and the release walks the link list (rules RP-1 to RP-10 of the
-       specification). The RTL is not changed yet. The buffer manager still releases a cell when
-       its read count reaches its copy count, which is safe only while no frame is withdrawn.
+     - Cells are released on the sent report of the MAC, on a flush or on a drop, never on a
+       read, and the release walks the link list (rules RP-1 to RP-10 of the specification).
      - ``make model`` (``bufmgr_msg`` and ``bufmgr_pipe`` for the new release point, and
-       ``make -C model variants``, in which each rule left out gives a counterexample). The
-       ``unit-bufmgr`` cases of the counterexamples and the top-level withdrawal test are not
-       written yet.
+       ``make -C model variants``, in which each rule left out gives a counterexample), the
+       ``unit-bufmgr`` and ``unit-egress`` cases of those counterexamples, and
+       ``top-tx_reset_midframe`` (every copy of a port held in transmit reset released). The
+       top-level withdrawal test waits for withdrawal.
    * - R-9
      - A clock step realigned at the next cycle boundary freezes the gates for up to a whole
        cycle. After a step of -30 µs, class 7 stays open about 900 µs past its close.
      - major
-     - Not built yet. During realignment every gate is closed and hold is asserted. The engine
-       walks to the entry that holds the new time (at most 256 entries) and resumes there,
-       within the lookahead.
-     - Not written yet (gate engine not built). Test plan: steps of -30 µs and +30 µs in the
-       middle of a window, with no byte sent in a closed window and the schedule resumed within
-       the lookahead.
+     - During realignment every gate is closed and hold is asserted. The engine walks to the
+       entry that holds the new time (at most 256 entries) and resumes there, within the
+       lookahead.
+     - ``unit-gate`` (steps of +30 µs and -30 µs, a second -30 µs step after all lists swapped)
+       and ``top-gate_step_30us`` and ``top-gate_step_back_30us``.
    * - R-10
      - The scrubber reads RAM words that were never written (copy descriptors above the
        never-used counter, unused free FIFO slots). Most random words decode as uncorrectable,

@@ -49,8 +49,8 @@ Ports
      - out
      - the post-reset walk is finished
 
-Until the gate control list engine is merged, the top level ties every stream gate open with no
-IPV.
+The stream gate states and IPVs come from the stream gate lists of the gate unit (see the gate
+control list chapter).
 
 Step count
 ~~~~~~~~~~

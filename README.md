@@ -37,13 +37,15 @@ checked again on the way out.
 | Clock-domain crossings cleared by a reset handshake, receive reset discard counters | built |
 | Transmit FIFO flush on link loss and transmit reset | built |
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
-| Frame preemption (802.3br/802.1Qbu) | not built |
+| Frame preemption (802.3br/802.1Qbu) | not built; the MAC merge sublayer carries express frames only |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
-| Gate control lists (802.1Qbv) | not built |
+| Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
 | Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
-| Host port adapters, release of cells on the MAC's sent report, frame withdrawal | not built |
+| Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
+| Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
+| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | not built |
 
 ## Use
 
@@ -108,23 +110,23 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption, gate control lists | not built; the MAC merge sublayer carries express frames only and the gates are tied open, so the permit's guard band and the hold output are exercised by `unit-sched` only. The MAC merge link is specified and model-checked (`make model`) |
-| Host port adapters | not built; the host port accepts and offers nothing |
-| FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, and the top-level FRER tests against the reference model are not in the suite yet |
-| Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the stream gates are tied open because the gate list engine is not built; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
+| Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
+| Host port adapters | `top-host_directed` and `top-host_backpressure` fail (see `dv/known_issues.txt`); an ingress frame whose `tvalid` is high in the first cycle after a reset is dropped up to its `tlast`; a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
+| FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
+| Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
 | Fault handling target | 98.75% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make top-fault_campaign`, seed 1); 40 of the 47 misses are reads of buffer manager link words whose data is discarded, and 127 records are lost to a full record FIFO |
-| Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because the R-TAG egress rule and preemption are not built |
-| Latency with host load | the host port is not built, so its background load is not applied |
-| Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps are not observable until the host port exists, so the 10,000-frame target is not measured |
-| Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`) after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
+| Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
+| Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
+| Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps reach the host sideband, where `top-host_from_line` checks them against a 300 ns bound only, so the 10,000-frame target is not measured |
+| Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
-| Release point | cells are still released when the last copy reads them; the Murphi models of the release on the MAC's report, flush or drop pass (`make model`), but the release request and its `unit-bufmgr` cases are not built |
+| Withdrawal | cells are released on the MAC's sent report, a flush or a drop, but withdrawal of frames that miss their window and the abandon and resend of preempted remainders (design review row R-1) are not built, so a frame that misses its window waits at the head of its TX FIFO for the next window of its class |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
 | Receive reset counts | exact only for cells and frames that entered at least three core cycles before the reset; a complete frame still in the crossing can be lost without being counted |
 | Formal and coverage | not set up |
 | Repeated code | the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`) |
-| Mutant waivers | seven rows are waived as equivalent: four by eqy or a Yosys equivalence proof and three without a full proof, one more than the two allowed. m16 (`tsn_egress_edit_crc`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. m19 (`tsn_crc32`) rests on a comparison of its constant for 8 and 32 bytes, because slang refuses the mutated line and eqy cannot read it. m25 (`tsn_egress_editor`) rests on a partial SAT check with a written argument. The row of `tsn_secded_enc` kept a waiver from an earlier run but is now killed by `unit-common`, so its waiver was removed. Row numbers are positions in the table, which lost two rows whose lines are gone |
+| Mutant waivers | seven rows are waived as equivalent: four by eqy or a Yosys equivalence proof and three without a full proof, one more than the two allowed. m16 (`tsn_egress_edit_crc`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. m19 (`tsn_crc32`) rests on a comparison of its constant for 8 and 32 bytes, because slang refuses the mutated line and eqy cannot read it. m25 (`tsn_egress_editor`) rests on a partial SAT check with a written argument. The row of `tsn_secded_enc` kept a waiver from an earlier run but is now killed by `unit-common`, so its waiver was removed. Row numbers are positions in the table, which lost three rows whose lines are gone |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
