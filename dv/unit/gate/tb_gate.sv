@@ -562,6 +562,42 @@ module tb_gate;
       end
     endtask
 
+    // errors injected by admin entry writes, found by the read back of the entry
+    task automatic test_ram_errors();
+      logic [127:0] word;
+      logic error;
+      int faults_before;
+      int list;
+      logic double;
+      $display("test ram errors");
+      for (int k = 0; k < 4; k++) begin
+        list = (k % 2 == 0) ? 0 : NumLists - 1;
+        double = k >= 2;
+        word = '0;
+        word[31:0] = 32'd1_000;
+        word[127:126] = double ? 2'b10 : 2'b01;
+        write_ok(SelAdminEntry, 16'({7'(list), 8'd20}), word);
+        settle(20);
+        faults_before = fault_count;
+        table_access(1'b0, SelAdminEntry, 16'({7'(list), 8'd20}), '0, error, word);
+        settle(20);
+        if (error != double || (!double && word[31:0] != 32'd1_000)) begin
+          errors++;
+          $display("ERROR list %0d read back with error %0d, interval %0d", list, error,
+                   word[31:0]);
+        end
+        if (fault_count == faults_before || last_fault.unit != UnitGate ||
+            last_fault.fault_class != (double ? FaultUncorrectable : FaultCorrected) ||
+            last_fault.index != 16'(list)) begin
+          errors++;
+          $display("ERROR list %0d %s error: %0d faults, last class %0d index %0d", list,
+                   double ? "double" : "single", fault_count - faults_before,
+                   last_fault.fault_class, last_fault.index);
+        end
+        write_ok(SelAdminEntry, 16'({7'(list), 8'd20}), 128'(32'd1_000));
+      end
+    endtask
+
     task automatic test_oper_readback();
       logic [127:0] word;
       $display("test operational list readback");
@@ -642,6 +678,7 @@ module tb_gate;
       $display("ERROR %0d faults before the comparator test", test.fault_count);
     end
     test.test_comparator();
+    test.test_ram_errors();
 
     $display("checks %0d, transitions measured %0d, error %0d ps to %0d ps", test.checks,
              test.transitions, test.err_min_ps, test.err_max_ps);
