@@ -96,9 +96,9 @@ top-fault_campaign: $(TOP_BIN)
 	TEST_TIMEOUT=5400 $(RUN) top-fault_campaign $(BUILD)/top/fault_campaign.log $(TOP_BIN) \
 		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) +out=$(BUILD)/top/fault_campaign
 
-# the FRER member test and the gate tests run past the default limit when the suite loads every
-# core
-top-frer_members top-gate_%: export TEST_TIMEOUT := 2400
+# the FRER member test and the passing gate tests run past the default limit when the suite
+# loads every core
+top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past: export TEST_TIMEOUT := 2400
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) +out=$(BUILD)/top/$*
