@@ -52,6 +52,7 @@ checked again on the way out.
 The test command, which CI runs through `.ci/run`:
 
 ```
+make -j$(nproc) build/top/obj/Vtb_top
 make -j$(nproc) JOBS=2 test lint elab
 make mutants
 ```
