@@ -112,7 +112,7 @@ print `KNOWN` and do not fail the suite.
 | Item | Reason |
 |---|---|
 | Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
-| Host port adapters | `top-host_directed` and `top-host_backpressure` fail (see `dv/known_issues.txt`); an ingress frame whose `tvalid` is high in the first cycle after a reset is dropped up to its `tlast`; a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
+| Host port adapters | `top-host_directed` and `top-host_backpressure` fail and `top-host_reset` has not finished inside its time limit (see `dv/known_issues.txt`); an ingress frame whose `tvalid` is high in the first cycle after a reset is dropped up to its `tlast`; a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
