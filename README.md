@@ -122,6 +122,7 @@ print `KNOWN` and do not fail the suite.
 | Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps reach the host sideband, where `top-host_from_line` checks them against a 300 ns bound only, so the 10,000-frame target is not measured |
 | Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
+| Gate control lists | `top-gate_swap_past`, `top-gate_swap_all` and `top-gate_idle_open` pass; `top-gate_queued` and the four clock-step tests do not finish inside their 900 s limit, so transitions within one core cycle and the realignment after a step are shown by `unit-gate` only (107,967 transitions within -500 to +1,250 ps) |
 | Withdrawal | cells are released on the MAC's sent report, a flush or a drop, but withdrawal of frames that miss their window and the abandon and resend of preempted remainders (design review row R-1) are not built, so a frame that misses its window waits at the head of its TX FIFO for the next window of its class |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
