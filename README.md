@@ -89,8 +89,9 @@ measured it.
 |---|---|---|---|
 | Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make top-all_ports_uniform`, `make top-all_ports_hotspot` |
 | Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make top-gig_ports` |
-| Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 212.3 ns max, 212.3 ns mean | `make top-latency` |
-| Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 225.1 ns max, 214.9 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
+| Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 107,967 transitions | `make unit-gate` |
 | Egress timestamp against the SFD at the MII, four phase settings, 100 frames | within 4 ns | -33.1 to -30.8 ns (10G), -26.6 to -24.6 ns (1G): spread 2.2 ns and 2.0 ns, constant offset not met | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
