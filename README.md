@@ -95,7 +95,7 @@ measured it.
 | Egress timestamp against the SFD at the MII, four phase settings, 100 frames | within 4 ns | -33.1 to -30.8 ns (10G), -26.6 to -24.6 ns (1G): spread 2.2 ns and 2.0 ns, constant offset not met | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.75% (3,718 of the 3,765 used upsets; 3,709 corrected, 9 reported uncorrectable, 47 missed, 6,235 not used), no escaped frame; not met | `make top-fault_campaign` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets; 1,943 corrected, 1 reported uncorrectable, 27 missed, 8,029 not used), no escaped frame; not met, and the 79 storage instances of the gate unit and the host port have no fault source in the campaign yet, so their upsets are not judged | `make top-fault_campaign` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
@@ -117,7 +117,7 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
-| Fault handling target | 98.75% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make top-fault_campaign`, seed 1); 40 of the 47 misses are reads of buffer manager link words whose data is discarded, and 127 records are lost to a full record FIFO |
+| Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make top-fault_campaign`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
 | Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
 | Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps reach the host sideband, where `top-host_from_line` checks them against a 300 ns bound only, so the 10,000-frame target is not measured |
