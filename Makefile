@@ -20,9 +20,12 @@ TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency ti
 	gate_step_1s gate_step_back_1s \
 	host_to_line host_directed host_from_line host_backpressure host_reset host_ts_record
 
-# constructors and initial blocks run once, so they are compiled without optimization
+# Constructors and initial blocks run once, so they are compiled without optimization. Every
+# generated file is its own compile unit: Verilator otherwise concatenates them into one file per
+# build job, where the largest group sets the build time and a change in one module changes the
+# file that also holds most of the unchanged ones.
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --output-split 20000 \
+	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --output-split 20000 --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -33,14 +36,16 @@ ifneq ($(shell command -v ccache),)
 OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
+# without these ccache compiles every file that includes Verilator's precompiled header anew
+export CCACHE_SLOPPINESS := pch_defines,time_macros
 endif
 ifneq ($(OBJCACHE),)
 VFLAGS += -MAKEFLAGS OBJCACHE=$(OBJCACHE)
 endif
 RUN := dv/scripts/run_test.sh
 
-.PHONY: all lint elab test unit top model mutants clean $(addprefix lint-,$(CONFIGS)) \
-	$(addprefix elab-,$(CONFIGS))
+.PHONY: all lint elab test unit top model mutants clean measure measure-throughput measure-upsets \
+	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
 
@@ -59,18 +64,14 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/$*.f
 
 # unit tests
-# Verilator otherwise concatenates the C++ into one file per build job, and a mutated module
-# would then change the file that holds most of the other modules.
-UNIT_VFLAGS := --output-groups 0
-
 unit: $(addprefix unit-,$(UNITS))
 
-# the gate and MAC benches run for several minutes, past the default limit on a loaded machine
-unit-gate unit-mac: export TEST_TIMEOUT := 3600
+# the gate and MAC benches run for several minutes, past the default limit of run_test.sh
+unit-gate unit-mac: export TEST_TIMEOUT := 1200
 
 unit-%:
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(VFLAGS) $(UNIT_VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
 		--top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
 		(tail -30 $(BUILD)/unit-$*.build.log; echo "FAIL  unit-$* (build)"; exit 1)
 	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS)
@@ -88,20 +89,36 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 
 top: $(addprefix top-,$(TOP_TESTS))
 
-# the upset campaign simulates about a millisecond under traffic on every port, past the
-# suite's per-test limit, so it has its own target and limit
-UPSETS ?= 10000
+# The throughput tests run a shorter window in the suite and the upset campaign fewer upsets.
+# Both check the same rules there, and the measure-* targets below run them at full length.
+TOP_ARGS_all_ports_uniform := +run_us=30 +warm_us=10
+TOP_ARGS_all_ports_hotspot := +run_us=30 +warm_us=10
+TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
+TOP_ARGS_fault_campaign := +upsets=1000
 
-top-fault_campaign: $(TOP_BIN)
-	TEST_TIMEOUT=5400 $(RUN) top-fault_campaign $(BUILD)/top/fault_campaign.log $(TOP_BIN) \
-		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) +out=$(BUILD)/top/fault_campaign
-
-# the FRER member test and the passing gate tests run past the default limit when the suite
-# loads every core
-top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past: export TEST_TIMEOUT := 2400
+# the FRER member test and the passing gate tests run past the default limit of run_test.sh
+top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past: export TEST_TIMEOUT := 1200
 
 top-%: $(TOP_BIN)
-	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) +out=$(BUILD)/top/$*
+	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
+		+out=$(BUILD)/top/$* $(TOP_ARGS_$*)
+
+# full-length measurements, outside CI
+UPSETS ?= 10000
+MEASURE_RATE := all_ports_uniform all_ports_hotspot gig_ports
+
+measure: measure-throughput measure-upsets
+
+measure-throughput: $(addprefix measure-,$(MEASURE_RATE))
+
+$(addprefix measure-,$(MEASURE_RATE)): measure-%: $(TOP_BIN)
+	TEST_TIMEOUT=1800 $(RUN) measure-$* $(BUILD)/measure/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* \
+		+seed=$(SEED) +out=$(BUILD)/measure/$*
+
+measure-upsets: $(TOP_BIN)
+	TEST_TIMEOUT=5400 $(RUN) measure-upsets $(BUILD)/measure/fault_campaign.log $(TOP_BIN) \
+		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) \
+		+out=$(BUILD)/measure/fault_campaign
 
 test: top unit top-fault_campaign
 

@@ -1,16 +1,27 @@
 #!/usr/bin/env bash
 # usage: run_test.sh NAME LOG CMD...
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
-# Tests named in dv/known_issues.txt are run and reported but do not fail the suite.
+# Tests named in dv/known_issues.txt are run and reported but do not fail the suite. A run that
+# reaches its wall-clock limit (TEST_TIMEOUT seconds, 600 by default) is never a pass.
 set -u
 name=$1
 log=$2
 shift 2
+limit=${TEST_TIMEOUT:-600}
 mkdir -p "$(dirname "$log")"
 start=$(date +%s)
-timeout "${TEST_TIMEOUT:-900}" "$@" >"$log" 2>&1
+cpu_file=$(mktemp)
+TIMEFORMAT='%U %S'
+{ time timeout "$limit" "$@" >"$log" 2>&1; } 2>"$cpu_file"
 status=$?
 secs=$(( $(date +%s) - start ))
+
+# user and system time of the run, and the simulated time of Verilator's report
+cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$cpu_file")
+rm -f "$cpu_file"
+simulated=$(grep -oE 'finish at [0-9.]+ ?[munpf]?s' "$log" | tail -1 | sed -E 's/finish at //; s/([0-9])([munpf]?s)$/\1 \2/')
+figures="${secs}s wall, ${cpu}s cpu, ${simulated:-no} simulated"
+
 passes=$(grep -c '^PASS' "$log")
 fails=$(grep -cE '^(FAIL|%Error|%Fatal)|Assertion failed|assertion failed' "$log")
 known=0
@@ -19,13 +30,14 @@ if grep -qE "^${name}([[:space:]]|$)" "$(dirname "$0")/../known_issues.txt" 2>/d
 fi
 if [ "$status" -eq 0 ] && [ "$passes" -eq 1 ] && [ "$fails" -eq 0 ]; then
   [ "$known" -eq 1 ] && echo "NOTE  $name passes but is listed as a known issue"
-  echo "PASS  $name (${secs}s)"
+  echo "PASS  $name ($figures)"
   exit 0
 fi
 grep -E '^(FAIL|%Error|%Fatal)|ssertion' "$log" | head -5
+[ "$status" -eq 124 ] && echo "$name reached its wall-clock limit of ${limit}s"
 if [ "$known" -eq 1 ]; then
-  echo "KNOWN $name fails (listed in dv/known_issues.txt, ${secs}s, exit $status)"
+  echo "KNOWN $name fails (listed in dv/known_issues.txt, $figures, exit $status)"
   exit 0
 fi
-echo "FAIL  $name (${secs}s, exit $status, log $log)"
+echo "FAIL  $name ($figures, exit $status, log $log)"
 exit 1

@@ -135,6 +135,8 @@ task automatic test_fault_campaign();
   int count;
   int gap;
   int tail;
+  int interval;
+  int passes;
   int mask = (1 << NumLine) - 1;
   int targets;
   int injected = 0;
@@ -153,7 +155,8 @@ task automatic test_fault_campaign();
 
   if (!$value$plusargs("upsets=%d", count)) count = 10_000;
   if (!$value$plusargs("upset_gap=%d", gap)) gap = 32;
-  if (!$value$plusargs("upset_tail=%d", tail)) tail = 120_000;
+  if (!$value$plusargs("upset_tail=%d", tail)) tail = 5_000;
+  if (!$value$plusargs("scrub_interval=%d", interval)) interval = 8;
   max_cycles = core_cycles + longint'(count) * gap + tail + 1_500_000;
 
   targets = tb_upset_pkg::target_path.size();
@@ -171,7 +174,7 @@ task automatic test_fault_campaign();
   learn_stations(4, mask);
   e = '0;
   e[0] = 1'b1;
-  e[31:16] = 16'd64;
+  e[31:16] = 16'(interval);
   tbl_write(TblSafety, UpsetScrubSelect, 0, e);
   @(negedge clk_core);
   fault_ack = '1;
@@ -213,7 +216,13 @@ task automatic test_fault_campaign();
     repeat (gap) @(posedge clk_core);
   end
 
-  // a scrub pass for the words that traffic did not read
+  // a whole scrub pass after the last upset, for the scrubbed words that traffic did not read
+  tbl_read(TblSafety, UpsetScrubSelect, 0, e);
+  passes = int'(e[47:32]);
+  do begin
+    repeat (2_000) @(posedge clk_core);
+    tbl_read(TblSafety, UpsetScrubSelect, 0, e);
+  end while (int'(e[47:32]) < passes + 2 && e[47:32] != 16'hffff);
   repeat (tail) @(posedge clk_core);
   stop_traffic = 1;
   wait (traffic_running == 0);

@@ -42,13 +42,15 @@ task automatic rate_traffic(int mask);
   end
 endtask
 
-task automatic test_rate(int pattern, int mask, real default_us, real warm_us);
+task automatic test_rate(int pattern, int mask, real default_us, real default_warm_us);
   real dur = run_ns > 0 ? run_ns : default_us * 1000.0;
+  real warm_us;
   realtime w0, w1;
   real worst = 2.0;
   real sum = 0;
   int worst_port = -1;
   int ports = 0;
+  if (!$value$plusargs("warm_us=%f", warm_us)) warm_us = default_warm_us;
   max_cycles = core_cycles + longint'((dur + warm_us * 1000.0 + 150_000.0) / 1.875);
   learn_stations(1, mask);
   rate_taps_install();
