@@ -192,13 +192,14 @@ an upset whose word is never read in the run. A register codeword is decoded in 
 its next use is the following clock edge.
 
 While every line port carries random line-rate traffic that the model scoreboards, the test
-injects one upset every 32 core cycles (``+upset_gap``) until ``UPSETS`` (10,000 by default)
-are in. The instance, word and bit are drawn uniformly from the seed's generator, and a word
-holds at most one upset at a time. The scrubber runs at its reset interval, and the traffic
-continues for 120,000 cycles after the last injection (``+upset_tail``). That is longer than one
-scrub pass of an idle switch, but a pass under traffic can take longer, and the test does not
-check that a pass ended in that time. Every fault acknowledge is held high, so a class line is high in exactly the
-cycle after each event of its class.
+injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in. The instance,
+word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
+a time. The scrubber runs with an interval of 8 cycles (``+scrub_interval``), a legal setting
+that makes a pass several times shorter than at the reset interval of 64. After the last
+injection the traffic continues until the scrubber has counted two more passes, so a whole pass
+has read every scrubbed word after its upset, and then for 5,000 cycles more (``+upset_tail``).
+Every fault acknowledge is held high, so a class line is high in exactly the cycle after each
+event of its class.
 
 An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
 storage has its event at most 64 core cycles after the next use. The event cycle of a record is
@@ -211,11 +212,13 @@ every miss is counted per instance. Frames that the
 scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
 the used upsets are handled in bound or when a frame escapes.
 
-The campaign simulates about 0.9 ms and takes about 11 minutes, longer than the per-test limit
-of the suite, so it has its own target with a longer limit. ``make test`` runs it next to the
-other top-level tests. The figures below were measured at seed 1.
+``make measure-upsets`` runs the campaign with 10,000 upsets (``UPSETS``), which simulates about
+0.9 ms and takes about 17 minutes, outside CI. ``make top-fault_campaign``, which ``make test``
+runs, injects 1,000 upsets at seed 1 and applies the same 99% rule and the same list of misses.
+The figures below were measured with 10,000 upsets at seed 1, at the reset interval of the
+scrubber and with a fixed tail of 120,000 cycles, before the campaign took its present form.
 
-.. list-table:: ``make top-fault_campaign``, seed 1
+.. list-table:: ``make measure-upsets``, seed 1
    :header-rows: 1
    :widths: 60 40
 
@@ -487,22 +490,24 @@ testbenches still run their phases in one ``initial`` block.
 The generated C++ is compiled with ``-O1`` for the evaluation code and ``-O0`` for constructors
 and other code that runs once (the ``OPT_FAST`` and ``OPT_SLOW`` variables of Verilator's
 makefile). When ccache is installed it is used with one cache per build folder
-(``BUILD/ccache``). Only paths inside the checkout are rewritten as relative paths
+(``BUILD/ccache``) unless ``CCACHE_DIR`` is set. Every file that Verilator generates includes its
+precompiled header, and ccache only caches such a compile with the sloppiness
+``pch_defines,time_macros``, which the makefile sets. Only paths inside the checkout are rewritten as relative paths
 (``CCACHE_BASEDIR`` is the checkout). A base of ``/`` would also rewrite the Verilator include
 path, whose relative form depends on the depth of the build folder, so a mutant copy would miss
-every object of the clean build. Unit tests are built with ``--output-groups 0``. Verilator
-otherwise concatenates its C++ files into one file per build job, and a change in one module
-then changes the file that also holds most of the unchanged ones.
+every object of the clean build. Every build uses ``--output-groups 0``. Verilator otherwise
+concatenates its C++ files into one file per build job, so the largest group sets the build time
+and a change in one module changes the file that also holds most of the unchanged ones.
 
 CI runs ``.ci/run``, which installs the missing tools and then runs:
 
 .. code-block:: sh
 
+   make -j$(nproc) build/top/obj/Vtb_top
    make -j$(nproc) JOBS=2 test lint elab
    make mutants
 
-``test`` is named first and ``top`` comes before ``unit`` in ``test``, so that the top-level build,
-which is the longest job, starts first. ``TOP_TESTS`` lists the longest tests first for the same
+The top-level build runs alone first, with one compile job per core. ``TOP_TESTS`` lists the longest tests first for the same
 reason. The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
 building its unit test with ``JOBS=2`` in its own copy. ``make mutants`` shares the ccache of the
 build folder, so after ``make test`` a mutant build compiles only the files of the mutated module
@@ -514,6 +519,110 @@ value, so a RAM starts with one word repeated and not with random words. The buf
 testbench writes a random word into every RAM entry before its post-reset walk, because its check
 that the RAMs start with bad check bits otherwise depends on the seed and on how Verilator names
 the module scope.
+
+Run time
+--------
+
+CI is stopped after 120 minutes and must also finish on a machine with two cores, where the
+suite's CPU time sets the run time. Simulation of the top-level testbench runs at about 2 us of
+simulated time per second of CPU time, and the table walk after a reset alone takes about 30 us,
+so a top-level test is kept to the simulated time that its checks need. Every test has a cycle
+watchdog, and ``run_test.sh`` stops a run at its wall-clock limit (``TEST_TIMEOUT``, 600 s by
+default and 1,200 s for ``unit-gate``, ``unit-mac``, ``top-frer_members`` and the passing gate
+tests), which counts as a failure. Its result line gives the wall-clock time, the CPU time and
+the simulated time of the run.
+
+The figures below were measured on the 8-core machine at seed 1. The build and the first rows
+were measured on an idle machine. The top-level tests were run with ``make -k -j4 top`` while
+other builds loaded the machine (load average 4 to 35), so their wall-clock times are longer
+than their CPU times, and only the CPU time is given.
+
+.. list-table:: Run time before the suite was shortened
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part (make target)
+     - Wall clock
+     - CPU
+     - Simulated
+   * - whole suite (``.ci/run``)
+     - 64 to 75 min
+     - 336 min
+     -
+   * - top-level build, one group per build job (``make -j8 build/top/obj/Vtb_top``)
+     - 5 min
+     - 14.5 min
+     -
+   * - ``top-smoke_10g``
+     -
+     - 23 s
+     - 48 us
+   * - ``top-latency``
+     -
+     - 71 s
+     - 142 us
+   * - ``top-gig_ports``
+     -
+     - 198 s
+     - 391 us
+   * - ``top-all_ports_uniform``, ``top-all_ports_hotspot``
+     -
+     - 148 s, 150 s
+     - 256 us, 257 us
+   * - ``top-reset_pulses``
+     -
+     - 149 s
+     - 269 us
+   * - ``top-bad_frames``
+     -
+     - 110 s
+     - 198 us
+   * - ``top-random_init_walk``
+     -
+     - 87 s
+     - 152 us
+   * - ``top-admission_limits``
+     -
+     - 76 s
+     - 144 us
+   * - ``top-tx_reset_midframe``
+     -
+     - 73 s
+     - 160 us
+   * - ``top-reset_rx``, ``top-reset_tx``, ``top-reset_core``
+     -
+     - 65 s, 56 s, 62 s
+     - 110 us, 108 us, 136 us
+   * - ``top-flood_multicast``, ``top-link_down_shared``, ``top-copy_exhaustion``,
+       ``top-fdb_learn_forward``, ``top-rx_reset_count``, ``top-timestamp_sweep``,
+       ``top-first_access``
+     -
+     - 32 s to 50 s each
+     - 62 us to 105 us
+   * - four gate clock-step tests, ``top-gate_queued``, ``top-host_reset``, ``top-frer_latent``
+     - 900 s each (limit)
+     -
+     -
+   * - ``top-frer_members``
+     - 574 s
+     -
+     -
+   * - ``unit-gate``
+     - 423 s
+     -
+     -
+   * - ``top-fault_campaign`` with 10,000 upsets
+     - 1,010 s
+     -
+     - about 0.9 ms
+   * - ``make mutants`` (``unit-gate`` run again for each of its rows)
+     - about 10 min
+     -
+     -
+
+The other top-level tests, the unit benches other than ``unit-gate``, lint and elab were not
+timed one by one. The throughput tests and the upset campaign now run at their full length only
+in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure`` runs both.
 
 Throughput measurement
 ----------------------
@@ -532,9 +641,11 @@ rates keeps an egress exactly loaded.
 
 A port is busy for the start or preamble, the SFD, the frame and the 12-byte average gap of every
 frame. Utilization is the busy time inside a steady-state window, including parts of frames at its
-edges, divided by the window length. The window is 150 us long and starts after 25 us of traffic (250 us after 65 us for the 1G
-ports alone). The offered load is measured in the same way at the receive side and must be at
-least 99.9%.
+edges, divided by the window length. ``make measure-throughput`` measures a window of 150 us that
+starts after 25 us of traffic (250 us after 65 us for the 1G ports alone). In ``make test`` the
+same tests check the same rules in a window of 30 us after 15 us of traffic (80 us after 35 us
+for the 1G ports, ``+run_us`` and ``+warm_us``). The offered load is measured in the same way at
+the receive side and must be at least 99.9%.
 
 Planned tests
 -------------
