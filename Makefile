@@ -6,19 +6,18 @@ SEED ?= 1
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
-# longest first, so that the last test to start under make -j is a short one
-TOP_TESTS ?= gig_ports all_ports_uniform all_ports_hotspot bad_frames latency timestamp_sweep \
-	reset_core tx_reset_midframe reset_pulses rx_reset_count first_access random_init_walk \
-	reset_rx admission_limits reset_tx link_down_shared pcap_cases flood_multicast \
-	phase_sweep fdb_learn_forward copy_exhaustion vlan_filter smoke_10g csr_access fault_lines \
-	preempt_verify frer_latent frer_streams preempt_load preempt_latency preempt_timestamp \
-	preempt_reassembly frer_members frer_wrap frer_hazard frer_admission \
-	psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv \
-	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence \
-	safety_watchdog safety_inject \
-	gate_queued gate_idle_open gate_swap_past gate_swap_all gate_step_30us gate_step_back_30us \
-	gate_step_1s gate_step_back_1s \
-	host_to_line host_directed host_from_line host_backpressure host_reset host_ts_record
+# longest first, so that the last test to start under make -j is a short one; the first eight
+# have ended at their wall-clock limit or close to it
+TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s gate_queued \
+	host_reset frer_latent frer_members gate_idle_open gate_swap_all gate_swap_past reset_pulses \
+	bad_frames gig_ports random_init_walk admission_limits tx_reset_midframe all_ports_uniform \
+	all_ports_hotspot latency timestamp_sweep reset_core rx_reset_count first_access reset_rx \
+	reset_tx link_down_shared pcap_cases flood_multicast phase_sweep fdb_learn_forward \
+	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
+	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
+	frer_admission psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv safety_scrub_pass \
+	safety_scrub_race safety_stats safety_fail_safe safety_residence safety_watchdog safety_inject \
+	host_to_line host_directed host_from_line host_backpressure host_ts_record
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -120,7 +119,8 @@ measure-upsets: $(TOP_BIN)
 		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) \
 		+out=$(BUILD)/measure/fault_campaign
 
-test: top unit top-fault_campaign
+# the campaign and the two longest unit benches start with the longest top-level tests
+test: top-fault_campaign unit-gate unit-mac top unit
 
 # planted faults against the unit tests that pass
 MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \

@@ -507,8 +507,9 @@ CI runs ``.ci/run``, which installs the missing tools and then runs:
    make -j$(nproc) JOBS=2 test lint elab
    make mutants
 
-The top-level build runs alone first, with one compile job per core. ``TOP_TESTS`` lists the longest tests first for the same
-reason. The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
+The top-level build runs alone first, with one compile job per core. Then ``make test`` starts
+the upset campaign, ``unit-gate`` and ``unit-mac``, and ``TOP_TESTS`` lists the longest tests
+first, so that the last test to start is a short one. The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
 building its unit test with ``JOBS=2`` in its own copy. ``make mutants`` shares the ccache of the
 build folder, so after ``make test`` a mutant build compiles only the files of the mutated module
 and the few generated files that refer to every module. Verilation and the test run are repeated
