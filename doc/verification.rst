@@ -529,8 +529,8 @@ suite's CPU time sets the run time. Simulation of the top-level testbench runs a
 simulated time per second of CPU time, and the table walk after a reset alone takes about 30 us,
 so a top-level test is kept to the simulated time that its checks need. Every test has a cycle
 watchdog, and ``run_test.sh`` stops a run at its wall-clock limit (``TEST_TIMEOUT``, 600 s by
-default and 1,200 s for ``unit-gate``, ``unit-mac``, ``top-frer_members`` and the passing gate
-tests), which counts as a failure. Its result line gives the wall-clock time, the CPU time and
+default and 1,200 s for ``unit-gate``, ``unit-mac``, ``top-frer_members``, the passing gate
+tests and ``top-fault_campaign``), which counts as a failure. Its result line gives the wall-clock time, the CPU time and
 the simulated time of the run.
 
 The figures below were measured on the 8-core machine at seed 1. The build and the first rows
