@@ -492,7 +492,9 @@ and other code that runs once (the ``OPT_FAST`` and ``OPT_SLOW`` variables of Ve
 makefile). When ccache is installed it is used with one cache per build folder
 (``BUILD/ccache``) unless ``CCACHE_DIR`` is set. Every file that Verilator generates includes its
 precompiled header, and ccache only caches such a compile with the sloppiness
-``pch_defines,time_macros``, which the makefile sets. Only paths inside the checkout are rewritten as relative paths
+``pch_defines,time_macros``, which the makefile sets. With it, a build of ``unit-sched`` in a
+fresh copy of the checkout found every one of its 19 compiles in the cache, the precompiled
+headers included, and took 7 s before the run. Only paths inside the checkout are rewritten as relative paths
 (``CCACHE_BASEDIR`` is the checkout). A base of ``/`` would also rewrite the Verilator include
 path, whose relative form depends on the depth of the build folder, so a mutant copy would miss
 every object of the clean build. Every build uses ``--output-groups 0``. Verilator otherwise
@@ -612,6 +614,10 @@ than their CPU times, and only the CPU time is given.
      - 423 s
      -
      -
+   * - ``unit-sched``, build and run, loaded machine
+     - 68 s
+     - 11 s (run)
+     - 2 ms
    * - ``top-fault_campaign`` with 10,000 upsets
      - 1,010 s
      -

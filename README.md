@@ -65,6 +65,7 @@ make mutants
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
 | `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
+| `make measure` | the throughput tests and the upset campaign at full length (`measure-throughput`, `measure-upsets`, outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, rumur, tshark and scapy (Python), and for
 `make synth` OpenROAD, OpenSTA and the ASAP7 platform of the OpenROAD flow (`$FLOW_HOME`).
@@ -87,15 +88,15 @@ measured it.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
-| Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make top-all_ports_uniform`, `make top-all_ports_hotspot` |
-| Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make top-gig_ports` |
+| Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make measure-all_ports_uniform`, `make measure-all_ports_hotspot` |
+| Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make measure-gig_ports` |
 | Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 107,967 transitions | `make unit-gate` |
 | Egress timestamp against the SFD at the MII, four phase settings, 100 frames | within 4 ns | -33.1 to -30.8 ns (10G), -26.6 to -24.6 ns (1G): spread 2.2 ns and 2.0 ns, constant offset not met | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets; 1,943 corrected, 1 reported uncorrectable, 27 missed, 8,029 not used), no escaped frame; not met, and the 79 storage instances of the gate unit and the host port have no fault source in the campaign yet, so their upsets are not judged | `make top-fault_campaign` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets; 1,943 corrected, 1 reported uncorrectable, 27 missed, 8,029 not used), no escaped frame; not met, and the 79 storage instances of the gate unit and the host port have no fault source in the campaign yet, so their upsets are not judged | `make measure-upsets` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
@@ -117,7 +118,7 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
-| Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make top-fault_campaign`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
+| Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make measure-upsets`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
 | Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
 | Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps reach the host sideband, where `top-host_from_line` checks them against a 300 ns bound only, so the 10,000-frame target is not measured |
