@@ -614,6 +614,10 @@ than their CPU times, and only the CPU time is given.
      - 423 s
      -
      -
+   * - ``lint-full``, loaded machine
+     - 143 s
+     - 56 s
+     -
    * - ``unit-sched``, build and run, loaded machine
      - 68 s
      - 11 s (run)
@@ -627,8 +631,8 @@ than their CPU times, and only the CPU time is given.
      -
      -
 
-The other top-level tests, the unit benches other than ``unit-gate``, lint and elab were not
-timed one by one. The throughput tests and the upset campaign now run at their full length only
+The other top-level tests, the unit benches other than ``unit-gate`` and ``unit-sched``, the
+other two lint targets and elab were not timed one by one. The throughput tests and the upset campaign now run at their full length only
 in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure`` runs both.
 
 Throughput measurement
