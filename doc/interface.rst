@@ -528,10 +528,41 @@ scheduler treats such a report as an error.
 Timestamps
 ----------
 
-Every frame's ingress timestamp is the PTP time at which its SFD crossed the MII, to within 4 ns.
-The egress timestamp of a frame sent with a timestamp request is the PTP time at which its SFD
-crossed the transmit MII, to within 4 ns. Time is 48 bits of seconds and 32 bits of nanoseconds,
-advanced every core cycle by the programmed increment.
+Every frame's ingress timestamp is the PTP time of its SFD at the receive MII, to within 4 ns.
+The egress timestamp of a frame sent with a timestamp request is the PTP time of its SFD at the
+transmit MII, to within 4 ns. Time is 48 bits of seconds and 32 bits of nanoseconds, advanced
+every core cycle by the programmed increment.
+
+The SFD time at the MII is defined from the rising clock edge at which the MII word or byte that
+carries the SFD is sampled. On receive this is the edge of ``xg_rx_clk`` or ``g_rx_clk`` at which
+the block registers the word. On transmit it is the edge of ``xg_tx_clk`` or ``g_tx_clk`` that
+follows the edge at which the block drives the word, which is the edge at which the PHY samples
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - SFD time
+   * - 10G, start character in lane 0
+     - sampling edge of the word that holds the start character, plus 5.6 ns (SFD in lane 7)
+   * - 10G, start character in lane 4
+     - sampling edge of the word after the one that holds the start character, plus 2.4 ns (SFD
+       in lane 3)
+   * - 1G
+     - sampling edge of the SFD byte, the eighth byte with ``gmii_rx_dv`` or ``gmii_tx_en`` high
+
+At 10G byte lane *n* of a word is taken to cross the MII 0.8 *n* ns after the word's sampling
+edge, the serial position of the byte on a 10 Gb/s line. Both 10G rows therefore equal the
+sampling edge of the start word plus 0.8 ns for each byte from the start character to the SFD
+(the start lane plus seven). At 1G the SFD time is the sampling edge of the SFD byte itself,
+seven 8 ns byte times after that of the first preamble byte.
+
+The PTP time of a core cycle is the clock value in that cycle (``ptp_now`` and its fraction),
+which a clock read requested in the cycle before returns (Time unit tables). The PTP time of an
+instant is that of the core cycle begun by the last rising edge of ``clk_core`` at or before the
+instant, plus the increment multiplied by the fraction of the core clock period elapsed since
+that edge.
 
 Safety interface
 ----------------
