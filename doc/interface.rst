@@ -564,6 +564,69 @@ instant is that of the core cycle begun by the last rising edge of ``clk_core`` 
 instant, plus the increment multiplied by the fraction of the core clock period elapsed since
 that edge.
 
+The time unit takes the PTP time in the core cycle in which a port's SFD event leaves its
+crossing and subtracts a fixed offset, the time from the SFD at the MII to that cycle. The offset
+has three parts, all fixed by the design:
+
+* The port pipeline, from the SFD sampling edge to the port clock edge that pushes the event into
+  the crossing. On receive at 10G these are four 6.4 ns periods (input register, the register of
+  the previous word that the start detection needs, the SFD register and the MAC merge
+  register), at 1G three 8 ns periods (input register, SFD register, MAC merge register). On
+  transmit the event is raised at the edge that launches the word with the SFD, and so is pushed
+  at the edge at which the PHY samples it, which adds nothing.
+* The crossing. The event's Gray write pointer passes three synchronizer stages in the core
+  domain, and the event is taken in the cycle in which the last stage shows it. The first core
+  edge after the push comes 0 to 1.875 ns later, 0.9375 ns on average, and two core periods
+  follow, so the crossing adds 4.6875 ns.
+* The lane. At 10G the SFD of a word sampled at the edge of lane 0 crosses the MII 0.8 ns for
+  each lane later than the edge, so 0.8 ns times the lane of the SFD is subtracted from the
+  offset. At 1G every byte has its own edge and there is no lane term.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Port pipeline
+     - Crossing
+     - Lane term
+     - Offset
+   * - receive, 10G, SFD in lane 7
+     - 25.6 ns
+     - 4.6875 ns
+     - -5.6 ns
+     - 24.6875 ns
+   * - receive, 10G, SFD in lane 3
+     - 25.6 ns
+     - 4.6875 ns
+     - -2.4 ns
+     - 27.8875 ns
+   * - receive, 1G
+     - 24 ns
+     - 4.6875 ns
+     - none
+     - 28.6875 ns
+   * - transmit, 10G, SFD in lane 7
+     - 0
+     - 4.6875 ns
+     - -5.6 ns
+     - -0.9125 ns
+   * - transmit, 10G, SFD in lane 3
+     - 0
+     - 4.6875 ns
+     - -2.4 ns
+     - 2.2875 ns
+   * - transmit, 1G
+     - 0
+     - 4.6875 ns
+     - none
+     - 4.6875 ns
+
+The part of the first crossing period that is not known makes the error of every timestamp lie
+between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds
+one core period, which puts the error at up to +2.8125 ns. The offsets are held in units of
+2\ :sup:`-16` ns, so rounding adds less than 0.001 ns. The accuracy at the MII has not yet been
+measured with these offsets (``make top-timestamp_sweep``).
+
 Safety interface
 ----------------
 

@@ -391,26 +391,26 @@ Timestamps
 Each line port delivers SFD events, which the time unit takes in the cycle they are valid. The
 capture time of an event taken in cycle *n* is
 
-    floor(*T* - *L* - *lane* × 52,429 / 65,536 ns)
+    floor(*T* - *L* + *lane* × 52,429 / 65,536 ns)
 
 where *T* is ``ptp_now`` of cycle *n* plus the fraction rounded down to 2\ :sup:`-16` ns, *L* is
-the crossing latency below and *lane* is the lane field of the event (0.8 ns a byte at 10G). Events
-of 1G ports use lane 0. The latency constants are estimates of the port pipelines and their
-values are set by the top-level timestamp test.
+the latency below and *lane* is the lane field of the event (0.8 ns a byte at 10G). Events of 1G
+ports use lane 0. How the latencies arise is given in the Timestamps section of the interface
+specification.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Constant
+   * - Latency (parameter)
      - 10G
      - 1G
-   * - receive crossing latency (``RxLatencyXgNs``, ``RxLatencyGNs``)
-     - 25 ns
-     - 30 ns
-   * - transmit crossing latency (``TxLatencyXgNs``, ``TxLatencyGNs``)
-     - 25 ns
-     - 30 ns
+   * - receive (``LatencyXg``, ``LatencyG`` of ``tsn_time_rx_capture``)
+     - 30.2875 ns
+     - 28.6875 ns
+   * - transmit (``LatencyXg``, ``LatencyG`` of ``tsn_time_tx_record``)
+     - 4.6875 ns
+     - 4.6875 ns
 
 Every port has a holding register for one event and ``rx_ts_ready`` is low while it is full. The
 holding registers are served round robin, one per cycle, so a register is free again at most 12

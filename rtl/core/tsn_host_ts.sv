@@ -35,9 +35,6 @@ module tsn_host_ts #(
 
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned FracShift = 16;
-  localparam int unsigned TxLatencyXgNs = 25;
-  localparam int unsigned TxLatencyGNs = 30;
   localparam int unsigned RecordDepth = 64;
   localparam int unsigned LevelW = $clog2(RecordDepth) + 1;
   localparam int unsigned RecordW = PortW + 1 + TagW + PtpW;
@@ -120,9 +117,7 @@ module tsn_host_ts #(
   logic record_written;
 
   tsn_time_tx_record #(
-      .Cfg      (Cfg),
-      .LatencyXg(TxLatencyXgNs << FracShift),
-      .LatencyG (TxLatencyGNs << FracShift)
+      .Cfg(Cfg)
   ) u_record (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -37,14 +37,6 @@ module tsn_time #(
 );
 
   localparam int unsigned PtpW = tsn_pkg::PtpW;
-  localparam int unsigned FracShift = 16;
-
-  // Crossing latencies from the SFD on the wire to the pop of its event, in ns. The values
-  // are estimates of the port pipelines and are set by the top-level timestamp test.
-  localparam int unsigned RxLatencyXgNs = 25;
-  localparam int unsigned RxLatencyGNs = 30;
-  localparam int unsigned TxLatencyXgNs = 25;
-  localparam int unsigned TxLatencyGNs = 30;
 
   // table selects
   localparam logic [3:0] TblClock = 4'd0;
@@ -114,9 +106,7 @@ module tsn_time #(
 
   // ingress captures
   tsn_time_rx_capture #(
-      .Cfg      (Cfg),
-      .LatencyXg(RxLatencyXgNs << FracShift),
-      .LatencyG (RxLatencyGNs << FracShift)
+      .Cfg(Cfg)
   ) u_rx_capture (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -137,9 +127,7 @@ module tsn_time #(
 
   // egress records
   tsn_time_tx_record #(
-      .Cfg      (Cfg),
-      .LatencyXg(TxLatencyXgNs << FracShift),
-      .LatencyG (TxLatencyGNs << FracShift)
+      .Cfg(Cfg)
   ) u_tx_record (
       .clk            (clk),
       .rst_n          (rst_n),

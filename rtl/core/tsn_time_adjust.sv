@@ -1,8 +1,8 @@
 module tsn_time_adjust #(
-    parameter int unsigned PayloadW  = 8,
-    // latencies in units of 2^-16 ns
-    parameter int unsigned LatencyXg = 0,
-    parameter int unsigned LatencyG  = 0
+    parameter int unsigned PayloadW = 8,
+    // latencies in units of 2^-16 ns, the 10G one for lane 0
+    parameter int LatencyXg = 0,
+    parameter int LatencyG = 0
 ) (
     input  logic                     clk,
     // verilator lint_off SYNCASYNCNET
@@ -29,10 +29,11 @@ module tsn_time_adjust #(
 
   typedef logic [NumLanes-1:0][FixW-1:0] offsets_t;
 
+  // A later lane crosses the MII later, so its SFD is that much closer to the event.
   function automatic offsets_t lane_offsets();
     offsets_t offsets;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      offsets[lane] = FixW'(LatencyXg + lane * LaneStep);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      offsets[lane] = FixW'(LatencyXg - lane * LaneStep);
     end
     return offsets;
   endfunction
@@ -43,13 +44,13 @@ module tsn_time_adjust #(
   logic [FixW-1:0] offset;
 
   logic stage1_valid_q;
-  logic [8:0] stage1_offset_ns_q;
+  logic signed [9:0] stage1_offset_ns_q;
   logic [SecW-1:0] stage1_sec_q;
   logic [31:0] stage1_ns_q;
   logic [PayloadW-1:0] stage1_payload_q;
 
   logic stage2_valid_q;
-  logic [31:0] stage2_ns_q;
+  logic signed [31:0] stage2_ns_q;
   logic [SecW-1:0] stage2_sec_q;
   logic [PayloadW-1:0] stage2_payload_q;
 
@@ -66,8 +67,9 @@ module tsn_time_adjust #(
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      // the fraction borrow joins the whole nanoseconds here, so stage 2 has one subtract
-      stage1_offset_ns_q <= {1'b0, offset[FixW-1:16]} + 9'(in_frac < offset[15:0]);
+      // The fraction borrow joins the whole nanoseconds here, so stage 2 has one subtract. The
+      // offset is signed because an egress SFD in a late lane crosses the MII after the event.
+      stage1_offset_ns_q <= 10'($signed(offset[FixW-1:16])) + $signed(10'(in_frac < offset[15:0]));
       stage1_sec_q       <= in_time[tsn_pkg::PtpW-1:32];
       stage1_ns_q        <= in_time[31:0];
       stage1_payload_q   <= in_payload;
@@ -85,13 +87,19 @@ module tsn_time_adjust #(
 
   always_ff @(posedge clk) begin
     if (stage1_valid_q) begin
-      stage2_ns_q      <= stage1_ns_q - {23'd0, stage1_offset_ns_q};
+      stage2_ns_q      <= $signed(stage1_ns_q) - 32'(stage1_offset_ns_q);
       stage2_sec_q     <= stage1_sec_q;
       stage2_payload_q <= stage1_payload_q;
     end
   end
 
-  // stage 3: borrow from the seconds
+  // stage 3: borrow from or carry into the seconds
+  logic ns_under;
+  logic ns_over;
+
+  assign ns_under = stage2_ns_q[31];
+  assign ns_over  = !ns_under && stage2_ns_q >= $signed(NsPerSec);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -102,8 +110,10 @@ module tsn_time_adjust #(
 
   always_ff @(posedge clk) begin
     if (stage2_valid_q) begin
-      if (stage2_ns_q[31]) begin
+      if (ns_under) begin
         out_time <= {stage2_sec_q - 1'b1, stage2_ns_q + NsPerSec};
+      end else if (ns_over) begin
+        out_time <= {stage2_sec_q + 1'b1, stage2_ns_q - NsPerSec};
       end else begin
         out_time <= {stage2_sec_q, stage2_ns_q};
       end

@@ -1,7 +1,9 @@
 module tsn_time_rx_capture #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
-    parameter int unsigned LatencyXg = 0,
-    parameter int unsigned LatencyG = 0,
+    // SFD sampling edge to the capture, in 2^-16 ns: the port clock periods up to the push into
+    // the crossing (10G lane 0, the lane is removed later) and two and a half core periods
+    parameter int unsigned LatencyXg = 4 * 6400 * 65536 / 1000 + 5 * 1875 * 65536 / 2000,
+    parameter int unsigned LatencyG = 3 * 8000 * 65536 / 1000 + 5 * 1875 * 65536 / 2000,
     localparam int unsigned NumLines = tsn_pkg::line_ports(Cfg)
 ) (
     input  logic                                    clk,

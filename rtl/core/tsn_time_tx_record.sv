@@ -1,7 +1,9 @@
 module tsn_time_tx_record #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
-    parameter int unsigned LatencyXg = 0,
-    parameter int unsigned LatencyG = 0,
+    // SFD sampling edge to the capture, in 2^-16 ns: the event is pushed into the crossing at
+    // that edge and takes two and a half core periods through it (10G lane 0)
+    parameter int unsigned LatencyXg = 5 * 1875 * 65536 / 2000,
+    parameter int unsigned LatencyG = 5 * 1875 * 65536 / 2000,
     localparam int unsigned NumLines = tsn_pkg::line_ports(Cfg),
     localparam int unsigned Depth = 64,
     localparam int unsigned LevelW = $clog2(Depth) + 1,
