@@ -528,10 +528,104 @@ scheduler treats such a report as an error.
 Timestamps
 ----------
 
-Every frame's ingress timestamp is the PTP time at which its SFD crossed the MII, to within 4 ns.
-The egress timestamp of a frame sent with a timestamp request is the PTP time at which its SFD
-crossed the transmit MII, to within 4 ns. Time is 48 bits of seconds and 32 bits of nanoseconds,
-advanced every core cycle by the programmed increment.
+Every frame's ingress timestamp is the PTP time of its SFD at the receive MII, to within 4 ns.
+The egress timestamp of a frame sent with a timestamp request is the PTP time of its SFD at the
+transmit MII, to within 4 ns. Time is 48 bits of seconds and 32 bits of nanoseconds, advanced
+every core cycle by the programmed increment.
+
+The SFD time at the MII is defined from the rising clock edge at which the MII word or byte that
+carries the SFD is sampled. On receive this is the edge of ``xg_rx_clk`` or ``g_rx_clk`` at which
+the block registers the word. On transmit it is the edge of ``xg_tx_clk`` or ``g_tx_clk`` that
+follows the edge at which the block drives the word, which is the edge at which the PHY samples
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - SFD time
+   * - 10G, start character in lane 0
+     - sampling edge of the word that holds the start character, plus 5.6 ns (SFD in lane 7)
+   * - 10G, start character in lane 4
+     - sampling edge of the word after the one that holds the start character, plus 2.4 ns (SFD
+       in lane 3)
+   * - 1G
+     - sampling edge of the SFD byte, the eighth byte with ``gmii_rx_dv`` or ``gmii_tx_en`` high
+
+At 10G byte lane *n* of a word is taken to cross the MII 0.8 *n* ns after the word's sampling
+edge, the serial position of the byte on a 10 Gb/s line. Both 10G rows therefore equal the
+sampling edge of the start word plus 0.8 ns for each byte from the start character to the SFD
+(the start lane plus seven). At 1G the SFD time is the sampling edge of the SFD byte itself,
+seven 8 ns byte times after that of the first preamble byte.
+
+The PTP time of a core cycle is the clock value in that cycle (``ptp_now`` and its fraction),
+which a clock read requested in the cycle before returns (Time unit tables). The PTP time of an
+instant is that of the core cycle begun by the last rising edge of ``clk_core`` at or before the
+instant, plus the increment multiplied by the fraction of the core clock period elapsed since
+that edge.
+
+The time unit takes the PTP time in the core cycle in which a port's SFD event leaves its
+crossing and subtracts a fixed offset, the time from the SFD at the MII to that cycle. The offset
+has three parts, all fixed by the design:
+
+* The port pipeline, from the SFD sampling edge to the port clock edge that pushes the event into
+  the crossing. On receive at 10G these are four 6.4 ns periods (input register, the register of
+  the previous word that the start detection needs, the SFD register and the MAC merge
+  register), at 1G three 8 ns periods (input register, SFD register, MAC merge register). On
+  transmit the event is raised at the edge that launches the word with the SFD, and so is pushed
+  at the edge at which the PHY samples it, which adds nothing.
+* The crossing. The event's Gray write pointer passes three synchronizer stages in the core
+  domain, and the event is taken in the cycle in which the last stage shows it. The first core
+  edge after the push comes 0 to 1.875 ns later, 0.9375 ns on average, and two core periods
+  follow, so the crossing adds 4.6875 ns.
+* The lane. At 10G the SFD of a word sampled at the edge of lane 0 crosses the MII 0.8 ns for
+  each lane later than the edge, so 0.8 ns times the lane of the SFD is subtracted from the
+  offset. At 1G every byte has its own edge and there is no lane term.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Port pipeline
+     - Crossing
+     - Lane term
+     - Offset
+   * - receive, 10G, SFD in lane 7
+     - 25.6 ns
+     - 4.6875 ns
+     - -5.6 ns
+     - 24.6875 ns
+   * - receive, 10G, SFD in lane 3
+     - 25.6 ns
+     - 4.6875 ns
+     - -2.4 ns
+     - 27.8875 ns
+   * - receive, 1G
+     - 24 ns
+     - 4.6875 ns
+     - none
+     - 28.6875 ns
+   * - transmit, 10G, SFD in lane 7
+     - 0
+     - 4.6875 ns
+     - -5.6 ns
+     - -0.9125 ns
+   * - transmit, 10G, SFD in lane 3
+     - 0
+     - 4.6875 ns
+     - -2.4 ns
+     - 2.2875 ns
+   * - transmit, 1G
+     - 0
+     - 4.6875 ns
+     - none
+     - 4.6875 ns
+
+The part of the first crossing period that is not known makes the error of every timestamp lie
+between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds
+one core period, which puts the error at up to +2.8125 ns. The offsets are held in units of
+2\ :sup:`-16` ns, so rounding adds less than 0.001 ns. The accuracy at the MII has not yet been
+measured with these offsets (``make top-timestamp_sweep``).
 
 Safety interface
 ----------------
@@ -569,6 +663,15 @@ Resets of one domain
        16,384 core cycles in the full configuration; no frame and no table access is accepted
        until the walk is done (``init_done``), and frames received meanwhile wait in the receive
        FIFOs; registers return to their reset values
+
+On a core reset each receive MAC discards whole every frame that is on its line while its cell
+crossing is held for the reset, from the synchronous clear until both sides of the crossing have
+finished it. A frame whose preamble started before the end of that time is discarded as well,
+which the MAC judges by its SFD event, at most ten receive clock cycles after the start of the
+preamble. Every frame with a preamble or frame byte on the line while the core reset is asserted
+is therefore discarded, even when its first cell is only complete after the crossing is open
+again. A frame whose preamble starts later is received and waits in the receive FIFO until the
+walk is done.
 
 Link down (``link_up`` low) has the same effect on queued copies and on the TX FIFOs as a transmit
 reset. A frame is never sent twice, and never started from before a transmit reset or link loss
