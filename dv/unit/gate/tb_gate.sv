@@ -24,7 +24,7 @@ module tb_gate;
   // a change time is computed at most this long after its request (77 lists queued, 90 cycles
   // each, plus a realignment of every list ahead of them)
   localparam longint QueueNs = 2 * NumLists * 100 * 2;
-  localparam longint WatchdogCycles = 3_000_000;
+  localparam longint WatchdogCycles = 800_000;
 
   localparam logic [3:0] SelAdminEntry = 4'd0;
   localparam logic [3:0] SelOperEntry = 4'd1;
@@ -135,6 +135,11 @@ module tb_gate;
     bit check_on;
     int fault_count;
     fault_t last_fault;
+    // the model's state of each list and the span of times over which it holds
+    bit span_ok[NumLists];
+    longint span_lo[NumLists];
+    longint span_hi[NumLists];
+    state_t span_state[NumLists];
 
     function new();
       errors = 0;
@@ -146,23 +151,30 @@ module tb_gate;
       step_cycle = -100;
       check_on = 1'b0;
       fault_count = 0;
+      foreach (span_ok[l]) span_ok[l] = 1'b0;
     endfunction
 
-    // schedule model
-    function automatic state_t state_at(input int list, input longint t);
+    // schedule model: the state at t and the span [lo, hi] around t over which it holds
+    function automatic state_t state_span(input int list, input longint t, output longint lo,
+                                          output longint hi);
       state_t st;
       int s;
       longint off;
       longint cum;
+      longint cum_before;
       longint t_eval;
       longint next_start;
       st.open = 8'hff;
       st.ipv  = '0;
+      lo = -(64'sd1 <<< 62);
+      hi = 64'sd1 <<< 62;
       s = -1;
       for (int i = 0; i < segs[list].size(); i++) begin
         if (segs[list][i].start <= t) s = i;
       end
+      if (s + 1 < segs[list].size()) hi = segs[list][s+1].start - 1;
       if (s < 0) return st;
+      lo = segs[list][s].start;
       t_eval = t;
       // a boundary of the old cycle within the extension of the change time is skipped
       if (s + 1 < segs[list].size()) begin
@@ -171,22 +183,43 @@ module tb_gate;
           longint b;
           b = next_start - floor_mod(next_start - segs[list][s].base, segs[list][s].cycle);
           if (b == next_start) b -= segs[list][s].cycle;
-          if (next_start - b < segs[list][s].ext && b > segs[list][s].start && t >= b) begin
-            t_eval = b - 1;
+          if (next_start - b < segs[list][s].ext && b > segs[list][s].start) begin
+            if (t >= b) begin
+              t_eval = b - 1;
+              lo = b;
+            end else begin
+              hi = b - 1;
+            end
           end
         end
       end
       off = floor_mod(t_eval - segs[list][s].base, segs[list][s].cycle);
       cum = 0;
       foreach (segs[list][s].entries[k]) begin
+        cum_before = cum;
         cum += segs[list][s].entries[k].interval;
         if (off < cum || k == segs[list][s].entries.size() - 1) begin
+          longint end_off;
           st.open = segs[list][s].entries[k].states;
           st.ipv  = segs[list][s].entries[k].ipv;
+          if (t_eval == t) begin
+            end_off = (k == segs[list][s].entries.size() - 1 || cum > segs[list][s].cycle) ?
+                segs[list][s].cycle : cum;
+            if (t - (off - cum_before) > lo) lo = t - (off - cum_before);
+            if (t + (end_off - off) - 1 < hi) hi = t + (end_off - off) - 1;
+          end
           break;
         end
       end
       return st;
+    endfunction
+
+    function automatic state_t state_at(input int list, input longint t);
+      if (!span_ok[list] || t < span_lo[list] || t > span_hi[list]) begin
+        span_state[list] = state_span(list, t, span_lo[list], span_hi[list]);
+        span_ok[list] = 1'b1;
+      end
+      return span_state[list];
     endfunction
 
     function automatic logic [7:0] dut_open(input int list);
@@ -357,6 +390,7 @@ module tb_gate;
       end
       seg.start = ct;
       segs[list].push_back(seg);
+      span_ok[list] = 1'b0;
     endtask
 
     function automatic segment_t make_list(input longint base, input longint cycle,
@@ -397,6 +431,7 @@ module tb_gate;
         if (s >= 0) segs[l][0].start = -(64'sd1 <<< 62);
         // a pending change waits for its new change time
         while (segs[l].size() > (s >= 0 ? 1 : 0)) stashed[l].push_back(segs[l].pop_back());
+        span_ok[l] = 1'b0;
       end
       now_ns += delta;
       step_cycle = cycle_count;
@@ -423,19 +458,19 @@ module tb_gate;
       segment_t seg;
       longint t;
       $display("test future base");
-      t = now_ns + 200_000;
+      t = now_ns + 50_000;
       seg = make_list(t, 10_000, 0, 4, 2_000, 1);
       load_admin(0, seg);
       request_swap(0);
       accept_change(0, seg, now_ns);
-      seg = make_list(now_ns + 300_000, 3_000, 0, 3, 640, 2);
+      seg = make_list(now_ns + 60_000, 3_000, 0, 3, 640, 2);
       load_admin(NumPorts + 5, seg);
       request_swap(NumPorts + 5);
       accept_change(NumPorts + 5, seg, now_ns);
       // writes to a pending list are refused
       write_refused(SelAdminBase, 16'({7'd0, 8'd0}), '0);
       write_refused(SelAdminEntry, 16'({7'd0, 8'd1}), 128'(64'd1000));
-      settle(200_000);
+      settle(45_000);
     endtask
 
     task automatic test_past_base();
@@ -448,7 +483,7 @@ module tb_gate;
       request = now_ns;
       request_swap(1);
       accept_change(1, seg, request);
-      settle(40_000);
+      settle(20_000);
     endtask
 
     task automatic test_inside_lookahead();
@@ -462,7 +497,7 @@ module tb_gate;
       request = now_ns;
       request_swap(8);
       accept_change(8, seg, request);
-      settle(40_000);
+      settle(20_000);
     endtask
 
     task automatic test_extension();
@@ -471,7 +506,7 @@ module tb_gate;
       $display("test cycle time extension");
       // port 2 runs a 10 us cycle, then changes 3 us past a boundary with a 5 us extension;
       // port 3 does the same with a 2 us extension and is truncated instead
-      base = (now_ns / 10_000 + 30) * 10_000;
+      base = (now_ns / 10_000 + 6) * 10_000;
       for (int p = 2; p <= 3; p++) begin
         seg = make_list(base, 10_000, (p == 2) ? 5_000 : 2_000, 4, 2_000, p);
         load_admin(p, seg);
@@ -480,12 +515,12 @@ module tb_gate;
       end
       settle(int'((base - now_ns) * 1000 / IncrPs) + 100);
       for (int p = 2; p <= 3; p++) begin
-        seg = make_list(base + 200_000 + 3_000, 6_000, 0, 3, 1_500, p + 10);
+        seg = make_list(base + 50_000 + 3_000, 6_000, 0, 3, 1_500, p + 10);
         load_admin(p, seg);
         request_swap(p);
         accept_change(p, seg, now_ns);
       end
-      settle(int'(250_000 * 1000 / IncrPs));
+      settle(int'(80_000 * 1000 / IncrPs));
     endtask
 
     task automatic test_step(input longint delta, input bit use_long_list);
@@ -495,7 +530,7 @@ module tb_gate;
       longint base;
       longint step_ns;
       $display("test step %0d ns", delta);
-      base = (now_ns / 10_000 + 20) * 10_000;
+      base = (now_ns / 10_000 + 6) * 10_000;
       if (use_long_list) begin
         // 200 entries, so the walk after the step is long
         seg = make_list(base, 200 * 80, 0, 200, 64, 9);
@@ -503,13 +538,13 @@ module tb_gate;
         request_swap(4);
         accept_change(4, seg, now_ns);
       end
-      seg = make_list(base, 50_000, 0, 4, 12_000, 7);
+      seg = make_list(base, 10_000, 0, 4, 2_400, 7);
       load_admin(5, seg);
       request_swap(5);
       accept_change(5, seg, now_ns);
-      settle(int'((base - now_ns) * 1000 / IncrPs) + 20_000);
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 6_000);
       // a list with a swap pending across the step
-      seg = make_list(now_ns - 3 * NsPerSec, 20_000, 0, 2, 9_000, 8);
+      seg = make_list(now_ns - 3 * NsPerSec, 5_000, 0, 2, 2_000, 8);
       load_admin(6, seg);
       request_swap(6);
       accept_change(6, seg, now_ns);
@@ -522,7 +557,7 @@ module tb_gate;
       for (int l = 0; l < NumLists; l++) begin
         if (pending[l]) reaccept_pending(l, step_ns);
       end
-      settle(int'(2 * LookaheadNs * 1000 / IncrPs) + 30_000);
+      settle(int'(2 * LookaheadNs * 1000 / IncrPs) + 8_000);
     endtask
 
     task automatic test_all_lists();
@@ -542,7 +577,7 @@ module tb_gate;
       for (int l = 0; l < NumLists; l++) begin
         accept_change(l, seg[l], request[l]);
       end
-      settle(60_000);
+      settle(30_000);
     endtask
 
     task automatic test_comparator();
