@@ -40,6 +40,12 @@ longint gate_sample_ns[$];
 realtime gate_check_from_ps;
 realtime gate_step_ps;
 realtime gate_resume_ps;
+longint gate_step_cycle;
+bit [NumLine:0] gate_step_running;
+int gate_level_errors;
+int gate_level_checks;
+int gate_realign_errors;
+int gate_realign_checks;
 
 function automatic longint gate_mod(longint a, longint m);
   longint r = a % m;
@@ -132,13 +138,51 @@ task automatic gate_measure();
     if (!gate_meas_on) continue;
     if (dut.step_announce) begin
       gate_step_ps = $realtime;
+      gate_step_cycle = core_cycles;
       gate_resume_ps = gate_step_ps + (GateLookaheadNs + 200) * 1000.0;
       gate_relax_until = core_cycles + (GateLookaheadNs * 1000 / 1875) + 400;
+      for (int p = 0; p <= NumLine; p++)
+        gate_step_running[p] = gate_segs[p].size() > 0 &&
+            gate_segs[p][0].start <= gate_ptp_ns() + gate_lead(p);
     end
     if (core_cycles % 8 == 0) begin
       gate_sample_ps.push_back($realtime);
       gate_sample_ns.push_back(gate_ptp_ns());
     end
+
+    // every running list keeps its gates closed until the resume time after a step
+    if (gate_step_ps > 0 && core_cycles > gate_step_cycle + 4 &&
+        core_cycles < gate_step_cycle + (GateLookaheadNs - 20) * 1000 / 1876) begin
+      for (int p = 0; p <= NumLine; p++) begin
+        if (!gate_step_running[p]) continue;
+        gate_realign_checks++;
+        if (dut.u_gate.gate_open[p] != '0) begin
+          gate_realign_errors++;
+          if (gate_realign_errors <= 5)
+            $display("gate: port %0d gates %h open %0d cycles after the step", p,
+                     dut.u_gate.gate_open[p], core_cycles - gate_step_cycle);
+        end
+      end
+    end
+
+    // states away from any transition against the schedule
+    if (core_cycles % 8 == 0 && core_cycles > gate_relax_until) begin
+      for (int p = 0; p <= NumLine; p++) begin
+        longint t = gate_ptp_ns() + gate_lead(p);
+        logic [7:0] want;
+        if (gate_segs[p].size() == 0) continue;
+        want = gate_model(p, t);
+        if (gate_model(p, t - 8) != want || gate_model(p, t + 4) != want) continue;
+        gate_level_checks++;
+        if (dut.u_gate.gate_open[p] != want) begin
+          gate_level_errors++;
+          if (gate_level_errors <= 5)
+            $display("gate: port %0d gates %h, schedule %h at %0d ns", p, dut.u_gate.gate_open[p],
+                     want, t);
+        end
+      end
+    end
+
     for (int p = 0; p <= NumLine; p++) begin
       logic [7:0] now_open = dut.u_gate.gate_open[p];
       longint t = gate_ptp_ns() + gate_lead(p);
@@ -232,8 +276,13 @@ task automatic gate_start(int ports_mask);
   gate_frames_checked = 0;
   gate_meas_count = 0;
   gate_meas_errors = 0;
+  gate_level_errors = 0;
+  gate_level_checks = 0;
+  gate_realign_errors = 0;
+  gate_realign_checks = 0;
   gate_relax_until = 0;
   gate_step_ps = 0;
+  gate_step_running = '0;
   foreach (gate_segs[p]) gate_segs[p].delete();
   install_taps();
   learn_stations(1, ports_mask);
@@ -253,7 +302,7 @@ task automatic gate_send(int src, int dst, int count, int len, int pcp);
 endtask
 
 task automatic gate_finish(string what);
-  drain(400_000);
+  drain(100_000);
   gate_meas_on = 0;
   gate_check_frames();
   final_checks();
@@ -262,74 +311,168 @@ task automatic gate_finish(string what);
                       gate_violation_max_ns));
   if (gate_meas_errors > 0)
     sb.fail($sformatf("%0d gate changes away from any scheduled transition", gate_meas_errors));
+  if (gate_level_errors > 0)
+    sb.fail($sformatf("%0d of %0d gate samples away from the schedule", gate_level_errors,
+                      gate_level_checks));
+  if (gate_realign_errors > 0)
+    sb.fail($sformatf("%0d of %0d gate samples open while the lists realigned",
+                      gate_realign_errors, gate_realign_checks));
+  if (gate_meas_count == 0) sb.fail("no gate transition measured");
   if (gate_meas_count > 0 && (gate_meas_min_ps < -1000 || gate_meas_max_ps >= 1875))
     sb.fail($sformatf("gate transitions %0d to %0d ps from schedule", gate_meas_min_ps,
                       gate_meas_max_ps));
-  finish($sformatf(", %s, %0d frames checked at the MII, %0d transitions in the core %0d to %0d ps",
-                   what, gate_frames_checked, gate_meas_count, gate_meas_min_ps, gate_meas_max_ps));
+  finish($sformatf(", %s, %0d frames checked at the MII, %0d transitions in the core %0d to %0d ps, %0d state samples",
+                   what, gate_frames_checked, gate_meas_count, gate_meas_min_ps, gate_meas_max_ps,
+                   gate_level_checks));
 endtask
 
-// a list on port 1 and port 8 running from a base a little ahead
-task automatic gate_setup_two_ports(longint cycle, longint open_ns);
-  gate_entry_t e[$];
+// one list from a base just past the lookahead; the setup waits for a whole cycle of it
+task automatic gate_setup_port(int port, longint base, longint cycle, gate_entry_t e[$]);
   longint now = gate_ptp_ns();
-  longint base = (now / cycle + 20) * cycle;
+  gate_write_list(port, base, cycle, e);
+  tbl_write(GateTable, GateSelSwap, port << 8, '0);
+  gate_accept(port, base, cycle, e, now);
+endtask
+
+function automatic longint gate_next_base(longint margin_ns);
+  return gate_ptp_ns() + GateLookaheadNs + GateLeadGNs + margin_ns;
+endfunction
+
+task automatic gate_wait_running(longint until_ns);
+  while (gate_ptp_ns() < until_ns) wait_ns(200);
+endtask
+
+// waits for a phase of the cycle of a list, in PTP time
+task automatic gate_wait_phase(longint base, longint cycle, longint phase);
+  while (gate_mod(gate_ptp_ns() - base - phase, cycle) > 100) wait_ns(50);
+endtask
+
+// window of a PTP time at the MII of a port, counted from the base of its list
+function automatic longint gate_window(int port, longint base, longint cycle, realtime t);
+  longint ptp = gate_ptp_at(t) + gate_lead(port);
+  return (ptp - base - gate_mod(ptp - base, cycle)) / cycle;
+endfunction
+
+// port 1 and port 8 with class 7 open for a part of the cycle from the base
+task automatic gate_setup_two_ports(longint cycle, longint open_ns, longint open_g_ns,
+                                    output longint base);
+  gate_entry_t e[$];
+  base = gate_next_base(3_000);
   gate_two_windows(open_ns, cycle - open_ns, e);
-  for (int i = 0; i < 2; i++) begin
-    int port = (i == 0) ? 1 : NumXg;
-    gate_write_list(port, base, cycle, e);
-    tbl_write(GateTable, GateSelSwap, port << 8, '0);
-    gate_accept(port, base, cycle, e, now);
-  end
-  while (gate_ptp_ns() < base + cycle) wait_ns(1000);
+  gate_setup_port(1, base, cycle, e);
+  gate_two_windows(open_g_ns, cycle - open_g_ns, e);
+  gate_setup_port(NumXg, base, cycle, e);
+  gate_wait_running(base + cycle);
 endtask
 
 // frames of class 7 queued while its gate is closed, and of class 0 around them
 task automatic test_gate_queued();
-  max_cycles = core_cycles + 2_000_000;
+  longint base;
+  max_cycles = core_cycles + 160_000;
   gate_start('b1_0000_0011);
-  gate_setup_two_ports(40_000, 12_000);
+  gate_setup_two_ports(5_000, 2_500, 2_500, base);
   fork
-    gate_send(0, 1, 40, 1000, 7);
-    gate_send(0, NumXg, 10, 500, 7);
-    gate_send(0, 1, 30, 300, 0);
+    gate_send(0, 1, 12, 1000, 7);
+    gate_send(0, NumXg, 4, 200, 7);
+    gate_send(0, 1, 10, 300, 0);
   join
   gate_finish("frames queued before an open");
 endtask
 
-// one class-7 frame sent to an idle port while its gate is closed
+// pairs of class-7 frames queued before an open, the second one swept across the guard band;
+// each pair has two cycles, so a second frame that misses its window goes alone in the next
+task automatic gate_guard_sweep(int port, int src, longint base, longint cycle, longint phase,
+                                int first_len, int lens[], output int fit, output int missed);
+  realtime from_ps = $realtime;
+  tb_frame sent[$];
+  fit = 0;
+  missed = 0;
+  foreach (lens[k]) begin
+    gate_wait_phase(base, cycle, phase);
+    gate_send(src, port, 1, first_len, 7);
+    gate_send(src, port, 1, lens[k], 7);
+    wait_ns(cycle + 400);
+  end
+  wait_ns(2 * cycle);
+  foreach (tx_tap[port].frames[i])
+    if (tx_tap[port].frames[i].t_start >= from_ps) sent.push_back(tx_tap[port].frames[i]);
+  if (sent.size() != 2 * lens.size()) begin
+    sb.fail($sformatf("port %0d sent %0d frames of the guard band sweep, expected %0d", port,
+                      sent.size(), 2 * lens.size()));
+    return;
+  end
+  for (int k = 0; k < lens.size(); k++) begin
+    longint w_first = gate_window(port, base, cycle, sent[2*k].t_start);
+    longint w_second = gate_window(port, base, cycle, sent[2*k+1].t_start);
+    if (w_second == w_first) fit++;
+    else if (w_second == w_first + 1) missed++;
+    else
+      sb.fail($sformatf("port %0d frame of %0d bytes sent %0d windows after the one before it",
+                        port, lens[k], w_second - w_first));
+  end
+  $display("gate: port %0d guard band sweep, %0d second frames fit, %0d missed", port, fit,
+           missed);
+  if (fit == 0 || missed == 0)
+    sb.fail($sformatf("port %0d guard band sweep did not straddle the close (%0d fit, %0d missed)",
+                      port, fit, missed));
+endtask
+
+// class-7 frames sent to idle ports while the gate is closed, then the guard band sweep
 task automatic test_gate_idle_open();
-  max_cycles = core_cycles + 2_000_000;
-  gate_start('b1_0000_0011);
-  gate_setup_two_ports(20_000, 5_000);
+  gate_entry_t e[$];
+  longint base;
+  longint base_g;
+  int fit[2];
+  int missed[2];
+  max_cycles = core_cycles + 160_000;
+  gate_start('b1_0000_0111);
+  base = gate_next_base(3_000);
+  base_g = base + 2_000;
+  gate_two_windows(1_500, 2_500, e);
+  gate_setup_port(1, base, 4_000, e);
+  gate_two_windows(3_000, 1_000, e);
+  gate_setup_port(NumXg, base_g, 4_000, e);
+  gate_wait_running(base_g + 4_000);
   for (int k = 0; k < 6; k++) begin
     gate_send(0, 1, 1, 64 + 100 * k, 7);
     gate_send(0, NumXg, 1, 64, 7);
-    wait_ns(13_000 + 1_100 * k);
+    wait_ns(2_600 + 370 * k);
   end
-  gate_finish("idle port at the open");
+  wait_ns(4_000);
+  // the second frame fits when its length is at most the window less the first frame and the
+  // guard band terms of the egress scheduling specification, about 1,216 bytes at 10G and
+  // 265 bytes at 1G
+  fork
+    gate_guard_sweep(1, 0, base, 4_000, 1_600, 600, '{1140, 1180, 1220, 1260, 1300}, fit[0],
+                     missed[0]);
+    gate_guard_sweep(NumXg, 2, base_g, 4_000, 3_100, 64, '{225, 245, 265, 285, 305}, fit[1],
+                     missed[1]);
+  join
+  gate_finish($sformatf("idle port at the open, guard band %0d fit and %0d missed at 10G, %0d and %0d at 1G",
+                        fit[0], missed[0], fit[1], missed[1]));
 endtask
 
 // swap with the base far in the past, so the change time is the first boundary past the lookahead
 task automatic test_gate_swap_past();
   gate_entry_t e[$];
   longint now;
-  max_cycles = core_cycles + 2_000_000;
-  gate_start('b11);
-  gate_two_windows(3_000, 7_000, e);
-  gate_write_list(1, 1_234, 10_000, e);
+  max_cycles = core_cycles + 160_000;
+  gate_start('b111);
+  gate_two_windows(1_500, 2_500, e);
+  gate_write_list(1, 1_234, 4_000, e);
   now = gate_ptp_ns();
   tbl_write(GateTable, GateSelSwap, 1 << 8, '0);
-  gate_accept(1, 1_234, 10_000, e, now);
+  gate_accept(1, 1_234, 4_000, e, now);
   // a base inside the lookahead moves to the next boundary past it
-  gate_write_list(2, 0, 10_000, e);
+  gate_write_list(2, 0, 4_000, e);
   now = gate_ptp_ns();
-  gate_write_list(2, now + GateLookaheadNs / 2, 10_000, e);
+  gate_write_list(2, now + GateLookaheadNs / 2, 4_000, e);
   tbl_write(GateTable, GateSelSwap, 2 << 8, '0);
-  gate_accept(2, now + GateLookaheadNs / 2, 10_000, e, now);
+  gate_accept(2, now + GateLookaheadNs / 2, 4_000, e, now);
   fork
-    gate_send(0, 1, 40, 700, 7);
-    gate_send(0, 1, 40, 200, 3);
+    gate_send(0, 1, 14, 700, 7);
+    gate_send(0, 1, 14, 200, 3);
+    gate_send(0, 2, 10, 500, 7);
   join
   gate_finish("swaps with past bases");
 endtask
@@ -338,38 +481,41 @@ endtask
 task automatic test_gate_swap_all();
   gate_entry_t e[$];
   longint request[NumLine+1+GateStreamLists];
-  max_cycles = core_cycles + 3_000_000;
+  max_cycles = core_cycles + 200_000;
   gate_start((1 << NumLine) - 1);
-  gate_two_windows(4_000, 6_000, e);
-  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_write_list(l, 777, 10_000, e);
+  gate_two_windows(1_600, 2_400, e);
+  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_write_list(l, 777, 4_000, e);
   for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) begin
     request[l] = gate_ptp_ns();
     tbl_write(GateTable, GateSelSwap, l << 8, '0);
   end
-  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_accept(l, 777, 10_000, e, request[l]);
+  for (int l = 0; l < NumLine + 1 + GateStreamLists; l++) gate_accept(l, 777, 4_000, e, request[l]);
   fork
-    gate_send(0, 1, 30, 600, 7);
-    gate_send(2, 3, 30, 600, 1);
-    gate_send(4, NumXg + 1, 10, 300, 7);
+    gate_send(0, 1, 12, 600, 7);
+    gate_send(2, 3, 12, 600, 1);
+    gate_send(4, NumXg + 1, 5, 100, 7);
   join
   gate_finish("all lists swapping together");
 endtask
 
-// clock steps in mid-window; gates stay closed until the lists have realigned
+// clock steps in the middle of the class-7 window with frames of the class queued; gates stay
+// closed until the lists have realigned
 task automatic gate_step_test(longint delta);
   entry_t e;
-  max_cycles = core_cycles + 4_000_000;
+  longint base;
+  max_cycles = core_cycles + 160_000;
   gate_start('b1_0000_0011);
-  gate_setup_two_ports(50_000, 20_000);
+  gate_setup_two_ports(5_000, 2_500, 2_500, base);
   fork
-    gate_send(0, 1, 60, 800, 7);
-    gate_send(0, NumXg, 12, 400, 7);
+    gate_send(0, 1, 24, 800, 7);
+    gate_send(0, NumXg, 8, 150, 7);
     begin
-      wait_ns(30_000);
+      wait_ns(9_000);
+      gate_wait_phase(base, 5_000, 1_000);
       e = '0;
       // a second is beyond the step register, so the clock is set instead
       if (delta > 400_000_000 || delta < -400_000_000) begin
-        longint target = gate_ptp_ns() + delta + 2_000;
+        longint target = gate_ptp_ns() + delta + 500;
         e[61:32] = 30'(target % GateNsPerSec);
         e[111:64] = 48'(target / GateNsPerSec);
         tbl_write(GateTimeTable, 0, 0, e);
@@ -380,6 +526,7 @@ task automatic gate_step_test(longint delta);
       foreach (gate_segs[p]) if (gate_segs[p].size() > 0) gate_segs[p][0].start = -(64'sd1 <<< 62);
     end
   join
+  if (gate_step_ps == 0) sb.fail("no clock step announced");
   gate_finish($sformatf("step of %0d ns", delta));
 endtask
 
