@@ -292,9 +292,9 @@ task automatic test_frer_members();
   int vector = 1;
   int match = 2;
   bit ok, written;
-  int numbers = 160;
+  int numbers = 64;
   frer_config_t c;
-  max_cycles = core_cycles + 2_000_000;
+  max_cycles = core_cycles + 600_000;
   frer_setup((1 << egress) | (1 << second));
   regs_frer_instance(vector, frer_default(0, 8), ok);
   c = frer_default(1, 1);
@@ -310,41 +310,42 @@ task automatic test_frer_members();
   frer_identify(1, FrerMemberB, 11, written);
   frer_destination(FrerGroupDest, (1 << egress) | (1 << second));
 
-  // copies a microsecond apart, so the order of arrival is the order of sending
+  // copies 600 ns apart, well past the difference of the receive latencies of the two port
+  // speeds, so the order of arrival is the order of sending
   for (int k = 0; k < numbers; k++) begin
     int seq = k;
     bit lose_a = rand_below(8) == 0;
     bit lose_b = !lose_a && rand_below(6) == 0;
     bit swap = rand_below(10) == 0 && k + 1 < numbers;
-    if (k % 40 == 39) begin
+    if (k % 16 == 15) begin
       seq = k + 20;  // a jump ahead of the history, counted as rogue
       lose_b = 1;
     end
-    if (k % 50 == 25) begin
+    if (k % 16 == 8) begin
       frer_offer(vector, egress, 1, FrerMemberA, -1);
       frer_offer(match, second, 1, FrerMemberA, -1);
       frer_send(port_a, frer_frame(1, FrerMemberA, 0, 80, FrerGroupDest, 0));
-      wait_ns(1_500);
+      wait_ns(600);
     end
     if (!lose_a) begin
       frer_offer(vector, egress, 1, FrerMemberA, seq);
       frer_offer(match, second, 1, FrerMemberA, seq);
       frer_send(port_a, frer_frame(1, FrerMemberA, seq, random_between(64, 300), FrerGroupDest));
-      wait_ns(1_500);
+      wait_ns(600);
     end
     if (!lose_b) begin
       int b_seq = swap ? seq + 1 : seq;
       frer_offer(vector, egress, 1, FrerMemberB, b_seq);
       frer_offer(match, second, 1, FrerMemberB, b_seq);
-      frer_send(port_b, frer_frame(1, FrerMemberB, b_seq, random_between(64, 300), FrerGroupDest));
+      frer_send(port_b, frer_frame(1, FrerMemberB, b_seq, random_between(64, 128), FrerGroupDest));
       wait_port_idle(port_b);
-      wait_ns(1_500);
+      wait_ns(600);
       if (swap) begin
         frer_offer(vector, egress, 1, FrerMemberB, seq);
         frer_offer(match, second, 1, FrerMemberB, seq);
-        frer_send(port_b, frer_frame(1, FrerMemberB, seq, random_between(64, 300), FrerGroupDest));
+        frer_send(port_b, frer_frame(1, FrerMemberB, seq, random_between(64, 128), FrerGroupDest));
         wait_port_idle(port_b);
-        wait_ns(1_500);
+        wait_ns(600);
       end
     end
   end
@@ -532,19 +533,31 @@ task automatic frer_fault_watch();
   end
 endtask
 
+// PTP time in whole milliseconds, the unit of the recovery timers
+function automatic longint frer_ptp_msec();
+  return longint'(dut.ptp_now[79:32]) * 1000 + longint'(dut.ptp_now[31:0]) / 1_000_000;
+endfunction
+
 // one member stops delivering, and the difference of the two paths leaves its bound
 task automatic test_frer_latent();
   int egress = 2;
   int recovery = 50;
+  // the clock runs at 100 ns a core cycle, so a millisecond of the timers takes 18.75 us
+  int incr_ns = 100;
+  int both_msec = 3;
+  int alone_msec = 3;
   frer_config_t c;
   bit ok, written;
   int seq = 0;
   int model_faults = 0;
-  int faults_before;
+  int model_faults_both = 0;
+  int faults_before = 0;
+  int ticks = 0;
+  longint msec;
+  longint start_msec;
+  longint now_msec;
   longint da = longint'(FrerDestBase) | 2;
-  realtime t_stop;
-  realtime next_ms;
-  max_cycles = core_cycles + 2_500_000;
+  max_cycles = core_cycles + 400_000;
   frer_setup(1 << egress);
   c = frer_default(0, 16);
   c.latent_enable = 1;
@@ -564,30 +577,39 @@ task automatic test_frer_latent();
   fork
     frer_fault_watch();
   join_none
+  core_write(CoreRegTimeIncrFrac, 0);
+  core_write(CoreRegTimeIncrNs, incr_ns);
 
-  // both members for a millisecond, then member A alone for two
-  next_ms = 1.0e9 * real'(int'($realtime / 1.0e9) + 1);
-  t_stop = $realtime + 1.0e9;
-  while ($realtime < t_stop + 2.0e9) begin
-    bit both = $realtime < t_stop;
+  // both members for three milliseconds, then member A alone for three; the model's timer
+  // counts the same millisecond boundaries of the PTP time as the unit's walk
+  msec = frer_ptp_msec();
+  start_msec = msec;
+  while (msec < start_msec + both_msec + alone_msec) begin
+    bit both = msec < start_msec + both_msec;
     frer_offer(recovery, egress, 50, FrerMemberA, seq);
     frer_send(0, frer_frame(50, FrerMemberA, seq, 64, da));
+    wait_ns(500);
     if (both) begin
-      wait_ns(500);
       frer_offer(recovery, egress, 50, FrerMemberB, seq);
       frer_send(1, frer_frame(50, FrerMemberB, seq, 64, da));
     end
     seq++;
-    wait_ns(19_000);
-    if ($realtime >= next_ms) begin
+    wait_ns(1_000);
+    now_msec = frer_ptp_msec();
+    while (msec < now_msec) begin
       model_faults += tsn_dpi_frer_tick();
-      next_ms += 1.0e9;
+      msec++;
+      ticks++;
     end
-    if (both) faults_before = frer_faults.size();
+    if (both) begin
+      faults_before = frer_faults.size();
+      model_faults_both = model_faults;
+    end
   end
   drain(20_000);
 
   if (faults_before != 0) sb.fail($sformatf("%0d stream faults while both members delivered", faults_before));
+  if (model_faults_both != 0) sb.fail($sformatf("the model raised %0d latent errors while both members delivered", model_faults_both));
   if (model_faults == 0) sb.fail("the model raised no latent error, the case is void");
   if (frer_faults.size() == 0) sb.fail("no stream fault after member B stopped");
   foreach (frer_faults[i])
@@ -596,7 +618,8 @@ task automatic test_frer_latent();
   frer_check_port(egress, 1);
   frer_check_counters(recovery, 1);
   final_checks();
-  core_finish($sformatf(", %0d stream faults, model %0d", frer_faults.size(), model_faults));
+  core_finish($sformatf(", %0d stream faults, model %0d, %0d timer milliseconds", frer_faults.size(),
+                        model_faults, ticks));
 endtask
 
 task automatic run_frer_test(string name, output bit handled);

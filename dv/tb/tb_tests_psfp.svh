@@ -409,7 +409,8 @@ task automatic test_psfp_ipv();
     send_on(0, make_frame(0, 0, 1 + k % 4, 64 + rand_below(1459), 1, pcp, 1, da));
   end
   wait_port_idle(0);
-  drain(20_000);
+  // the six broadcasts queue on the 1G ports for up to 74 us behind the 10G line rate
+  drain(100_000);
   psfp_ipv_on = 0;
   if (psfp_ipv_seen != 30)
     sb.fail($sformatf("%0d of 30 tagged frames from port 0 left forwarding", psfp_ipv_seen));
