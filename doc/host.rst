@@ -187,11 +187,26 @@ Reset
 ~~~~~
 
 Both adapters are reset with the core, and their FIFOs, records and counters are cleared. The
-ingress adapter cannot tell from a beat whether it starts a frame. If ``host_rx_tvalid`` is high
-in the first cycle after the reset, the beat offered across the reset is taken for the middle of
-a frame, and every beat up to and including the first ``tlast`` is discarded (counter 3). A host
-that was in the middle of a frame when the core reset came must therefore keep ``tvalid`` high
-until the reset has ended, which it does while it waits for ``tready``. The tail of a frame whose
-``tvalid`` was low across the reset is taken as a new frame. A frame partly delivered to the
-host when the reset came ends without ``tlast``, and its bytes run into the next frame, which
-then fails its FCS check.
+ingress adapter cannot tell from a beat whether it starts a frame, so it keeps one flag across
+the reset that is set from the first offered beat of a frame until its ``tlast`` is taken.
+
+.. list-table:: Host ingress frames at a core reset
+   :header-rows: 1
+
+   * - Frame when the reset came
+     - After the reset
+   * - ended, or not yet offered
+     - taken whole, also when ``host_rx_tvalid`` rises during the reset or in the first cycle
+       after it
+   * - offered, with ``host_rx_tvalid`` high from the reset until the first cycle after it
+     - every beat up to and including the first ``tlast`` is discarded (counter 3), whether or
+       not its first beat had been taken
+   * - offered, with ``host_rx_tvalid`` low in any cycle of the reset or in the first cycle
+       after it
+     - the rest of the frame is taken as a new frame
+
+A host therefore keeps ``host_rx_tvalid`` high inside a frame until the reset has ended, which it
+does while it waits for ``host_rx_tready``. The flag has no reset, and ``host_rx_tvalid`` low in
+one cycle of the power-on reset clears it, as AXI4-Stream requires of a master in reset. A frame
+partly delivered to the host when the reset came ends without ``tlast``, and its bytes run into
+the next frame, which then fails its FCS check.

@@ -100,7 +100,8 @@ Top-level ports
      - in
      - 256 data, 32 keep
      - core
-     - AXI4-Stream frames from the host, without FCS; ``tuser`` is ``host_rx_user_t``
+     - AXI4-Stream frames from the host, without FCS; ``tuser`` is ``host_rx_user_t``; after a
+       core reset only a frame offered when the reset came is discarded (Host port, Reset)
    * - ``host_tx_t*``
      - out
      - 256 data, 32 keep

@@ -58,14 +58,27 @@ module tsn_host_rx #(
   logic over;
 
   logic live_q;
+  logic offered_q;
 
-  // tready stays low in reset, where the pipeline flops would otherwise let it rise; a beat
-  // offered across the reset is taken for the middle of a frame, so the frame is dropped
+  // tready stays low in reset, where the pipeline flops would otherwise let it rise
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
+    end
+  end
+
+  // The host is inside a frame from its first offered beat until its tlast is taken. This flop
+  // has no reset because it must carry that state across one. In reset and in the cycle after
+  // it stays set only while tvalid stays high, so a frame offered when the reset came is
+  // dropped, a frame first offered during or after the reset is taken whole, and tvalid low in
+  // the power-on reset defines the flop.
+  always_ff @(posedge clk) begin
+    if (!live_q) begin
+      offered_q <= offered_q && s_tvalid;
+    end else if (s_tvalid) begin
+      offered_q <= !(s_tready && s_tlast);
     end
   end
 
@@ -94,7 +107,7 @@ module tsn_host_rx #(
       bytes_q    <= '0;
       index_q    <= '0;
     end else if (!live_q) begin
-      resync_q <= s_tvalid;
+      resync_q <= s_tvalid && offered_q;
     end else if (accept) begin
       if (dropping) begin
         if (s_tlast) begin

@@ -6,6 +6,8 @@ module tb_host;
   localparam int TxFrames = 400;
   localparam int RxResets = 4;
   localparam int TxResets = 4;
+  localparam int StartResets = 4;
+  localparam int Resets = RxResets + TxResets + StartResets;
   localparam int WatchdogCycles = 2_000_000;
 
   int errors;
@@ -129,6 +131,7 @@ module tb_host;
     bit cut;
     bit error;
     int error_beat;
+    bit after_reset;
     logic [PtpW-1:0] ts;
     logic [127:0] user;
   endclass
@@ -137,7 +140,14 @@ module tb_host;
     frame_t rx_expect[$];
     frame_t rx_got;
     bit rx_in_frame;
+    bit rx_busy;
     bit rx_resync;
+    bit rx_hold;
+    bit rx_parked;
+    bit rx_prompt;
+    bit rx_steady;
+    int resets_done;
+    int rx_prompt_checked;
     bit rx_done;
     int rx_checked;
     int rx_padded;
@@ -179,11 +189,19 @@ module tb_host;
             for (int i = 0; i < 4; i++) f.data.push_back(fcs[8*i+:8]);
           end
         end
+        // a reset case may park the driver between frames and then start a frame on cue
+        while (rx_hold) begin
+          rx_parked = 1'b1;
+          @(posedge clk);
+        end
+        rx_parked = 1'b0;
+        f.after_reset = rx_prompt;
         for (int b = 0; b < beats; b++) begin
           logic [ BeatBits-1:0] d;
           logic [BeatBytes-1:0] keep;
-          while ($urandom % 4 == 0) begin
+          while (!(b == 0 && rx_prompt) && $urandom % 4 == 0) begin
             @(negedge clk);
+            if (b > 0 && rx_steady) break;
             s_tvalid = 1'b0;
           end
           d = {8{32'($urandom)}};
@@ -195,6 +213,8 @@ module tb_host;
             end
           end
           @(negedge clk);
+          rx_busy  = 1'b1;
+          rx_prompt = 1'b0;
           s_tvalid = 1'b1;
           s_tdata  = d;
           s_tkeep  = keep;
@@ -209,6 +229,7 @@ module tb_host;
           end
         end
         rx_in_frame = 1'b0;
+        rx_busy = 1'b0;
         if (rx_resync) begin
           rx_resync = 1'b0;
           rx_lost++;
@@ -279,6 +300,7 @@ module tb_host;
         return;
       end
       if (want.data.size() == 64) rx_padded++;
+      if (want.after_reset) rx_prompt_checked++;
       if (got.data.size() != want.data.size()) begin
         fail($sformatf(
              "ingress frame %0d has %0d bytes, expected %0d",
@@ -431,20 +453,32 @@ module tb_host;
 
     // resets land inside frames on both sides; what was inside the adapters is lost
     task automatic resets();
-      for (int r = 0; r < RxResets + TxResets; r++) begin
-        repeat (2000 + $urandom % 4000) @(negedge clk);
+      int rx_count = 0;
+      int start_count = 0;
+      for (int r = 0; r < Resets; r++) begin
+        bit prompt = r % 3 == 2 && start_count < StartResets;
+        bit rx_side = !prompt && rx_count < RxResets && (r % 3 == 0 || r >= RxResets + TxResets);
+        bit in_reset_start = prompt && start_count % 2 == 1;
+        if (prompt) start_count++;
+        if (rx_side) rx_count++;
+        repeat (400 + $urandom % 1200) @(negedge clk);
         // a frame interrupted in a tvalid gap would come back as a new frame, so resets meet
-        // ingress frames with tvalid high
-        if (r < RxResets) begin
-          while (!rx_in_frame || !s_tvalid) @(negedge clk);
-        end else begin
-          while (tx_got == null || (rx_in_frame && !s_tvalid)) @(negedge clk);
+        // ingress frames with tvalid high; the reset falls between the clock edges, away from
+        // the drivers
+        if (prompt) rx_hold = 1'b1;
+        forever begin
+          @(posedge clk);
+          #100;
+          if (prompt ? rx_parked : rx_side ? rx_in_frame && s_tvalid :
+              tx_got != null && !(rx_busy && !s_tvalid))
+            break;
         end
-        // the reset falls between the clock edges, away from the drivers
-        @(posedge clk);
-        #100;
         rst_n = 1'b0;
         $display("reset %0d at cycle %0d", r, cycle);
+        // only a frame offered when the reset comes is dropped after it, and the host keeps
+        // tvalid high inside a frame until the reset has ended
+        rx_steady = 1'b1;
+        rx_resync = rx_busy && s_tvalid;
         rx_expect.delete();
         rx_got = null;
         tx_lost += tx_expect.size();
@@ -452,11 +486,22 @@ module tb_host;
         tx_got = null;
         tx_permits_owed = 0;
         tx_drop_current = 1'b1;
+        // a parked frame starts inside the reset or in the first cycle after it
+        if (in_reset_start) begin
+          rx_prompt = 1'b1;
+          rx_hold = 1'b0;
+        end
         repeat (3) @(negedge clk);
+        if (prompt && !in_reset_start) begin
+          rx_prompt = 1'b1;
+          rx_hold = 1'b0;
+          @(posedge clk);
+        end
         #100;
         rst_n = 1'b1;
         @(posedge clk);
-        rx_resync = s_tvalid;
+        rx_steady = 1'b0;
+        resets_done++;
       end
     endtask
 
@@ -467,12 +512,14 @@ module tb_host;
   int rx_frames_seen;
   int rx_runts_seen;
   int rx_cuts_seen;
+  int rx_resyncs_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
       rx_frames_seen += int'(rx_events[0]);
       rx_runts_seen += int'(rx_events[1]);
       rx_cuts_seen += int'(rx_events[2]);
+      rx_resyncs_seen += int'(rx_events[3]);
     end
   end
 
@@ -515,10 +562,18 @@ module tb_host;
       fail($sformatf("only %0d egress frames checked", env.tx_checked));
     if (env.rx_padded == 0 || env.rx_cut == 0 || env.tx_errors == 0 || env.tx_unused == 0)
       fail("a frame kind was never checked");
+    if (env.resets_done != Resets)
+      fail($sformatf("%0d of %0d resets done before the traffic ended", env.resets_done, Resets));
+    if (env.rx_prompt_checked != StartResets)
+      fail($sformatf("%0d of %0d frames started at a reset checked", env.rx_prompt_checked,
+                     StartResets));
+    if (env.rx_lost != rx_resyncs_seen)
+      fail($sformatf("%0d frames dropped after a reset counted, %0d offered across one",
+                     rx_resyncs_seen, env.rx_lost));
     // an event register cleared by a reset in the cycle after the frame end is not counted
-    if (env.rx_count_frames - rx_frames_seen > RxResets + TxResets || rx_frames_seen > env.rx_count_frames ||
-        env.rx_count_runts - rx_runts_seen > RxResets + TxResets || rx_runts_seen > env.rx_count_runts ||
-        env.rx_count_cut - rx_cuts_seen > RxResets + TxResets || rx_cuts_seen > env.rx_count_cut)
+    if (env.rx_count_frames - rx_frames_seen > Resets || rx_frames_seen > env.rx_count_frames ||
+        env.rx_count_runts - rx_runts_seen > Resets || rx_runts_seen > env.rx_count_runts ||
+        env.rx_count_cut - rx_cuts_seen > Resets || rx_cuts_seen > env.rx_count_cut)
       fail($sformatf(
            "ingress counts %0d/%0d/%0d, sent %0d/%0d/%0d",
            rx_frames_seen,
@@ -530,11 +585,12 @@ module tb_host;
            ));
     if (errors == 0)
       $display(
-          "PASS unit-host: %0d ingress frames (%0d padded, %0d cut, %0d lost to resets), %0d egress frames (%0d ended early, %0d unused copies)",
+          "PASS unit-host: %0d ingress frames (%0d padded, %0d cut, %0d lost to resets, %0d started at a reset), %0d egress frames (%0d ended early, %0d unused copies)",
           env.rx_checked,
           env.rx_padded,
           env.rx_cut,
           env.rx_lost,
+          env.rx_prompt_checked,
           env.tx_checked,
           env.tx_errors,
           env.tx_unused
