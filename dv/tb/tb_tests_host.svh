@@ -260,7 +260,8 @@ task automatic test_host_reset();
   realtime end_time;
   bit host_stop;
   int host_running;
-  max_cycles = core_cycles + 1_500_000;
+  // the table walk after the reset takes about 16,000 cycles, so 150,000 cycles end a hang early
+  max_cycles = core_cycles + 150_000;
   host_on();
   tsn_dpi_gen_init(seed, PatUniform, 4, 64, 1522);
   // the host sends to port 7 only, which the line traffic leaves alone
