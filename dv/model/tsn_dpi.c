@@ -191,6 +191,10 @@ DPI_EXPORT void tsn_dpi_frer_generator_set(int generator, int next) {
   tsn_frer_generator_set(generator, next);
 }
 
+DPI_EXPORT int tsn_dpi_frer_generator_next(int generator) {
+  return tsn_frer_generator_next(generator);
+}
+
 DPI_EXPORT int tsn_dpi_rtag_insert(const svOpenArrayHandle frame, int len, int seq) {
   return tsn_rtag_insert(bytes(frame), len, seq);
 }
@@ -200,3 +204,11 @@ DPI_EXPORT int tsn_dpi_rtag_remove(const svOpenArrayHandle frame, int len) {
   int n = tsn_rtag_remove(bytes(frame), len, &seq);
   return n < 0 ? -1 : (seq << 16) | n;
 }
+
+DPI_EXPORT void tsn_dpi_stream_source(long long mac, int vid, int handle) {
+  tsn_model_stream_source((uint64_t)mac, vid, handle);
+}
+
+DPI_EXPORT void tsn_dpi_frer_generate_on(int handle, int on) { tsn_model_frer_generate(handle, on); }
+DPI_EXPORT void tsn_dpi_set_rtag_rule(int port, int rule) { tsn_model_set_rtag_rule(port, rule); }
+DPI_EXPORT int tsn_dpi_frame_seq(int id, int port) { return tsn_model_frame_seq(id, port); }

@@ -167,17 +167,21 @@ int tsn_frer_generate(int generator) {
 }
 
 void tsn_frer_generator_set(int generator, int next) { generators[generator] = next & 0xFFFF; }
+int tsn_frer_generator_next(int generator) { return generators[generator]; }
+
+static int is_vlan_tag(const uint8_t *b) {
+  return (b[0] == 0x81 && b[1] == 0x00) || (b[0] == 0x88 && b[1] == 0xA8);
+}
 
 static int tag_offset(const uint8_t *frame, int len) {
   int off = 12;
-  while (off + 4 <= len && ((frame[off] == 0x81 && frame[off + 1] == 0x00) ||
-                            (frame[off] == 0x88 && frame[off + 1] == 0xA8)))
-    off += 4;
+  while (off + 4 <= len && is_vlan_tag(frame + off)) off += 4;
   return off;
 }
 
+/* after the outer VLAN tag, so a frame with two tags gets it between them */
 int tsn_rtag_insert(uint8_t *frame, int len, int seq) {
-  int off = tag_offset(frame, len);
+  int off = len >= 18 && is_vlan_tag(frame + 12) ? 16 : 12;
   if (len < off + 4 || len + 6 > TSN_MAX_FRAME) return -1;
   memmove(frame + off + 6, frame + off, (size_t)(len - 4 - off));
   frame[off] = TSN_RTAG_TYPE >> 8;
@@ -190,12 +194,16 @@ int tsn_rtag_insert(uint8_t *frame, int len, int seq) {
   return len + 6;
 }
 
+/* only an R-TAG that begins at bytes 12 to 26 is removed, and a short result is padded */
 int tsn_rtag_remove(uint8_t *frame, int len, int *seq) {
   int off = tag_offset(frame, len);
-  if (off + 10 > len || frame[off] != (TSN_RTAG_TYPE >> 8) || frame[off + 1] != (TSN_RTAG_TYPE & 0xFF))
+  int n = len - 10;
+  if (off > TSN_RTAG_LAST_OFFSET || off + 10 > len || frame[off] != (TSN_RTAG_TYPE >> 8) ||
+      frame[off + 1] != (TSN_RTAG_TYPE & 0xFF))
     return -1;
   *seq = (frame[off + 4] << 8) | frame[off + 5];
   memmove(frame + off, frame + off + 6, (size_t)(len - 10 - off));
-  tsn_fcs_append(frame, len - 10);
-  return len - 6;
+  while (n < 60) frame[n++] = 0;
+  tsn_fcs_append(frame, n);
+  return n + 4;
 }

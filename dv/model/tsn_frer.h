@@ -10,6 +10,7 @@ extern "C" {
 #define TSN_FRER_INSTANCES 1024
 #define TSN_FRER_GENERATORS 1024
 #define TSN_RTAG_TYPE 0xF1C1
+#define TSN_RTAG_LAST_OFFSET 26
 
 enum tsn_frer_algorithm { TSN_FRER_VECTOR = 0, TSN_FRER_MATCH = 1 };
 
@@ -51,8 +52,10 @@ int tsn_frer_take_any(int instance);
 /* sequence generation */
 int tsn_frer_generate(int generator);
 void tsn_frer_generator_set(int generator, int next);
+int tsn_frer_generator_next(int generator);
 
-/* R-TAG after the VLAN tags; both return the new length with a new FCS, or -1 */
+/* R-TAG insertion after the outer VLAN tag and removal with padding to 64 bytes; both return
+   the new length with a new FCS, or -1 */
 int tsn_rtag_insert(uint8_t *frame, int len, int seq);
 int tsn_rtag_remove(uint8_t *frame, int len, int *seq);
 

@@ -151,7 +151,54 @@ int main(void) {
     n = tsn_rtag_remove(f, n, &seq);
     expect(n == 64 && seq == 0x1234 && tsn_fcs_ok(f, n) && f[16] == (uint8_t)(16 * 7), "remove",
            n, seq);
+
+    /* untagged at byte 12, two tags after the outer one */
+    for (int i = 0; i < 60; i++) f[i] = (uint8_t)(i * 7);
+    tsn_fcs_append(f, 60);
+    n = tsn_rtag_insert(f, 64, 0xFFFF);
+    expect(n == 70 && f[12] == 0xF1 && f[13] == 0xC1 && f[14] == 0 && f[15] == 0 &&
+           f[16] == 0xFF && f[17] == 0xFF && f[18] == (uint8_t)(12 * 7) && tsn_fcs_ok(f, n),
+           "insert untagged", n, 70);
+    f[12] = 0x88;
+    f[13] = 0xA8;
+    f[16] = 0x81;
+    f[17] = 0x00;
+    tsn_fcs_append(f, 60);
+    n = tsn_rtag_insert(f, 64, 7);
+    expect(n == 70 && f[16] == 0xF1 && f[17] == 0xC1 && f[21] == 7 && f[22] == 0x81 &&
+           tsn_fcs_ok(f, n), "insert after the outer of two tags", n, 70);
+
+    /* a 64-byte frame loses its R-TAG and is padded with zeros */
+    for (int i = 0; i < 60; i++) f[i] = (uint8_t)(i * 7);
+    f[12] = 0xF1;
+    f[13] = 0xC1;
+    f[14] = 0;
+    f[15] = 0;
+    f[16] = 0x01;
+    f[17] = 0x02;
+    tsn_fcs_append(f, 60);
+    n = tsn_rtag_remove(f, 64, &seq);
+    expect(n == 64 && seq == 0x0102 && f[12] == (uint8_t)(18 * 7) && f[53] == (uint8_t)(59 * 7) &&
+           f[54] == 0 && f[59] == 0 && tsn_fcs_ok(f, n), "remove with padding", n, seq);
+
+    /* an R-TAG behind four tags begins at byte 28 and stays */
+    for (int i = 0; i < 100; i++) f[i] = (uint8_t)i;
+    for (int t = 0; t < 4; t++) {
+      f[12 + 4 * t] = 0x81;
+      f[13 + 4 * t] = 0x00;
+    }
+    f[28] = 0xF1;
+    f[29] = 0xC1;
+    tsn_fcs_append(f, 96);
+    n = tsn_rtag_remove(f, 100, &seq);
+    expect(n == -1, "R-TAG past byte 26", n, -1);
   }
+
+  /* the held number wraps and can be written */
+  tsn_frer_generator_set(3, 65534);
+  expect(tsn_frer_generate(3) == 65534 && tsn_frer_generate(3) == 65535 &&
+             tsn_frer_generate(3) == 0 && tsn_frer_generator_next(3) == 1,
+         "generation through the wrap", tsn_frer_generator_next(3), 1);
 
   printf("%s frer model\n", failures ? "FAIL" : "PASS");
   return failures != 0;

@@ -1,3 +1,4 @@
+#include "tsn_frer.h"
 #include "tsn_model.h"
 
 #include <math.h>
@@ -126,6 +127,7 @@ typedef struct {
 
 /* destination identification only, which is what the fail-safe tests use */
 #define MAX_NULL_STREAMS 64
+#define MAX_SOURCE_STREAMS 2048
 typedef struct {
   uint64_t mac;
   int vid;
@@ -142,6 +144,7 @@ typedef struct expect {
   int optional;
   int forbidden;
   int delivered;
+  int seq;
   struct expect *next; /* per (out, in, class) fifo */
 } expect_t;
 
@@ -172,6 +175,10 @@ static struct {
   int null_streams;
   uint8_t fail_safe_mark[TSN_STREAM_HANDLES];
   int fail_safe;
+  null_stream_t source_stream[MAX_SOURCE_STREAMS];
+  int source_streams;
+  uint8_t generate[TSN_STREAM_HANDLES];
+  int rtag_rule[TSN_NUM_PORTS];
 } m;
 
 static void fifo_free_all(void) {
@@ -209,6 +216,9 @@ static void tables_reset(void) {
   m.null_streams = 0;
   memset(m.fail_safe_mark, 0, sizeof(m.fail_safe_mark));
   m.fail_safe = 0;
+  m.source_streams = 0;
+  memset(m.generate, 0, sizeof(m.generate));
+  memset(m.rtag_rule, 0, sizeof(m.rtag_rule));
 }
 
 void tsn_model_reset(void) {
@@ -257,10 +267,30 @@ void tsn_model_fail_safe_mark(int handle, int marked) {
 
 void tsn_model_set_fail_safe(int on) { m.fail_safe = on; }
 
+void tsn_model_stream_source(uint64_t mac, int vid, int handle) {
+  for (int i = 0; i < m.source_streams; i++)
+    if (m.source_stream[i].mac == mac && m.source_stream[i].vid == vid) {
+      m.source_stream[i].handle = handle;
+      return;
+    }
+  if (m.source_streams == MAX_SOURCE_STREAMS) return;
+  m.source_stream[m.source_streams].mac = mac;
+  m.source_stream[m.source_streams].vid = vid;
+  m.source_stream[m.source_streams].handle = handle;
+  m.source_streams++;
+}
+
+void tsn_model_frer_generate(int handle, int on) { m.generate[handle % TSN_STREAM_HANDLES] = on != 0; }
+void tsn_model_set_rtag_rule(int port, int rule) { m.rtag_rule[port] = rule & 3; }
+
+/* destination key before source key, as the stream table looks them up */
 static int stream_handle(const tsn_parse_t *p) {
   int vid = p->tags > 0 ? p->vid[0] : 0;
   for (int i = 0; i < m.null_streams; i++)
     if (m.null_stream[i].mac == p->da && m.null_stream[i].vid == vid) return m.null_stream[i].handle;
+  for (int i = 0; i < m.source_streams; i++)
+    if (m.source_stream[i].mac == p->sa && m.source_stream[i].vid == vid)
+      return m.source_stream[i].handle;
   return -1;
 }
 
@@ -400,6 +430,17 @@ static int edit(const uint8_t *in, int len, int tagged_in, int add_tag, int stri
   return n + 4;
 }
 
+/* R-TAG rule of the egress port on a copy after its VLAN edit; rule 3 acts as keep */
+static int rtag_edit(uint8_t *out, int len, int port, int received, int generated, int seq) {
+  int removed_seq;
+  if (m.rtag_rule[port] == TSN_RTAG_STRIP && received) {
+    int n = tsn_rtag_remove(out, len, &removed_seq);
+    return n < 0 ? len : n;
+  }
+  if (m.rtag_rule[port] == TSN_RTAG_INSERT && generated) return tsn_rtag_insert(out, len, seq);
+  return len;
+}
+
 static expect_t **id_slot(int id, int port) {
   int need = (id + 1) * TSN_NUM_PORTS;
   if (need > m.by_id_cap) {
@@ -476,6 +517,17 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
 
   /* a frame the switch never took in changes no state, and no copy of it may leave */
   int forbidden = (flags & TSN_RXF_FORBIDDEN) != 0;
+
+  /* one sequence number per frame, received or generated for its stream */
+  int seq = p.rtag ? p.rtag_seq : -1;
+  int generated = 0;
+  if (drop == TSN_DROP_NONE && !forbidden && !p.rtag) {
+    int handle = stream_handle(&p);
+    if (handle >= 0 && m.generate[handle]) {
+      seq = tsn_frer_generate(handle);
+      generated = 1;
+    }
+  }
   int learnable = drop == TSN_DROP_NONE;
 
   /* fail-safe drops after learning, with an empty port mask */
@@ -510,6 +562,8 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
     int strip = m.vlan_aware && ((untag >> o) & 1);
     int add = m.vlan_aware && !((untag >> o) & 1);
     e->len = edit(f, len, tagged, add, strip, pcp, vid, e->bytes);
+    e->len = rtag_edit(e->bytes, e->len, o, p.rtag, generated, seq);
+    e->seq = seq;
     *id_slot(id, o) = e;
     if (forbidden) continue;
     fifo_t *q = &m.q[o][port][tclass];
@@ -524,6 +578,12 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
   if (egress_out) *egress_out = forbidden ? 0 : egress;
   if (class_out) *class_out = tclass;
   return id;
+}
+
+int tsn_model_frame_seq(int id, int port) {
+  if (id < 0 || (id + 1) * TSN_NUM_PORTS > m.by_id_cap) return -1;
+  expect_t *e = m.by_id[id * TSN_NUM_PORTS + port];
+  return e ? e->seq : -1;
 }
 
 int tsn_model_expected(int id, int port, uint8_t *out) {
@@ -698,6 +758,7 @@ void tsn_model_release_ingress(int port, double t0, double t1) {
 
 void tsn_model_core_reset(void) {
   for (int o = 0; o < TSN_NUM_PORTS; o++) tsn_model_release_port(o);
+  for (int h = 0; h < TSN_STREAM_HANDLES; h++) tsn_frer_generator_set(h, 0);
   m.epoch++;
   tables_reset();
 }

@@ -108,6 +108,13 @@ void tsn_model_stream_null(uint64_t mac, int vid, int handle);
 void tsn_model_fail_safe_mark(int handle, int marked);
 void tsn_model_set_fail_safe(int on);
 
+/* FRER at egress: streams by source MAC and VID (0 untagged), sequence generation per stream
+   handle, and the R-TAG rule of each egress port */
+enum tsn_rtag_rule { TSN_RTAG_KEEP = 0, TSN_RTAG_STRIP = 1, TSN_RTAG_INSERT = 2 };
+void tsn_model_stream_source(uint64_t mac, int vid, int handle);
+void tsn_model_frer_generate(int handle, int on);
+void tsn_model_set_rtag_rule(int port, int rule);
+
 /* lookups on the learning table at time t_ns: returns port mask, 0 when absent,
    -1 when the outcome is not predictable (aging window or a change within 100 ns) */
 int tsn_model_fdb_lookup(uint64_t mac, int vid, double t_ns);
@@ -118,6 +125,9 @@ int tsn_model_learn_full(void);
 int tsn_model_rx(int port, const uint8_t *frame, int len, int flags, double t_ns, int *drop,
                  uint32_t *egress_mask, int *tclass);
 int tsn_model_ambiguous(void);
+
+/* sequence number of the copy of frame id to a port, received or generated, -1 if none */
+int tsn_model_frame_seq(int id, int port);
 
 /* expected egress bytes of frame id on a port (0 if none) */
 int tsn_model_expected(int id, int port, uint8_t *out);

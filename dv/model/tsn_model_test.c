@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "tsn_frer.h"
 #include "tsn_model.h"
 
 static int failures;
@@ -292,6 +293,91 @@ static void test_fail_safe(void) {
   CHECK(drop == TSN_DROP_NONE && mask == 1u << 3, "forwarded after fail-safe");
 }
 
+static int has_rtag(const uint8_t *b, int at, int seq) {
+  return b[at] == 0xF1 && b[at + 1] == 0xC1 && b[at + 2] == 0 && b[at + 3] == 0 &&
+         b[at + 4] == (uint8_t)(seq >> 8) && b[at + 5] == (uint8_t)seq;
+}
+
+static void test_rtag_rule(void) {
+  uint8_t b[2048], e[2048];
+  int drop, tclass, n, id;
+  uint32_t mask;
+  uint64_t source = 0x025A00000001ull, other = 0x025A00000002ull, dest = 0x025D00000002ull;
+  tsn_model_reset();
+  tsn_frer_reset();
+  tsn_model_fdb_static(dest, 0, 0x00Eu);
+  tsn_model_stream_source(source, 0, 40);
+  tsn_model_stream_source(other, 0, 41);
+  tsn_model_frer_generate(40, 1);
+  tsn_frer_generator_set(40, 65535);
+  tsn_model_set_rtag_rule(1, TSN_RTAG_KEEP);
+  tsn_model_set_rtag_rule(2, TSN_RTAG_STRIP);
+  tsn_model_set_rtag_rule(3, TSN_RTAG_INSERT);
+
+  /* generated numbers through the wrap, inserted on port 3 only */
+  for (int k = 0; k < 2; k++) {
+    frame(b, dest, source, 0, 0, 0, 64);
+    b[20] = (uint8_t)k;
+    tsn_fcs_append(b, 60);
+    id = tsn_model_rx(0, b, 64, 0, 100.0 * k, &drop, &mask, &tclass);
+    CHECK(drop == TSN_DROP_NONE && mask == 0x00Eu, "generated frame forwarded");
+    CHECK(tsn_model_expected(id, 1, e) == 64 && !memcmp(e, b, 64), "keep port unchanged");
+    CHECK(tsn_model_expected(id, 2, e) == 64 && !memcmp(e, b, 64), "nothing to strip");
+    n = tsn_model_expected(id, 3, e);
+    CHECK(n == 70 && !memcmp(e, b, 12) && has_rtag(e, 12, k ? 0 : 65535) &&
+              !memcmp(e + 18, b + 12, 48) && tsn_fcs_ok(e, n),
+          "R-TAG inserted at byte 12 with number %d", k ? 0 : 65535);
+    CHECK(tsn_model_frame_seq(id, 3) == (k ? 0 : 65535), "sequence number of the copy");
+  }
+  CHECK(tsn_frer_generator_next(40) == 1, "held number after the wrap");
+
+  /* a frame with its own R-TAG keeps it and leaves the held number alone */
+  frame(b, dest, source, 0, 0, 0, 64);
+  memmove(b + 18, b + 12, 42);
+  b[12] = 0xF1;
+  b[13] = 0xC1;
+  b[14] = 0;
+  b[15] = 0;
+  b[16] = 0x12;
+  b[17] = 0x34;
+  tsn_fcs_append(b, 60);
+  id = tsn_model_rx(0, b, 64, 0, 300, &drop, &mask, &tclass);
+  CHECK(tsn_frer_generator_next(40) == 1, "received R-TAG leaves the held number");
+  CHECK(tsn_model_expected(id, 3, e) == 64 && !memcmp(e, b, 64), "no second R-TAG");
+  CHECK(tsn_model_expected(id, 1, e) == 64 && !memcmp(e, b, 64), "received R-TAG kept");
+  n = tsn_model_expected(id, 2, e);
+  CHECK(n == 64 && !memcmp(e, b, 12) && !memcmp(e + 12, b + 18, 42) && e[54] == 0 && e[59] == 0 &&
+            tsn_fcs_ok(e, n),
+        "R-TAG stripped and padded to 64 bytes");
+  CHECK(tsn_model_frame_seq(id, 2) == 0x1234, "received number");
+
+  /* a stream without generation gets no number */
+  frame(b, dest, other, 0, 0, 0, 100);
+  id = tsn_model_rx(0, b, 100, 0, 400, &drop, &mask, &tclass);
+  CHECK(tsn_model_expected(id, 3, e) == 100 && !memcmp(e, b, 100), "no number, no R-TAG");
+  CHECK(tsn_model_frame_seq(id, 3) == -1, "no sequence number");
+
+  /* after a VLAN tag that leaves with the frame, also one the port inserts */
+  frame(b, dest, source, 0x8100, 3, 0, 100);
+  id = tsn_model_rx(0, b, 100, 0, 500, &drop, &mask, &tclass);
+  n = tsn_model_expected(id, 3, e);
+  CHECK(n == 106 && !memcmp(e, b, 16) && has_rtag(e, 16, 1) && !memcmp(e + 22, b + 16, 80) &&
+            tsn_fcs_ok(e, n),
+        "R-TAG after the received tag");
+  tsn_model_set_vlan_aware(1);
+  tsn_model_set_vlan(1, 1, 0x00Fu, 0x004u);
+  tsn_model_fdb_static(dest, 1, 0x00Eu);
+  frame(b, dest, source, 0, 0, 0, 100);
+  id = tsn_model_rx(0, b, 100, 0, 600, &drop, &mask, &tclass);
+  n = tsn_model_expected(id, 3, e);
+  CHECK(n == 110 && e[12] == 0x81 && e[15] == 1 && has_rtag(e, 16, 2) && !memcmp(e + 22, b + 12, 84) &&
+            tsn_fcs_ok(e, n),
+        "R-TAG after the tag the port inserts");
+  n = tsn_model_expected(id, 1, e);
+  CHECK(n == 104 && e[12] == 0x81 && !memcmp(e + 16, b + 12, 84), "tag only on the keep port");
+  CHECK(tsn_frer_generator_next(40) == 3, "held number after four generated frames");
+}
+
 static void test_generator(void) {
   uint8_t b[2048];
   for (int pat = 0; pat < 3; pat++) {
@@ -355,6 +441,7 @@ int main(void) {
   test_aging();
   test_scoreboard();
   test_fail_safe();
+  test_rtag_rule();
   test_generator();
   test_pcap();
   if (failures)
