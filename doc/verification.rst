@@ -178,7 +178,13 @@ on the full build.
      - single and double errors injected into the record RAM, the watchdog state copies, the
        mark words and the threshold RAM, each reaching its fault class
    * - ``top-timestamp_sweep``
-     - egress timestamps against the SFD times seen by the monitors
+     - 300 frames under six phase settings of every port clock (seed 1), half of them host
+       frames with a timestamp request to every line port and half line frames to the host port:
+       each egress record and each ingress time on the host sideband within 4 ns of the SFD time
+       seen by the monitors, every miss printed
+   * - ``make measure-timestamps``
+     - the same with 10,000 frames and a new phase of every port clock for each group of 100
+       frames (outside CI)
 
 Single-bit upset campaign
 -------------------------
@@ -290,12 +296,20 @@ history length and its forward limit of ``max(history_length, 2)``, take-no-sequ
 timeout, latent-error detection and the eight counters, as well as sequence generation and R-TAG
 insertion and removal with a new FCS. A write of the configuration resets the instance and keeps
 its counters, and every reset takes the current latent difference as the base and restarts both
-latent periods. The model is checked on its own by ``dv/model/tsn_frer_test.c``:
+latent periods.
+
+The switch model applies the egress R-TAG rule to each copy after its VLAN edit. It knows stream
+handles by source address and VID (0 for an untagged frame) and numbers every frame without an
+R-TAG of a generating stream from the held number of the handle. An inserted R-TAG goes after
+the outer VLAN tag of the copy, or at byte 12, and a removed one leaves the copy padded to 64
+bytes. Both models are checked on their own:
 
 .. code-block:: sh
 
    gcc -O1 -Wall -I dv/model -o frer_test dv/model/tsn_frer_test.c dv/model/tsn_frer.c \
        dv/model/tsn_model.c && ./frer_test
+   gcc -O1 -Wall -I dv/model -o model_test dv/model/tsn_model_test.c dv/model/tsn_model.c \
+       dv/model/tsn_frer.c dv/model/tsn_pcap.c -lm && ./model_test
 
 The switch model has no recovery stage, so a FRER test marks the copies to its recovery ports
 optional in the switch model and checks those ports itself. Every copy offered to an instance goes

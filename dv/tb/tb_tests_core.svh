@@ -1493,18 +1493,93 @@ function automatic real sfd_ns(int port, tb_frame f);
   return (f.t_start + (port < NumXg ? 7.0 : 7.0) * byte_ps) / 1000.0;
 endfunction
 
+// host frames with their sideband, for the ingress timestamps
+class ts_host_tap extends frame_sink;
+  frame_sink inner;
+  axis_sink source;
+  tb_frame frames[$];
+  logic [127:0] users[$];
+
+  function new(frame_sink inner, axis_sink source);
+    this.inner = inner;
+    this.source = source;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    frames.push_back(f);
+    users.push_back(source.last_user);
+    if (inner != null) inner.put(f);
+  endfunction
+endclass
+
+// The monitors take a word or byte at the edge where it is sampled. At 10G a lane crosses the
+// MII 0.8 ns per lane after that edge, and at 1G the SFD is the eighth byte of the frame.
+function automatic real mii_sfd_ns(int port, tb_frame f);
+  if (port < NumXg) return f.t_start / 1000.0 + 0.8 * real'(f.start_lane + 7);
+  return f.t_start / 1000.0 + 7.0 * 8.0;
+endfunction
+
+// A clock read returns the time of the third core cycle after the last handshake of its
+// TBL_CMD write, which is the last write handshake before the read.
+realtime table_handshake_at;
+
+task automatic table_handshake_watch();
+  forever begin
+    @(posedge clk_core);
+    if ((axil.awvalid && axil.awready) || (axil.wvalid && axil.wready)) table_handshake_at = $realtime;
+  end
+endtask
+
+function automatic bit same_bytes(bytes_t a, bytes_t b);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] != b[i]) return 0;
+  return 1;
+endfunction
+
+// one timestamp against its SFD time, within 4 ns
+function automatic void timestamp_judge(input int dir, input int frame, input int port,
+                                        input real offset, inout int checked[2][2],
+                                        inout real offset_min[2][2], inout real offset_max[2][2],
+                                        inout int misses);
+  int speed = port < NumXg ? 0 : 1;
+  checked[dir][speed]++;
+  if (offset < offset_min[dir][speed]) offset_min[dir][speed] = offset;
+  if (offset > offset_max[dir][speed]) offset_max[dir][speed] = offset;
+  if (offset > 4.0 || offset < -4.0) begin
+    misses++;
+    $display("[%0t] timestamp miss: %s frame %0d port %0d offset %0.2f ns", $realtime,
+             dir ? "ingress" : "egress", frame, port, offset);
+  end
+endfunction
+
 task automatic test_timestamp_sweep();
   real t0, t1, t2, ref_ns;
   longint c0, c1, c2, cx;
   entry_t e;
   bit [31:0] status;
   int records = 0;
-  real offset_min[2] = '{1.0e30, 1.0e30};
-  real offset_max[2] = '{-1.0e30, -1.0e30};
-  int rounds = 4;
-  int per_round = 20;
+  int frames = 300;
+  int phases = 6;
+  int per_round;
+  int sent = 0;
   int unmatched = 0;
-  max_cycles = core_cycles + 200_000;
+  int misses = 0;
+  int checked[2][2];
+  real offset_min[2][2];
+  real offset_max[2][2];
+  ts_host_tap host_tap;
+  void'($value$plusargs("ts_frames=%d", frames));
+  void'($value$plusargs("ts_phases=%d", phases));
+  if (phases < 1) phases = 1;
+  // the record FIFO holds 64, so a round sends at most 60 requests
+  if ((frames + phases - 1) / phases > 120) phases = (frames + 119) / 120;
+  per_round = (frames + phases - 1) / phases;
+  foreach (offset_min[i, j]) begin
+    offset_min[i][j] = 1.0e30;
+    offset_max[i][j] = -1.0e30;
+    checked[i][j] = 0;
+  end
+  max_cycles = core_cycles + 200_000 + longint'(frames) * 600 + longint'(phases) * 20_000;
   core_setup();
 
   // the clock counts real time from reset at 1.875 ns a cycle
@@ -1565,24 +1640,42 @@ task automatic test_timestamp_sweep();
   core_write(CoreRegTimeIncrNs, 1);
   core_write(CoreRegTimeIncrFrac, 32'hE000_0000);
 
-  // egress records under swept transmit clock phases
+  // Host frames with a timestamp request leave on every line port and give egress records,
+  // and line frames to the host port carry their ingress time on the host sideband. Both are
+  // held against the SFD time at the MII, under a new phase of every port clock for each round.
+  fork
+    table_handshake_watch();
+  join_none
   clock_read(clock_map_ptp, c0, e);
-  clock_map_sim = clock_read_at / 1000.0;
-  learn_stations(1, 'b11 | (3 << NumXg));
+  clock_map_sim = table_handshake_at / 1000.0 + 2.0 * 1.875;
+  host_on();
+  host_tap = new(host_sink.sink, host_sink);
+  host_sink.sink = host_tap;
+  learn_stations(1);
+  host_learn();
   drain(5_000);
   do tbl_read(TblTime, 2, 0, e); while (e[127]);
-  taps_keep(1);
-  for (int r = 0; r < rounds; r++) begin
+  for (int r = 0; r < phases && sent < frames; r++) begin
+    taps_keep(1);
+    host_tap.frames.delete();
+    host_tap.users.delete();
     for (int k = 1; k < NumClocks; k++)
       clock_shift[k] = (tsn_dpi_gen_rand() & 32'h7FFF_FFFF) % (k <= NumXg || (k > NumLine && k <= NumLine + NumXg) ? XgPs : GPs);
     wait_ns(100);
-    for (int k = 0; k < per_round; k++) begin
-      send_frame(0, make_frame(0, 0, 1, 64));
-      if (k % 4 == 0) send_frame(NumXg, make_frame(NumXg, 0, NumXg + 1, 64));
+
+    for (int k = 0; k < per_round && sent < frames; k++) begin
+      int port = (sent / 2 + 5) % NumLine;
+      if (sent % 2 == 0) begin
+        host_send(host_payload(HostPort, 0, (sent / 2) % NumLine, 60), 17'(1) << HostUserTs);
+      end else begin
+        send_frame(port, make_frame(port, 0, HostPort, 64));
+      end
+      sent++;
       wait_ns(300);
     end
-    drain(10_000);
-    // the FIFO holds 64 records, so it is read out every round
+    drain(20_000);
+
+    // egress records, each against the next frame started on its port
     forever begin
       int port;
       real ts;
@@ -1593,25 +1686,45 @@ task automatic test_timestamp_sweep();
       ts = real'(e[47:32]) * 1.0e9 + real'(e[31:0]);
       if (port < NumLine && start_tap[port].frames.size() > 0) begin
         tb_frame f = start_tap[port].frames.pop_front();
-        real d = ts - clock_at(sfd_ns(port, f));
-        int speed = port < NumXg ? 0 : 1;
-        if (d < offset_min[speed]) offset_min[speed] = d;
-        if (d > offset_max[speed]) offset_max[speed] = d;
+        timestamp_judge(0, records, port, ts - clock_at(mii_sfd_ns(port, f)), checked, offset_min,
+                        offset_max, misses);
       end else begin
         unmatched++;
       end
     end
+
+    // ingress times on the host sideband, each against the received frame with the same bytes
+    foreach (host_tap.frames[i]) begin
+      bit found = 0;
+      int port = int'(host_tap.users[i][83:80]);
+      real ts = real'(host_tap.users[i][47:32]) * 1.0e9 + real'(host_tap.users[i][31:0]);
+      if (port >= NumLine) continue;
+      foreach (rx_tap[port].frames[j])
+        if (same_bytes(rx_tap[port].frames[j].data, host_tap.frames[i].data)) begin
+          timestamp_judge(1, i, port, ts - clock_at(mii_sfd_ns(port, rx_tap[port].frames[j])),
+                          checked, offset_min, offset_max, misses);
+          found = 1;
+          break;
+        end
+      if (!found) unmatched++;
+    end
   end
-  if (unmatched != 0) sb.fail($sformatf("%0d egress records without a matching frame", unmatched));
-  for (int speed = 0; speed < 2; speed++)
-    if (offset_max[speed] >= offset_min[speed] && offset_max[speed] - offset_min[speed] > 8.0)
-      sb.fail($sformatf("%s egress timestamps spread over %0.2f ns, more than +-4 ns",
-                        speed ? "1G" : "10G", offset_max[speed] - offset_min[speed]));
+  taps_keep(0);
+
+  if (unmatched != 0) sb.fail($sformatf("%0d timestamps without a matching frame", unmatched));
+  for (int dir = 0; dir < 2; dir++)
+    for (int speed = 0; speed < 2; speed++)
+      if (checked[dir][speed] == 0)
+        sb.fail($sformatf("no %s timestamp of a %s port checked", dir ? "ingress" : "egress",
+                          speed ? "1G" : "10G"));
+  if (misses != 0)
+    sb.fail($sformatf("%0d of %0d timestamps more than 4 ns from the SFD time", misses,
+                      checked[0][0] + checked[0][1] + checked[1][0] + checked[1][1]));
   final_checks();
-  core_finish($sformatf(", %0d egress records%s", records,
-                   records == 0 ? " (frames from line ports carry no timestamp request)" :
-                   $sformatf(", offsets 10G %0.2f..%0.2f ns, 1G %0.2f..%0.2f ns", offset_min[0],
-                             offset_max[0], offset_min[1], offset_max[1])));
+  core_finish($sformatf(
+      ", %0d frames under %0d phase settings, %0d egress records, offsets egress 10G %0.2f..%0.2f ns, 1G %0.2f..%0.2f ns, ingress 10G %0.2f..%0.2f ns, 1G %0.2f..%0.2f ns",
+      sent, phases, records, offset_min[0][0], offset_max[0][0], offset_min[0][1],
+      offset_max[0][1], offset_min[1][0], offset_max[1][0], offset_min[1][1], offset_max[1][1]));
 endtask
 
 // the caller's finish would print a second result line, so this process stops here
