@@ -44,7 +44,7 @@ VFLAGS += -MAKEFLAGS OBJCACHE=$(OBJCACHE)
 endif
 RUN := dv/scripts/run_test.sh
 
-.PHONY: all lint elab test unit top model mutants clean measure measure-throughput measure-upsets \
+.PHONY: all lint elab test unit top model mutants clean measure measure-throughput measure-upsets measure-timestamps \
 	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -109,7 +109,7 @@ top-%: $(TOP_BIN)
 UPSETS ?= 10000
 MEASURE_RATE := all_ports_uniform all_ports_hotspot gig_ports
 
-measure: measure-throughput measure-upsets
+measure: measure-throughput measure-upsets measure-timestamps
 
 measure-throughput: $(addprefix measure-,$(MEASURE_RATE))
 
@@ -142,3 +142,9 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# timestamps of 10,000 frames under 100 phase settings of every port clock, outside CI
+measure-timestamps: $(TOP_BIN)
+	TEST_TIMEOUT=7200 $(RUN) measure-timestamps $(BUILD)/measure/timestamp_sweep.log $(TOP_BIN) \
+		$(RUNFLAGS) +test=timestamp_sweep +seed=$(SEED) +ts_frames=10000 +ts_phases=100 \
+		+out=$(BUILD)/measure/timestamp_sweep
