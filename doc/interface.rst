@@ -671,15 +671,6 @@ Resets of one domain
        until the walk is done (``init_done``), and frames received meanwhile wait in the receive
        FIFOs; registers return to their reset values
 
-On a core reset each receive MAC discards whole every frame that is on its line while its cell
-crossing is held for the reset, from the synchronous clear until both sides of the crossing have
-finished it. A frame whose preamble started before the end of that time is discarded as well,
-which the MAC judges by its SFD event, at most ten receive clock cycles after the start of the
-preamble. Every frame with a preamble or frame byte on the line while the core reset is asserted
-is therefore discarded, even when its first cell is only complete after the crossing is open
-again. A frame whose preamble starts later is received and waits in the receive FIFO until the
-walk is done.
-
 Link down (``link_up`` low) has the same effect on queued copies and on the TX FIFOs as a transmit
 reset. A frame is never sent twice, and never started from before a transmit reset or link loss
 of its port. Of the frames from before a reset of the core, only one whose last data word had left

@@ -36,10 +36,6 @@ module tsn_rx_mac (
 
   localparam int unsigned OpenStages = 3;
 
-  // receive clock cycles from the start of a preamble to its SFD event, at 1G the longer
-  localparam int unsigned StartCycles = 10;
-  localparam int unsigned StartW = $clog2(StartCycles + 1);
-
   // A core reset reaches this side only as the blocked state of the cell crossing, which rises
   // and falls at receive clock edges.
   logic crossing_reset;
@@ -71,18 +67,6 @@ module tsn_rx_mac (
   logic [NumStreams-1:0][tsn_pkg::TagW-1:0] frame_tag_q;
   logic [NumStreams-1:0][CellWords-1:0][tsn_pkg::WordBits-1:0] assembly_q;
 
-  // A frame on the line while a core reset holds the crossing is cut whole, including one whose
-  // first cell is only complete after the crossing is open again. Its SFD event marks its start,
-  // because at 1G the first word reaches the cell assembly eight bytes after the SFD.
-  logic own_block_q;
-  logic far_block;
-  logic [StartW-1:0] far_tail_q;
-  logic far_cut;
-  logic [NumStreams-1:0] start_pend_q;
-  logic [NumStreams-1:0] start_cut_q;
-  logic [NumStreams-1:0] frame_cut_q;
-  logic [NumStreams-1:0] pend_cut_q;
-
   logic [NumStreams-1:0] pend_q;
   logic [NumStreams-1:0] pend_sof_q;
   logic [NumStreams-1:0] pend_eof_q;
@@ -93,38 +77,9 @@ module tsn_rx_mac (
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic [WordIdxW-1:0] idx;
     logic complete;
-    logic sfd_here;
-    logic start_cut;
 
     assign idx = in_sof[s] ? '0 : word_idx_q[s];
     assign complete = in_eof[s] || idx == WordIdxW'(CellWords - 1);
-    assign sfd_here = ts_valid && ts_preempt == 1'(s);
-    assign start_cut = far_cut || (start_pend_q[s] && start_cut_q[s]);
-
-    always_ff @(posedge clk_rx or negedge rst_rx_n) begin
-      if (!rst_rx_n) begin
-        start_pend_q[s] <= 1'b0;
-        start_cut_q[s]  <= 1'b0;
-        frame_cut_q[s]  <= 1'b0;
-      end else begin
-        if (sfd_here) begin
-          start_pend_q[s] <= 1'b1;
-          start_cut_q[s]  <= far_cut;
-        end else begin
-          if (in_valid[s] && in_sof[s]) begin
-            start_pend_q[s] <= 1'b0;
-          end
-          if (far_cut) begin
-            start_cut_q[s] <= 1'b1;
-          end
-        end
-        if (in_valid[s] && in_sof[s]) begin
-          frame_cut_q[s] <= start_cut;
-        end else if (far_cut) begin
-          frame_cut_q[s] <= 1'b1;
-        end
-      end
-    end
 
     always_ff @(posedge clk_rx or negedge rst_rx_n) begin
       if (!rst_rx_n) begin
@@ -136,7 +91,6 @@ module tsn_rx_mac (
         pend_eof_q[s] <= 1'b0;
         pend_last_q[s] <= '0;
         pend_tag_q[s] <= '0;
-        pend_cut_q[s] <= 1'b0;
         pend_status_q[s] <= tsn_pkg::RxOk;
       end else begin
         pend_q[s] <= in_valid[s] && complete;
@@ -150,7 +104,6 @@ module tsn_rx_mac (
           pend_eof_q[s] <= in_eof[s];
           pend_last_q[s] <= {idx, in_eof[s] ? in_last[s] : 3'd7};
           pend_tag_q[s] <= in_sof[s] ? sof_tag[s] : frame_tag_q[s];
-          pend_cut_q[s] <= in_sof[s] ? start_cut : frame_cut_q[s] || far_cut;
           pend_status_q[s] <= in_status[s];
         end
       end
@@ -175,30 +128,6 @@ module tsn_rx_mac (
 
   assign crossing_reset = wr_blocked;
 
-  // the block that follows an own reset is not a core reset
-  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
-    if (!rst_rx_n) begin
-      own_block_q <= 1'b1;
-    end else if (!crossing_reset) begin
-      own_block_q <= 1'b0;
-    end
-  end
-
-  assign far_block = crossing_reset && !own_block_q;
-
-  // A frame whose preamble started before the crossing opened again is cut as well.
-  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
-    if (!rst_rx_n) begin
-      far_tail_q <= '0;
-    end else if (far_block) begin
-      far_tail_q <= StartW'(StartCycles);
-    end else if (far_tail_q != '0) begin
-      far_tail_q <= far_tail_q - 1'b1;
-    end
-  end
-
-  assign far_cut = far_block || far_tail_q != '0;
-
   logic [NumStreams-1:0] open_q;
   logic [NumStreams-1:0] drop_q;
 
@@ -212,7 +141,7 @@ module tsn_rx_mac (
 
   assign sel = !pend_q[0];
   assign pend_any = |pend_q;
-  assign keep = !pend_cut_q[sel] && (!drop_q[sel] || pend_sof_q[sel]);
+  assign keep = !drop_q[sel] || pend_sof_q[sel];
   assign need = SpaceW'(1) + SpaceW'(!pend_eof_q[sel]) + SpaceW'(open_q[!sel]);
   assign fits = wr_ready && wr_space >= need;
   assign write_cell = !crossing_reset && pend_any && keep && fits;
