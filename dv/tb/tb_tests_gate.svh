@@ -439,11 +439,11 @@ task automatic test_gate_idle_open();
     wait_ns(2_600 + 370 * k);
   end
   wait_ns(4_000);
-  // the second frame fits when its length is at most the window less the first frame and the
-  // guard band terms of the egress scheduling specification, about 1,216 bytes at 10G and
-  // 265 bytes at 1G
+  // The second frame fits when the guard band terms of the egress scheduling specification
+  // leave room for it. At 10G the read path term applies while the first frame still fills the
+  // FIFO, so the limit there lies between about 570 and 1,216 bytes, and the sweep spans both.
   fork
-    gate_guard_sweep(1, 0, base, 4_000, 1_600, 600, '{1140, 1180, 1220, 1260, 1300}, fit[0],
+    gate_guard_sweep(1, 0, base, 4_000, 1_600, 600, '{200, 450, 700, 1000, 1300}, fit[0],
                      missed[0]);
     gate_guard_sweep(NumXg, 2, base_g, 4_000, 3_100, 64, '{225, 245, 265, 285, 305}, fit[1],
                      missed[1]);
@@ -469,6 +469,7 @@ task automatic test_gate_swap_past();
   gate_write_list(2, now + GateLookaheadNs / 2, 4_000, e);
   tbl_write(GateTable, GateSelSwap, 2 << 8, '0);
   gate_accept(2, now + GateLookaheadNs / 2, 4_000, e, now);
+  gate_wait_running(gate_segs[2][$].start + 4_000);
   fork
     gate_send(0, 1, 14, 700, 7);
     gate_send(0, 1, 14, 200, 3);

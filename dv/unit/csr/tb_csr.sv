@@ -14,10 +14,13 @@ module tb_csr;
   localparam int StepLatency = 6;
   localparam int SnapshotDelay = 1;
   localparam int LineLatency = 1;
-  localparam int RxLatencyXgNs = 25;
-  localparam int RxLatencyGNs = 30;
-  localparam int TxLatencyXgNs = 25;
-  localparam int TxLatencyGNs = 30;
+  // timestamp offsets of the interface specification in 2^-16 ns: port pipeline plus a crossing of
+  // 4.6875 ns, the 10G ones for an SFD in lane 0
+  localparam longint Crossing16 = 4_6875 * 65536 / 1_0000;
+  localparam longint RxOffsetXg16 = 25_6 * 65536 / 10 + Crossing16;
+  localparam longint RxOffsetG16 = 24 * 65536 + Crossing16;
+  localparam longint TxOffsetXg16 = Crossing16;
+  localparam longint TxOffsetG16 = Crossing16;
   localparam int LaneStep16 = 52429;
   localparam int RecordCapacity = 66;
   localparam longint NsPerSec = 1_000_000_000;
@@ -606,14 +609,14 @@ module tb_csr;
     model_on = 1;
   endtask
 
-  // expected capture: floor(time - latency - lane * 0.8 ns) at 2^-16 ns resolution
+  // expected capture: floor(time - offset + lane * 0.8 ns) at 2^-16 ns resolution
   function automatic logic [79:0] expect_capture(input logic [79:0] t, input logic [31:0] frac,
-                                                 input int latency_ns, input int lane);
+                                                 input longint offset16, input int lane);
     logic [127:0] total;
     logic [127:0] offset;
     logic [127:0] whole;
     total  = (128'(t[79:32]) * 128'(NsPerSec) + 128'(t[31:0])) * 128'd65536 + 128'(frac[31:16]);
-    offset = 128'(latency_ns) * 128'd65536 + 128'(lane) * 128'(LaneStep16);
+    offset = 128'(offset16 - longint'(lane) * longint'(LaneStep16));
     whole  = (total - offset) / 128'd65536;
     return {48'(whole / 128'(NsPerSec)), 32'(whole % 128'(NsPerSec))};
   endfunction
@@ -1169,9 +1172,9 @@ module tb_csr;
 
   function automatic logic [79:0] rx_expect(input int port, input int lane, input int pop_cyc);
     if (port < NumXg) begin
-      return expect_capture(ptp_hist[pop_cyc], frac_hist[pop_cyc], RxLatencyXgNs, lane);
+      return expect_capture(ptp_hist[pop_cyc], frac_hist[pop_cyc], RxOffsetXg16, lane);
     end
-    return expect_capture(ptp_hist[pop_cyc], frac_hist[pop_cyc], RxLatencyGNs, 0);
+    return expect_capture(ptp_hist[pop_cyc], frac_hist[pop_cyc], RxOffsetG16, 0);
   endfunction
 
   task automatic expect_query(input int port, input bit preempt, input int tag, input bit found,
@@ -1303,8 +1306,8 @@ module tb_csr;
         if (port == ports[i]) begin
           logic [79:0] expect_time;
           expect_time = port < NumXg ?
-              expect_capture(ptp_hist[sfd_cyc], frac_hist[sfd_cyc], TxLatencyXgNs, lanes[i]) :
-              expect_capture(ptp_hist[sfd_cyc], frac_hist[sfd_cyc], TxLatencyGNs, 0);
+              expect_capture(ptp_hist[sfd_cyc], frac_hist[sfd_cyc], TxOffsetXg16, lanes[i]) :
+              expect_capture(ptp_hist[sfd_cyc], frac_hist[sfd_cyc], TxOffsetG16, 0);
           check(!seen[i] && tag == tags[i] && preempt == (i == 1) && stamp == expect_time,
                 $sformatf(
                 "record port %0d tag %0d time %h expected %h", port, tag, stamp, expect_time));
