@@ -45,7 +45,8 @@ checked again on the way out.
 | Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
 | Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
 | Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
-| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | not built |
+| Withdrawal of unstarted frames at the close of their window, their copies returned to the heads of their queues | built |
+| Abandon and resend of preempted remainders | not built; it needs frame preemption |
 
 ## Use
 
@@ -92,11 +93,11 @@ measured it.
 | Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make measure-gig_ports` |
 | Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
-| Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 107,967 transitions | `make unit-gate` |
-| Egress timestamp against the SFD at the MII, four phase settings, 100 frames | within 4 ns | -33.1 to -30.8 ns (10G), -26.6 to -24.6 ns (1G): spread 2.2 ns and 2.0 ns, constant offset not met | `make top-timestamp_sweep` |
+| Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
+| Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets; 1,943 corrected, 1 reported uncorrectable, 27 missed, 8,029 not used), no escaped frame; not met, and the 79 storage instances of the gate unit and the host port have no fault source in the campaign yet, so their upsets are not judged | `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets, no escaped frame) in the last full run, with the scrubber at its reset interval; not met and not rerun since the interval was shortened; the shorter CI version (1,000 upsets, interval 8 cycles) gives 98.70% of 154 used, no escaped frame; the 79 storage instances of the gate unit and the host port have no fault source in the campaign, so their upsets are not judged | `make measure-upsets`, `make top-fault_campaign` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
@@ -114,18 +115,18 @@ print `KNOWN` and do not fail the suite.
 | Item | Reason |
 |---|---|
 | Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
-| Host port adapters | `top-host_directed` and `top-host_backpressure` fail and `top-host_reset` has not finished inside its time limit (see `dv/known_issues.txt`); an ingress frame whose `tvalid` is high in the first cycle after a reset is dropped up to its `tlast`; a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
+| Host port adapters | `top-host_directed` (a frame the testbench never sent leaves port 2), `top-host_backpressure` (more line frames delivered than expected while the host holds `tready`) and `top-host_reset` (a frame expected after a core reset never leaves) fail, causes not found (see `dv/known_issues.txt`); a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
 | Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make measure-upsets`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
 | Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
-| Timestamp target | egress timestamps lead the SFD at the MII by 24.6 to 33.1 ns, a constant offset that the compensation does not remove, so the 4 ns target is missed although the spread is 2.2 ns; `top-timestamp_sweep` checks only the spread; ingress timestamps reach the host sideband, where `top-host_from_line` checks them against a 300 ns bound only, so the 10,000-frame target is not measured |
+| Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` has not been run |
 | Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
-| Gate control lists | `top-gate_swap_past`, `top-gate_swap_all` and `top-gate_idle_open` pass; `top-gate_queued` and the four clock-step tests do not finish inside their 900 s limit, so transitions within one core cycle and the realignment after a step are shown by `unit-gate` only (107,967 transitions within -500 to +1,250 ps) |
-| Withdrawal | cells are released on the MAC's sent report, a flush or a drop, but withdrawal of frames that miss their window and the abandon and resend of preempted remainders (design review row R-1) are not built, so a frame that misses its window waits at the head of its TX FIFO for the next window of its class |
+| Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
+| Withdrawal | built and tested on the express MAC (`top-release_withdraw`, `top-release_withdraw_load`); copies return one at a time, oldest first, which keeps their order only while a withdrawn group holds at most one copy per queue (always so for withdrawal); a withdrawn frame whose first beat was bad is read again and its drop can be counted twice; the abandon of preempted remainders is not built |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
