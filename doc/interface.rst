@@ -321,7 +321,8 @@ one of these reasons:
 Reading a cell never releases it. A copy that is withdrawn from a TX FIFO, or abandoned in the
 middle of its frame, keeps its cells. It returns to the head of its queue together with every
 unstarted copy behind it in the same FIFO, in their original order, and is read again from its
-head cell. A dropped frame
+head cell. Withdrawal is not built (section "Rules for units not yet built"), so today no copy
+returns to its queue and every copy ends with one of the four releases above. A dropped frame
 that was never queued (bad FCS, length, filtering, admission) returns its cells from its pending
 cell list, without a release.
 
@@ -421,9 +422,8 @@ makes a model of the release path fail (verification plan, "Release path models"
        last step.
    * - RP-10
      - Copies withdrawn or abandoned together return to the head of their queues in the order in
-       which they were dequeued. Copies are returned one at a time from the head of their
-       FIFO's list, so the rule holds for a group of copies of different queues, which is the
-       only group a withdrawal makes.
+       which they were dequeued. Only the message model checks this rule, because withdrawal is
+       not built.
 
 Release walk model
 ~~~~~~~~~~~~~~~~~~
@@ -521,15 +521,9 @@ to the head of its queue, so the other classes of the MAC keep their windows. A 
 whose gate stays closed beyond its window is abandoned, and its copy is sent again whole in a later
 window.
 
-The scheduler withdraws a frame that waits for its permit when the window of its class closes.
-It sends a withdraw pulse (``tx_withdraw``) for that TX FIFO in place of the permit, once every
-permit sent to the FIFO has been used, and sends no further permit to the FIFO until the MAC
-reports the frame ``ReportWithdrawn``. The MAC discards the next frame to reach the head of the
-FIFO and reports it. The copy then returns to the head of its queue (``requeue_req`` of the
-buffer manager, a ``release_req_t`` of which the copy and the queue are used), and its queue is
-not dequeued until it is back. An abandon is reported the same way, as ``ReportWithdrawn`` for the
-started frame, and its copy returns in the same way. Withdrawal reaches the MAC only where the
-top level connects ``tx_withdraw``, ``tx_can_withdraw`` and the return port.
+The withdrawal itself is not built yet. The MAC has no withdraw request, the buffer manager cannot
+put a copy back at the head of its queue, and no ``ReportWithdrawn`` report is produced. The
+scheduler treats such a report as an error.
 
 
 Timestamps

@@ -37,10 +37,6 @@ module tsn_egress_copies #(
     output logic                                              release_valid,
     input  logic                                              release_ready,
     output tsn_pkg::release_req_t                             release_req,
-    // withdrawn or abandoned copies back to the head of their queue
-    output logic                                              requeue_valid,
-    input  logic                                              requeue_ready,
-    output tsn_pkg::release_req_t                             requeue_req,
     output logic                  [              NC-1:0]      room,
     output logic                  [              NC-1:0]      holding
 );
@@ -71,8 +67,6 @@ module tsn_egress_copies #(
   logic [NC-1:0][IdxW-1:0] head_q, head_d;
   logic [NC-1:0][CountW-1:0] count_q, count_d;
   logic [NC-1:0][CountW-1:0] owed_q, owed_d;
-  // kind of each report owed, oldest in bit 0: set for a withdrawn frame
-  logic [NC-1:0][Depth-1:0] back_q, back_d;
 
   // context view of the MAC signals; the host context has no MAC and never gets a report
   logic [NC-1:0] ctx_report;
@@ -97,7 +91,6 @@ module tsn_egress_copies #(
   logic [NC-1:0] ready;
   logic pick_valid;
   logic [CtxIdxW-1:0] pick;
-  logic pick_back;
   logic take;
 
   entry_t [NC-1:0] head_entry;
@@ -119,35 +112,13 @@ module tsn_egress_copies #(
     end
   end
 
-  // a copy whose report says withdrawn goes back to its queue instead of being released
-  assign pick_back = head_entry[pick].fin_sof && !head_entry[pick].lost && !ctx_lost[pick] &&
-      owed_q[pick] != '0 && back_q[pick][0];
-  assign take = pick_valid &&
-      (pick_back ? (!requeue_valid || requeue_ready) : (!release_valid || release_ready));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      requeue_valid <= 1'b0;
-      requeue_req   <= '0;
-    end else if (take && pick_back) begin
-      requeue_valid <= 1'b1;
-      requeue_req <= '{
-          copy: head_entry[pick].copy,
-          queue: QueueW'({ctx_port(32'(pick)), head_entry[pick].tclass}),
-          head_cell: head_entry[pick].head,
-          num_cells: head_entry[pick].cells,
-          copy_count: head_entry[pick].copies
-      };
-    end else if (requeue_ready) begin
-      requeue_valid <= 1'b0;
-    end
-  end
+  assign take = pick_valid && (!release_valid || release_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid <= 1'b0;
       release_req   <= '0;
-    end else if (take && !pick_back) begin
+    end else if (take) begin
       release_valid <= 1'b1;
       release_req <= '{
           copy: head_entry[pick].copy,
@@ -169,7 +140,6 @@ module tsn_egress_copies #(
     head_d = head_q;
     count_d = count_q;
     owed_d = owed_q;
-    back_d = back_q;
     report_error = '0;
 
     for (int unsigned c = 0; c < NC; c++) begin
@@ -209,22 +179,11 @@ module tsn_egress_copies #(
         end
       end
 
-      // released head
-      if (take && pick == CtxIdxW'(c)) begin
-        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
-          owed_d[c] = owed_d[c] - CountW'(1);
-          back_d[c] = back_q[c] >> 1;
-        end
-        head_d[c]  = head_q[c] + IdxW'(1);
-        count_d[c] = count_d[c] - CountW'(1);
-      end
-
       // reports
       if (ctx_report[c]) begin
         if (owed_d[c] == CountW'(Depth)) begin
           report_error[c] = 1'b1;
         end else begin
-          back_d[c][owed_d[c][IdxW-1:0]] = ctx_withdrawn[c];
           owed_d[c] = owed_d[c] + CountW'(1);
         end
       end
@@ -232,12 +191,20 @@ module tsn_egress_copies #(
       // frames in the FIFO are gone without a report while its crossing is cleared
       if (ctx_lost[c]) begin
         owed_d[c] = '0;
-        back_d[c] = '0;
         for (int unsigned k = 0; k < Depth; k++) begin
           if (entry_d[c][k].sof) begin
             entry_d[c][k].lost = 1'b1;
           end
         end
+      end
+
+      // released head
+      if (take && pick == CtxIdxW'(c)) begin
+        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
+          owed_d[c] = owed_d[c] - CountW'(1);
+        end
+        head_d[c]  = head_q[c] + IdxW'(1);
+        count_d[c] = count_d[c] - CountW'(1);
       end
 
       // new copy
@@ -265,12 +232,10 @@ module tsn_egress_copies #(
       head_q  <= '0;
       count_q <= '0;
       owed_q  <= '0;
-      back_q  <= '0;
     end else begin
       head_q  <= head_d;
       count_q <= count_d;
       owed_q  <= owed_d;
-      back_q  <= back_d;
     end
   end
 
@@ -290,6 +255,7 @@ module tsn_egress_copies #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      load_valid && load_ctx == CtxIdxW'(c) |-> count_q[c] != CountW'(Depth));
     assert property (@(posedge clk) disable iff (!rst_n) !report_error[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_report[c] |-> !ctx_withdrawn[c]);
     assert property (@(posedge clk) disable iff (!rst_n)
                      data_valid && data_ctx == CtxIdxW'(c) |-> count_q[c] != '0 &&
                      entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))].reading);
@@ -299,10 +265,6 @@ module tsn_egress_copies #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    release_valid && !release_ready |=> release_valid && $stable(
       release_req
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   requeue_valid && !requeue_ready |=> requeue_valid && $stable(
-      requeue_req
   ));
 
   initial begin

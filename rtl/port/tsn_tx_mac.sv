@@ -9,7 +9,6 @@ module tsn_tx_mac #(
     input  tsn_pkg::tx_beat_t                                                    tx_beat,
     output logic                [                    1:0][                  4:0] tx_space,
     input  logic                [                    1:0]                        tx_permit,
-    input  logic                [                    1:0]                        tx_withdraw = '0,
     output logic                [                    1:0]                        tx_started,
     output logic                [                    1:0]                        tx_report_valid,
     output tsn_pkg::tx_report_e [                    1:0]                        tx_report,
@@ -257,32 +256,6 @@ module tsn_tx_mac #(
       end
     end
 
-    // withdrawal of the next frame to reach the head, sent only once every permit is used
-    logic withdraw_tx;
-    logic withdraw_q;
-    logic withdraw_first;
-
-    tsn_pulse_sync u_withdraw_sync (
-        .clk_src  (clk_core),
-        .rst_src_n(rst_core_n),
-        .pulse_src(tx_withdraw[f]),
-        .clk_dst  (clk_tx),
-        .rst_dst_n(rst_tx_n),
-        .pulse_dst(withdraw_tx)
-    );
-
-    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
-      if (!rst_tx_n) begin
-        withdraw_q <= 1'b0;
-      end else if (crossing_reset || (flush_tx && flush_owed_q != '1)) begin
-        withdraw_q <= 1'b0;
-      end else if (withdraw_tx) begin
-        withdraw_q <= 1'b1;
-      end else if (withdraw_first) begin
-        withdraw_q <= 1'b0;
-      end
-    end
-
     // frame ends popped with their beat, taken from the ends FIFO when it shows them
     logic [OwedW-1:0] owed_q;
     logic pop_end;
@@ -327,8 +300,6 @@ module tsn_tx_mac #(
     assign ready_to_start = !crossing_reset && !flushing && report_ready && tokens_q != '0 && head_valid &&
         head.sof && !head_marker && (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
     assign discard_first = state_q == StIdle && ready_to_start && head.err;
-    assign withdraw_first = state_q == StIdle && withdraw_q && !crossing_reset && !flushing &&
-        report_ready && head_valid && head.sof && !head_marker && tokens_q == '0;
     assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
     assign word_is_last = word_q == beat_last_word;
     assign abort = state_q == StSend && (!head_valid || head.err || flushing);
@@ -376,8 +347,7 @@ module tsn_tx_mac #(
         (!head.sof || head_marker || flushing) && (report_ready || !head.sof || head_marker);
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
-    assign head_pop = (transfer && !abort && word_is_last) || discard_first || withdraw_first ||
-        discard_pop;
+    assign head_pop = (transfer && !abort && word_is_last) || discard_first || discard_pop;
     assign pop_end = head_pop && head.eof;
 
     always_ff @(posedge clk_tx or negedge rst_tx_n) begin
@@ -388,7 +358,7 @@ module tsn_tx_mac #(
       end else begin
         unique case (state_q)
           StIdle: begin
-            if (discard_first || withdraw_first) begin
+            if (discard_first) begin
               state_q <= head.eof ? StIdle : StDiscard;
             end else if (transfer) begin
               state_q <= out_eof[f] ? StIdle : StSend;
@@ -436,9 +406,6 @@ module tsn_tx_mac #(
       end else if (discard_first || (idle_pop && head.sof && !head_marker)) begin
         report_push = 1'b1;
         report_kind = tsn_pkg::ReportDiscarded;
-      end else if (withdraw_first) begin
-        report_push = 1'b1;
-        report_kind = tsn_pkg::ReportWithdrawn;
       end
     end
 
@@ -511,10 +478,6 @@ module tsn_tx_mac #(
                      flush_tx |-> flush_owed_q != OwedFlushW'(2));
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      report_push |-> report_ready);
-    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
-                     withdraw_tx |-> !withdraw_q && tokens_q == '0);
-    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
-                     permit_tx |-> !withdraw_q);
   end
 
   // underrun counts
