@@ -239,3 +239,131 @@ issues of the README.
        streams.
      - ``unit-frer`` exercises instances on two ports per stream. The top-level test with 512
        recovered streams is not in the suite yet.
+
+Code review of the landed units
+-------------------------------
+
+A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
+whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
+C-6 to C-16 are findings from reading the design and its tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C-1
+     - A host frame whose ``tvalid`` is high in the first cycle after a core reset is dropped up
+       to its ``tlast``, although it started after the reset.
+     - major
+     - The host ingress adapter drops after a reset only a frame that was offered, with
+       ``tvalid`` held high, when the reset came (interface specification, host port reset).
+     - ``unit-host`` (frames started during a reset and in the first cycle after it arrive whole,
+       drops counted against frames offered across a reset).
+   * - C-2
+     - ``top-psfp_ipv`` ended 21 µs after its last frame, while six broadcasts of up to 1,522
+       bytes were still queued on each 1G port, and reported a frame as never sent.
+     - minor (test)
+     - The test waits for the model's pending frames to drain, up to 100 µs.
+     - ``top-psfp_ipv``.
+   * - C-3
+     - ``top-frer_latent`` needed 3 ms of simulated time and never ended inside its limit.
+     - minor (test)
+     - The PTP clock runs at 100 ns a core cycle through its increment register, so the
+       recovery timers and the latent-error period of 1 ms pass in 18.75 µs each.
+     - ``top-frer_latent``.
+   * - C-4
+     - The clock-step and queued gate tests never ended inside their limit, so no byte on the MII
+       was checked against the gates around a step.
+     - major (test)
+     - Gate cycles of 4 to 5 µs from bases just past the lookahead, gates sampled against the
+       schedule every 8 cycles, all gates closed while the lists realign, and a guard band sweep
+       that must straddle the close at 10G and 1G.
+     - ``top-gate_queued``, ``top-gate_idle_open``, ``top-gate_swap_past``,
+       ``top-gate_swap_all`` and the four ``top-gate_step`` tests.
+   * - C-5
+     - ``top-timestamp_sweep`` accepted a spread of 8 ns and never compared a timestamp with the
+       SFD time, while egress timestamps led it by 25 to 33 ns. The lane term was subtracted with
+       the wrong sign.
+     - major
+     - The SFD time and the offset are defined in the interface specification from the port
+       pipeline, the crossing and the lane, and the lane term is added back. The test holds every
+       egress record and every ingress time on the host sideband to 4 ns of the SFD time.
+     - ``top-timestamp_sweep`` (300 frames, 6 phase settings) and ``unit-csr``. The 10,000-frame
+       run (``make measure-timestamps``) has not been run.
+   * - C-6
+     - ``top-host_directed``: port 2 sends a 145-byte frame with a good FCS that the testbench
+       never sent.
+     - critical
+     - Not found yet.
+     - ``top-host_directed`` (listed as a known issue).
+   * - C-7
+     - ``top-host_backpressure``: 40 line frames delivered where 34 were expected while the host
+       held ``tready`` low.
+     - major
+     - Not found yet.
+     - ``top-host_backpressure`` (listed as a known issue).
+   * - C-8
+     - ``top-host_reset``: a frame expected after a core reset in mid-traffic never leaves.
+     - critical
+     - Not found yet.
+     - ``top-host_reset`` (listed as a known issue; its cycle watchdog now ends it in 312 µs).
+   * - C-9
+     - Egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush shifts
+       every later record onto the wrong frame.
+     - major
+     - Not built: each request and event is to carry a tag, as the ingress capture does.
+     - Not written yet.
+   * - C-10
+     - ``top-reset_pulses`` forwards a frame received during a core reset after the walk at
+       seeds 2, 4 and 5.
+     - critical
+     - Not found yet. Cutting every frame whose delimiter falls within ten receive cycles after
+       the crossing reopens was tried and taken back, because it also cut a frame that started
+       after the reset (``top-first_access``).
+     - ``top-reset_pulses`` at seeds 2, 4 and 5 (listed as a known issue).
+   * - C-11
+     - Receive reset counts miss a complete frame that is still in the crossing less than three
+       core cycles after it entered.
+     - minor
+     - Not built.
+     - Not written yet.
+   * - C-12
+     - The isolation policy registers of policing and the 256 blocked-due-to-oversize bits are
+       plain flip-flops, so an upset there is neither corrected nor reported.
+     - major
+     - Not built.
+     - Not written yet.
+   * - C-13
+     - The scrubber walks only the stream hash ways and the forwarding table, so upsets in the
+       buffer manager, gate, policing and FRER tables wait for traffic to read them, and the
+       release-count and queue-pointer race of R-6 is never exercised.
+     - major
+     - Not built.
+     - Not written yet.
+   * - C-14
+     - The residence-time monitor takes a frame's ingress timestamp, which has no valid flag, so a
+       frame whose capture was lost reports a wrong residence time.
+     - minor
+     - Not built.
+     - Not written yet.
+   * - C-15
+     - Link-word reads whose data the buffer manager discards do not report a check-bit error,
+       which leaves most of the misses of the upset campaign; the gate list RAMs have no fault
+       source in the campaign.
+     - major
+     - Not built.
+     - ``top-fault_campaign`` (listed as a known issue).
+   * - C-16
+     - Drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) are counted
+       only as received frames, and the model has no R-TAG rule, so the egress R-TAG bytes are not
+       checked at the top level.
+     - minor
+     - The model has the R-TAG rule and per-stream sequence generation. The statistics counters
+       are not changed yet.
+     - ``tsn_model_test`` and ``tsn_frer_test`` (model unit tests). The top-level R-TAG checks and
+       the drop counters are not written yet.
