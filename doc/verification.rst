@@ -649,6 +649,58 @@ The other top-level tests, the unit benches other than ``unit-gate`` and ``unit-
 other two lint targets and elab were not timed one by one. The throughput tests and the upset campaign now run at their full length only
 in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure`` runs both.
 
+.. list-table:: Run time of the shortened suite
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part (make target)
+     - Wall clock
+     - CPU
+     - Simulated
+   * - whole suite (``.ci/run`` on a clean clone, empty HOME, cold object cache, 8 cores)
+     - 22 min 2 s
+     - 134.6 min (user and system)
+     -
+   * - top-level build, one compile unit per generated file, cold cache
+       (``make -j8 build/top/obj/Vtb_top``)
+     - 3 min 3 s
+     - about 15 min
+     -
+   * - the 66 passing tests and 10 listed failures of ``make test``
+     -
+     - 76 min in all
+     -
+   * - longest top-level tests: ``top-frer_admission``, ``top-frer_streams``,
+       ``top-safety_scrub_pass``, ``top-reset_pulses``, ``top-fault_campaign`` (1,000 upsets)
+     -
+     - 197 s, 150 s, 144 s, 141 s, 141 s
+     - 457 us, 326 us, 318 us, 269 us, 197 us
+   * - listed failures that run to their end: ``top-preempt_reassembly``,
+       ``top-preempt_timestamp``, ``top-host_directed``, ``top-host_reset`` (cycle watchdog)
+     -
+     - 191 s, 183 s, 197 s, 180 s
+     - 440 us, 389 us, 104 us, 312 us
+   * - the eight gate tests
+     -
+     - 48 s to 81 s each
+     - 71 us to 136 us
+   * - ``unit-gate``
+     - 148 s
+     - 148 s
+     -
+   * - the other eleven unit benches, runs only
+     -
+     - 0 s to 13 s each
+     -
+   * - ``make mutants`` (39 rows: 33 killed, 6 waived)
+     - about 6 min
+     -
+     -
+
+The figures come from one run of ``.ci/run`` at seed 1 with nothing else running. A run on two
+cores (``taskset``) has not been made. From the CPU time of the whole run it would take at
+least 67 minutes there, which is an estimate and not a measurement.
+
 Throughput measurement
 ----------------------
 
