@@ -65,7 +65,7 @@ make mutants
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
 | `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
-| `make measure` | the throughput tests and the upset campaign at full length (`measure-throughput`, `measure-upsets`, outside CI) |
+| `make measure` | the throughput tests, the upset campaign and the timestamp sweep at full length (`measure-throughput`, `measure-upsets`, `measure-timestamps`, outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, rumur, tshark and scapy (Python), and for
 `make synth` OpenROAD, OpenSTA and the ASAP7 platform of the OpenROAD flow (`$FLOW_HOME`).
@@ -102,10 +102,11 @@ measured it.
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
 
-The timestamp figure covers egress timestamps over 100 frames only. The test checks their spread
-and does not yet hold the constant offset against the 4 ns target, which it misses. Ingress
-timestamps reach software through the host port, which is not built, so the 10,000-frame ingress
-and egress target is not measured.
+The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
+host port, over 300 frames and 6 phase settings. The 10,000-frame measurement of the requirement
+(`make measure-timestamps`) and the full-length throughput and upset runs were not run on the
+current design. The throughput figures were measured by the same tests at their full length before
+the shorter CI versions were split off.
 
 ## Known issues
 
