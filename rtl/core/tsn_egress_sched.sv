@@ -56,7 +56,6 @@ module tsn_egress_sched #(
     input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
     input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_opens,
     input  logic [                NP-1:0]                     gate_hold,
-    input  logic [                NP-1:0][7:0]                shaper_ok,
     input  logic [                NP-1:0][7:0]                class_preempt,
     input  logic [                NP-1:0]                     preempt_active,
     output logic [                NP-1:0]                     hold,
@@ -122,7 +121,6 @@ module tsn_egress_sched #(
   logic [NP-1:0] clear_q;
   logic [NP-1:0] up_q;
   logic [NP-1:0][7:0] gate_q;
-  logic [NP-1:0][7:0] shaper_q;
   logic [NP-1:0][7:0] preempt_q;
   logic [NP-1:0] active_q;
 
@@ -135,7 +133,6 @@ module tsn_egress_sched #(
       clear_q <= '0;
       up_q <= '0;
       gate_q <= '0;
-      shaper_q <= '0;
       preempt_q <= '0;
       active_q <= '0;
     end else begin
@@ -146,7 +143,6 @@ module tsn_egress_sched #(
       clear_q <= tx_clear;
       up_q <= port_up;
       gate_q <= gate_open;
-      shaper_q <= shaper_ok;
       preempt_q <= class_preempt;
       active_q <= preempt_active;
       // the host has no preemptable MAC
@@ -263,7 +259,7 @@ module tsn_egress_sched #(
       .rst_n        (rst_n),
       .nonempty     (nonempty_q),
       .gate         (gate_q | opens_soon),
-      .shaper       (shaper_q & shaper_own),
+      .shaper       (shaper_own),
       .preempt      (preempt_q),
       .down         (down),
       .pending      (pending_q),

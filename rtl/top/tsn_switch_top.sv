@@ -670,7 +670,6 @@ module tsn_switch_top
       .gate_left      (gate_left),
       .gate_opens     (gate_until_open),
       .gate_hold      (gate_hold),
-      .shaper_ok      ('1),
       .class_preempt  ('0),
       .preempt_active ('0),
       .hold           (hold),

@@ -70,7 +70,6 @@ module tb_egress;
   logic [NP-1:0][7:0][15:0] gate_left;
   logic [NP-1:0][7:0][15:0] gate_opens;
   logic [NP-1:0] gate_hold;
-  logic [NP-1:0][7:0] shaper_ok;
   logic [NP-1:0][7:0] class_preempt;
   logic [NP-1:0] preempt_active;
   logic [NP-1:0] hold;
@@ -124,7 +123,6 @@ module tb_egress;
       .gate_left      (gate_left),
       .gate_opens     (gate_opens),
       .gate_hold      (gate_hold),
-      .shaper_ok      (shaper_ok),
       .class_preempt  (class_preempt),
       .preempt_active (preempt_active),
       .hold           (hold),
@@ -994,7 +992,6 @@ module tb_egress;
     gate_left = '1;
     gate_opens = '1;
     gate_hold = '0;
-    shaper_ok = '1;
     class_preempt = '0;
     preempt_active = '0;
     deq_ready_random = 1;
