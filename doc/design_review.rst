@@ -245,7 +245,7 @@ Code review of the landed units
 
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
-C-6 to C-16 are findings from reading the design and its tests.
+C-6 to C-17 are findings from reading the design and its tests.
 
 .. list-table::
    :header-rows: 1
@@ -367,3 +367,9 @@ C-6 to C-16 are findings from reading the design and its tests.
        are not changed yet.
      - ``tsn_model_test`` and ``tsn_frer_test`` (model unit tests). The top-level R-TAG checks and
        the drop counters are not written yet.
+   * - C-17
+     - The scheduler had an external shaper input that the top level tied to ones and that was
+       only ANDed with its own shapers.
+     - minor
+     - The input is removed.
+     - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
