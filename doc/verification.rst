@@ -658,17 +658,18 @@ in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure``
      - CPU
      - Simulated
    * - whole suite (``.ci/run`` on a clean clone, empty HOME, cold object cache, 8 cores)
-     - 22 min 2 s
-     - 134.6 min (user and system)
+     - 21 min 5 s
+     - 125.1 min (user and system)
      -
    * - top-level build, one compile unit per generated file, cold cache
        (``make -j8 build/top/obj/Vtb_top``)
      - 3 min 3 s
      - about 15 min
      -
-   * - the 66 passing tests and 10 listed failures of ``make test``
+   * - the 66 passing tests (``top-reset_pulses`` among them, listed for other seeds) and 9 listed
+       failures of ``make test``
      -
-     - 76 min in all
+     - 70 min in all
      -
    * - longest top-level tests: ``top-frer_admission``, ``top-frer_streams``,
        ``top-safety_scrub_pass``, ``top-reset_pulses``, ``top-fault_campaign`` (1,000 upsets)
@@ -697,9 +698,11 @@ in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure``
      -
      -
 
-The figures come from one run of ``.ci/run`` at seed 1 with nothing else running. A run on two
+The figures come from two runs of ``.ci/run`` at seed 1 with nothing else running: the rows of the
+whole suite and of all tests from the last one, the other rows from the one before it, whose
+design differed only by the scheduler's external shaper input (22 min 2 s in all). A run on two
 cores (``taskset``) has not been made. From the CPU time of the whole run it would take at
-least 67 minutes there, which is an estimate and not a measurement.
+least 63 minutes there, which is an estimate and not a measurement.
 
 Throughput measurement
 ----------------------

@@ -97,7 +97,7 @@ measured it.
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets, no escaped frame) in the last full run, with the scrubber at its reset interval; not met and not rerun since the interval was shortened; the shorter CI version (1,000 upsets, interval 8 cycles) gives 98.70% of 154 used, no escaped frame; the 79 storage instances of the gate unit and the host port have no fault source in the campaign, so their upsets are not judged | `make measure-upsets`, `make top-fault_campaign` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 22 min 2 s on 8 cores, 134.6 CPU-min; not measured on 2 cores (estimated at 67 min or more from the CPU time) | `bash .ci/run` |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 21 min 5 s on 8 cores, 125.1 CPU-min; not measured on 2 cores (estimated at 63 min or more from the CPU time) | `bash .ci/run` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
