@@ -353,6 +353,24 @@ package tsn_pkg;
     logic cancelled;
   } scrub_rsp_t;
 
+  // Scrub owners, in the order of the scrubber's request ports. An owner with several tables
+  // selects one with table_sel, numbered from 0 in the owner's own order.
+  typedef enum logic [3:0] {
+    ScrubStream = 4'd0,
+    ScrubFwd = 4'd1,
+    ScrubBufmgr = 4'd2,
+    ScrubArb = 4'd3,
+    ScrubEditor = 4'd4,
+    ScrubTime = 4'd5,
+    ScrubSafety = 4'd6,
+    ScrubGate = 4'd7,
+    ScrubPsfp = 4'd8,
+    ScrubFrer = 4'd9,
+    ScrubCsr = 4'd10
+  } scrub_owner_e;
+
+  localparam int unsigned NumScrubOwners = 11;
+
   // fault events
   typedef enum logic [2:0] {
     FaultCorrected = 3'd0,
