@@ -3,6 +3,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
+FORMAL_TIMEOUT ?= 900
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -43,7 +44,7 @@ VFLAGS += -MAKEFLAGS OBJCACHE=$(OBJCACHE)
 endif
 RUN := dv/scripts/run_test.sh
 
-.PHONY: all lint elab test unit top model mutants clean measure measure-throughput measure-upsets measure-timestamps \
+.PHONY: all lint elab test unit top model mutants formal clean measure measure-throughput measure-upsets measure-timestamps \
 	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -130,6 +131,19 @@ MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egre
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)
+
+# SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails
+FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* \
+		$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) >$(abspath $(BUILD))/formal/$*.log 2>&1; \
+		status=$$?; tail -1 $(abspath $(BUILD))/formal/$*.log; \
+		if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/$*.log; then \
+		echo "PASS  formal-$*"; else echo "FAIL  formal-$* (exit $$status)"; exit 1; fi
 
 # gate-level synthesis and timing on ASAP7, outside CI
 synth: ; syn/run.sh $(BUILD)/synth

@@ -387,6 +387,51 @@ Tests
      - both members for 1 ms, then one member alone for 2 ms with a latent-error period of 1 ms:
        no stream fault before and a stream fault of the FRER unit with the instance index after
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks below. Each harness in ``dv/formal`` instantiates one
+unit, constrains its inputs to what the surrounding logic can send, and keeps a shadow of the state
+that the property speaks about. The unit itself is read with its concurrent assertions ignored,
+because the formal front end takes only immediate assertions, and the harness properties are
+written twice: as immediate assertions for the proof and as concurrent assertions that
+``unit-formal`` runs in Verilator under random legal stimulus. A task that ends in anything but a
+pass, including a timeout after 900 s, fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit and size
+     - Properties
+     - Result
+   * - ``formal-pool-prove4``
+     - free cell pool (``tsn_bufmgr_pool``), 4 cells
+     - a cell is never handed out while owned, free plus owned equals capacity, a free cell is
+       offered within 4 cycles, no ECC error in the pool RAM
+     - proved (abc pdr)
+   * - ``formal-pool-bmc16``
+     - free cell pool, 16 cells
+     - the same
+     - bounded, depth 20 cycles
+   * - ``formal-recover-prove``
+     - vector recovery of one instance (``tsn_frer_recover``) with its state fed back, any
+       history length, any sequence numbers, timer visits and resets
+     - a watched number passes at most once while it stays in the history window between
+       recovery resets, a number in the window that has not passed is never discarded, and the
+       number is recorded in the history exactly while it counts as passed
+     - proved (k-induction, depth 4)
+
+The number is free, so the proofs cover a window that straddles zero. A number that has fallen
+behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
+vector recovery algorithm of IEEE 802.1CB allows.
+
+Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
+flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, the
+closed-gate rule, and the ordering property. A mutant of each proved unit (the pool's write
+pointer held, the recovery's history test removed, its rogue test removed) was run against its
+task by hand and failed it.
+
 Release path models
 -------------------
 

@@ -54,6 +54,7 @@ The test command, which CI runs through `.ci/run`:
 ```
 make -j$(nproc) build/top/obj/Vtb_top
 make -j$(nproc) JOBS=2 test lint elab
+make formal
 make mutants
 ```
 
@@ -62,6 +63,7 @@ make mutants
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds |
 | `make elab` | Yosys (read_slang) elaborates each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (`dv/unit/*`) and the top-level tests (`dv/tb`) |
+| `make formal` | SymbiYosys proofs of the free cell pool and of FRER vector recovery (`dv/formal`), each task a pass or a failure |
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
 | `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
