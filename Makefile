@@ -44,7 +44,17 @@ VFLAGS += -MAKEFLAGS OBJCACHE=$(OBJCACHE)
 endif
 RUN := dv/scripts/run_test.sh
 
-.PHONY: all lint elab test unit top model mutants formal clean measure measure-throughput measure-upsets measure-timestamps \
+# With COVERAGE=1 every test writes line, branch and cover-point data, which make coverage merges.
+# A build folder holds one kind of build, so switch the folder together with the setting.
+COVERAGE ?= 0
+COV_DIR := $(abspath $(BUILD))/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user
+cov_file = +verilator+coverage+file+$(COV_DIR)/$(1).dat
+$(shell mkdir -p $(COV_DIR))
+endif
+
+.PHONY: all lint elab test unit top model mutants formal coverage clean measure measure-throughput measure-upsets measure-timestamps \
 	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -74,7 +84,8 @@ unit-%:
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
 		--top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
 		(tail -30 $(BUILD)/unit-$*.build.log; echo "FAIL  unit-$* (build)"; exit 1)
-	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS)
+	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS) \
+		$(call cov_file,unit-$*)
 
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
@@ -103,7 +114,7 @@ top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past top-fau
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
-		+out=$(BUILD)/top/$* $(TOP_ARGS_$*)
+		+out=$(BUILD)/top/$* $(TOP_ARGS_$*) $(call cov_file,top-$*)
 
 # full-length measurements, outside CI
 UPSETS ?= 10000
@@ -131,6 +142,10 @@ MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egre
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)
+
+# merged coverage of the tests run with COVERAGE=1 in the same build folder
+coverage:
+	$(RUN) coverage $(BUILD)/coverage.log dv/scripts/coverage.sh $(COV_DIR) 90
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails
 FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove
