@@ -322,16 +322,16 @@ C-6 to C-17 are findings from reading the design and its tests.
      - ``top-reset_pulses`` forwards a frame received during a core reset after the walk at
        seeds 2, 4 and 5.
      - critical
-     - Not found yet. Cutting every frame whose delimiter falls within ten receive cycles after
-       the crossing reopens was tried and taken back, because it also cut a frame that started
-       after the reset (``top-first_access``).
-     - ``top-reset_pulses`` at seeds 2, 4 and 5 (listed as a known issue).
+     - Found and fixed, see C-21. Cutting every frame whose delimiter falls within ten receive
+       cycles after the crossing reopens was tried first and taken back, because it also cut a
+       frame that started after the reset (``top-first_access``).
+     - See C-21.
    * - C-11
      - Receive reset counts miss a complete frame that is still in the crossing less than three
        core cycles after it entered.
      - minor
-     - Not built.
-     - Not written yet.
+     - Fixed, see C-22.
+     - See C-22.
    * - C-12
      - The isolation policy registers of policing and the 256 blocked-due-to-oversize bits are
        plain flip-flops, so an upset there is neither corrected nor reported.
@@ -373,3 +373,26 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-21
+     - ``top-reset_pulses`` forwarded frames that were on a 1G line when a 3 ns core reset came
+       (seed 5: port 11, 284 bytes, SFD 551 ns before the reset). The receive MAC dropped only
+       the cells offered while its crossing was blocked and kept a frame whose first cell was
+       complete only after the crossing opened again, which at 1G is up to 1 µs after its start.
+     - critical
+     - The receive MAC cuts whole every frame whose SFD event falls within its hold of the core
+       reset, or that is open at the MAC when the hold starts. The interface specification gives
+       the rule at the MII, and the scoreboard judges a frame by its SFD instead of its preamble,
+       with a window after the release in which a frame may be cut or received.
+     - ``unit-mac`` (a 3 ns core reset inside a frame on each port, fails without the change),
+       ``unit-common`` (timing of the hold), ``top-reset_pulses`` at seeds 1 to 6,
+       ``top-first_access``.
+   * - C-22
+     - Receive reset counts missed cells written into the crossing and frames started less than
+       three core cycles before the reset, because the write side's own reset cleared the
+       pointer and the open flags before the core had seen them.
+     - minor
+     - The write side keeps tallies of its writes and of its frame starts and ends that its own
+       reset does not clear, and the core takes the counts from them three cycles after its side
+       of the crossing is blocked.
+     - ``unit-common`` (the flush count is checked exactly at every reset phase, fails against
+       the old count), ``top-rx_reset_count`` (reset phase swept over a core period).

@@ -665,6 +665,36 @@ Resets of one domain
        until the walk is done (``init_done``), and frames received meanwhile wait in the receive
        FIFOs; registers return to their reset values
 
+On a core reset the receive MAC of each port holds the reset from the synchronous clear of its
+cell crossing until that clear ends on the receive side. The clear ends at the fourth receive
+clock edge after the core side drops its request, and the core side drops it at the third core
+clock edge after the later of the release and the acknowledge of the receive side, which is
+raised at the third receive clock edge after the assertion. The MAC cuts a frame whole when its
+SFD event falls within the hold or when the frame is still open at the MAC as the hold begins.
+A frame whose SFD comes later is received, even when its preamble started before the release.
+
+With *t*\ :sub:`0` the assertion of ``rst_core_n``, *t*\ :sub:`1` its release, *T* the receive
+clock period of the port and *T*\ :sub:`c` the core clock period, a frame whose last byte is on
+the line at or after *t*\ :sub:`0` is judged by the instant at which its SFD is sampled at the
+MII:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SFD sampled
+     - Frame
+   * - at or before *t*\ :sub:`1`
+     - discarded, no part of it is forwarded
+   * - after *t*\ :sub:`1`, and no later than max(*t*\ :sub:`1`, *t*\ :sub:`0` + 3\ *T*) +
+       4\ *T*\ :sub:`c` + 3\ *T*
+     - discarded whole or received whole
+   * - later
+     - received, and kept in the receive FIFO until the walk is done if it finds room there
+
+The bound of the middle row covers one late synchronizer stage in each of the three
+synchronizers on the path. Every frame whose last byte was on the line before *t*\ :sub:`0` is lost
+with the core reset, except one already sent whole as described below.
+
 Link down (``link_up`` low) has the same effect on queued copies and on the TX FIFOs as a transmit
 reset. A frame is never sent twice, and never started from before a transmit reset or link loss
 of its port. Of the frames from before a reset of the core, only one whose last data word had left
@@ -679,12 +709,17 @@ discarded with the rest of the crossing. A crossing accepts nothing new until bo
 have finished the clear.
 
 A receive reset is counted per port in the receive reset counters (table port 7, select 1).
-*Cells* counts the cells that were in the receive crossing and were discarded. *Frames* counts the
-frames that had started at the receive MAC and had not ended. A frame whose first cell had
-already reached the core is also counted as abandoned in the receive counters. The counts are
-exact for cells written into the crossing, and frames started, at least three core clock cycles
-before the reset was asserted. A cell or frame that entered later is discarded and may be left
-out of the count.
+*Cells* counts the cells that were in the receive crossing and were discarded, that is every cell
+written into the crossing before the reset was asserted and not taken by the core before the
+core side of the crossing was blocked. *Frames* counts the frames that were open at the receive
+MAC, from the first word of the frame until its end cell has passed the write stage of the
+crossing. A frame whose first cell had already reached the core is also counted as abandoned in
+the receive counters. Both counts are exact for every receive reset, however close to a write or
+a frame start it is asserted. A receive reset asserted while the core is held in its own reset,
+or before the first handshake after it has ended, counts nothing, because the crossing is empty
+then. The write side keeps tallies of its writes and of its frame starts and ends that its own
+reset does not clear, so that the core can take the counts from the tallies three core cycles
+after its side of the crossing is blocked.
 
 Ordering where requests meet
 ----------------------------

@@ -303,6 +303,21 @@ module tb_top;
       return (b0 > 0) && (a1 >= b0) && ((b1 == 0) || (a0 <= b1));
     endfunction
 
+    // A core reset cuts every frame that is still on the line when it is asserted and whose SFD
+    // comes no later than its release (2). A frame whose SFD follows within the time the receive
+    // side needs to see the release may be cut as well (1).
+    function int core_cut(int port, tb_frame f);
+      realtime sfd = f.t_sfd > 0 ? f.t_sfd : f.t_start;
+      realtime period = port < NumXg ? real'(XgPs) : real'(GPs);
+      realtime seen;
+      if (core_reset_from == 0 || f.t_last < core_reset_from) return 0;
+      if (core_reset_to == 0 || sfd <= core_reset_to) return 2;
+      if (port >= NumLine) return 0;
+      seen = core_reset_from + 3 * period;
+      if (seen < core_reset_to) seen = core_reset_to;
+      return sfd <= seen + 4 * 1875.0 + 3 * period ? 1 : 0;
+    endfunction
+
     function void rx(int port, tb_frame f);
       int drop, egress, tclass, flags, id;
       flags = 0;
@@ -310,7 +325,8 @@ module tb_top;
       if (f.cut) flags |= RxfCut;
       if (port < NumLine && overlaps(f.t_start, f.t_last, rx_reset_from[port], rx_reset_to[port]))
         flags |= RxfForbidden;
-      if (overlaps(f.t_start, f.t_last, core_reset_from, core_reset_to)) flags |= RxfForbidden;
+      if (core_cut(port, f) == 2) flags |= RxfForbidden;
+      else if (core_cut(port, f) == 1) flags |= RxfOptional;
       else if (core_reset_from > 0 && f.t_last < core_accept_from && f.t_last > core_reset_from)
         flags |= RxfOptional;
       if ((flags & RxfForbidden) != 0) forbidden_rx++;

@@ -284,6 +284,7 @@ package tsn_tb_pkg;
     bit cut;  // 1536 bytes reached without an end
     int wire_len;  // bytes seen, also past KeepBytes
     realtime t_start;
+    realtime t_sfd;
     realtime t_first;
     realtime t_last;
     realtime t_end;
@@ -586,6 +587,7 @@ package tsn_tb_pkg;
               if (pre_count < 6 && ch != Preamble) f.bad_preamble = 1;
               if (pre_count == 6) begin
                 f.sfd = ch;
+                f.t_sfd = $realtime;
                 if (ch != Sfd) f.bad_preamble = 1;
                 state = Data;
               end
@@ -730,10 +732,12 @@ package tsn_tb_pkg;
           if (!in_data) begin
             if (pre_count == 7 && vif.d != Sfd && vif.d != Preamble) begin
               f.sfd = vif.d;
+              f.t_sfd = $realtime;
               f.bad_preamble = 1;
               in_data = 1;
             end else if (vif.d == Sfd && pre_count >= 1) begin
               if (pre_count != 7) f.bad_preamble = 1;
+              f.t_sfd = $realtime;
               in_data = 1;
             end else if (vif.d != Preamble || pre_count >= 7) begin
               f.bad_preamble = 1;

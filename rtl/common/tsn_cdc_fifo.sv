@@ -30,6 +30,7 @@ module tsn_cdc_fifo #(
       // verilator lint_off PINCONNECTEMPTY
       // reset status is only needed where a side counts or drops what a reset discards
       .wr_blocked(),
+      .wr_far_rst(),
       // verilator lint_on PINCONNECTEMPTY
       .rd_clk    (rd_clk),
       .rd_rst_n  (rd_rst_n),

@@ -11,6 +11,7 @@ module tsn_cdc_fifo_status #(
     input  T               wr_data,
     output logic [AddrW:0] wr_space,
     output logic           wr_blocked,
+    output logic           wr_far_rst,
     input  logic           rd_clk,
     input  logic           rd_rst_n,
     output logic           rd_valid,
@@ -81,6 +82,9 @@ module tsn_cdc_fifo_status #(
 
   assign wr_blocked = wr_block;
   assign rd_blocked = rd_block;
+
+  // the read side's reset as the write side sees it, from its clear until the request is dropped
+  assign wr_far_rst = wr_clear;
 
   // pointers and storage
   logic [PtrW-1:0] wr_bin_q;
@@ -170,25 +174,71 @@ module tsn_cdc_fifo_status #(
   end
 
   // entries discarded by a write side reset
-  // The count uses the write pointer seen one cycle before the clear, which is always a clean
-  // sample because the pointer path is one stage longer.
-  logic [PtrW-1:0] wr_bin_seen_q;
-  logic            rd_clear_q;
-  logic            rd_flush_q;
-  logic [PtrW-1:0] rd_flushed_q;
+  // The write side keeps a tally of its writes that its own reset does not clear, so a write just
+  // before that reset still reaches the read side. The tally is cleared with the pointers when
+  // the read side resets, and the read side works with differences only. The count is taken
+  // FlushDelay cycles after the clear starts, when the last tally change has passed the
+  // synchronizer and before the write side can be open again. Until the first handshake after
+  // its own reset has ended, the read side cannot know the tally, and nothing was written anyway.
+  localparam int unsigned FlushDelay = PtrStages;
+
+  logic [PtrW-1:0] wr_tally_q;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_clear) begin
+      wr_tally_q <= '0;
+    end else if (wr_push) begin
+      wr_tally_q <= bin_to_gray(gray_to_bin(wr_tally_q) + 1'b1);
+    end
+  end
+
+  logic [PtrW-1:0] wr_tally_in_rd;
+
+  tsn_sync #(
+      .Width (PtrW),
+      .Stages(PtrStages)
+  ) u_tally_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (wr_tally_q),
+      .q    (wr_tally_in_rd)
+  );
+
+  logic [      PtrW-1:0] rd_tally_q;
+  logic [      PtrW-1:0] rd_lost_q;
+  logic [      PtrW-1:0] rd_lost_now;
+  logic                  rd_synced_q;
+  logic                  rd_clear_q;
+  logic [FlushDelay-1:0] rd_flush_delay_q;
+  logic                  rd_flush_q;
+  logic [      PtrW-1:0] rd_flushed_q;
+
+  assign rd_lost_now = gray_to_bin(wr_tally_in_rd) - rd_tally_q - rd_lost_q;
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      wr_bin_seen_q <= '0;
-      rd_clear_q    <= 1'b0;
-      rd_flush_q    <= 1'b0;
-      rd_flushed_q  <= '0;
+      rd_tally_q       <= '0;
+      rd_lost_q        <= '0;
+      rd_synced_q      <= 1'b0;
+      rd_clear_q       <= 1'b0;
+      rd_flush_delay_q <= '0;
+      rd_flush_q       <= 1'b0;
+      rd_flushed_q     <= '0;
     end else begin
-      wr_bin_seen_q <= wr_bin_in_rd;
-      rd_clear_q    <= rd_clear;
-      rd_flush_q    <= rd_clear && !rd_clear_q;
-      if (rd_clear && !rd_clear_q) begin
-        rd_flushed_q <= wr_bin_seen_q - rd_bin_q;
+      rd_clear_q       <= rd_clear;
+      rd_flush_delay_q <= {rd_flush_delay_q[FlushDelay-2:0], rd_clear && !rd_clear_q};
+      rd_flush_q       <= rd_flush_delay_q[FlushDelay-1];
+      if (rd_pop) begin
+        rd_tally_q <= rd_tally_q + 1'b1;
+      end
+      if (!rd_block) begin
+        rd_synced_q <= 1'b1;
+      end
+      if (rd_flush_delay_q[FlushDelay-1]) begin
+        rd_flushed_q <= rd_synced_q ? rd_lost_now : '0;
+        if (rd_synced_q) begin
+          rd_lost_q <= rd_lost_q + rd_lost_now;
+        end
       end
     end
   end
@@ -210,6 +260,7 @@ module tsn_cdc_fifo_status #(
 
   // blocking while a reset of either side is handled
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_block |-> !wr_ready && wr_space == '0);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_far_rst |-> wr_block);
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_block |-> !rd_valid && rd_count == '0);
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !rd_valid |-> rd_data == T'('0));
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_clear |=> wr_bin_q == '0);

@@ -36,9 +36,10 @@ module tsn_rx_mac (
 
   localparam int unsigned OpenStages = 3;
 
-  // A core reset reaches this side only as the blocked state of the cell crossing, which rises
-  // and falls at receive clock edges.
+  // A core reset reaches this side only through the cell crossing, as its blocked state and as
+  // the hold of the core reset, both of which rise and fall at receive clock edges.
   logic crossing_reset;
+  logic core_hold;
 
   // frame tags, one counter for both streams
   logic [tsn_pkg::TagW-1:0] tag_count_q;
@@ -67,6 +68,12 @@ module tsn_rx_mac (
   logic [NumStreams-1:0][tsn_pkg::TagW-1:0] frame_tag_q;
   logic [NumStreams-1:0][CellWords-1:0][tsn_pkg::WordBits-1:0] assembly_q;
 
+  // frames cut by a core reset, judged by their SFD event
+  logic [NumStreams-1:0] start_pend_q;
+  logic [NumStreams-1:0] start_cut_q;
+  logic [NumStreams-1:0] frame_cut_q;
+  logic [NumStreams-1:0] pend_cut_q;
+
   logic [NumStreams-1:0] pend_q;
   logic [NumStreams-1:0] pend_sof_q;
   logic [NumStreams-1:0] pend_eof_q;
@@ -77,9 +84,45 @@ module tsn_rx_mac (
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic [WordIdxW-1:0] idx;
     logic complete;
+    logic sfd_here;
+    logic frame_start;
+    logic start_cut;
 
     assign idx = in_sof[s] ? '0 : word_idx_q[s];
     assign complete = in_eof[s] || idx == WordIdxW'(CellWords - 1);
+
+    // A frame whose SFD event comes during the hold, or that is still open when the hold starts,
+    // is cut whole. Its first cell can be complete only after the crossing is open again, so the
+    // blocked crossing alone would let it through.
+    assign sfd_here = ts_valid && ts_preempt == 1'(s);
+    assign frame_start = in_valid[s] && in_sof[s];
+    assign start_cut = core_hold || (start_pend_q[s] && start_cut_q[s] && !sfd_here);
+
+    always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+      if (!rst_rx_n) begin
+        start_pend_q[s] <= 1'b0;
+        start_cut_q[s]  <= 1'b0;
+        frame_cut_q[s]  <= 1'b0;
+      end else begin
+        if (frame_start) begin
+          start_pend_q[s] <= 1'b0;
+        end else if (sfd_here) begin
+          start_pend_q[s] <= 1'b1;
+        end
+
+        if (sfd_here) begin
+          start_cut_q[s] <= core_hold;
+        end else if (core_hold) begin
+          start_cut_q[s] <= 1'b1;
+        end
+
+        if (frame_start) begin
+          frame_cut_q[s] <= start_cut;
+        end else if (core_hold) begin
+          frame_cut_q[s] <= 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk_rx or negedge rst_rx_n) begin
       if (!rst_rx_n) begin
@@ -91,6 +134,7 @@ module tsn_rx_mac (
         pend_eof_q[s] <= 1'b0;
         pend_last_q[s] <= '0;
         pend_tag_q[s] <= '0;
+        pend_cut_q[s] <= 1'b0;
         pend_status_q[s] <= tsn_pkg::RxOk;
       end else begin
         pend_q[s] <= in_valid[s] && complete;
@@ -104,6 +148,7 @@ module tsn_rx_mac (
           pend_eof_q[s] <= in_eof[s];
           pend_last_q[s] <= {idx, in_eof[s] ? in_last[s] : 3'd7};
           pend_tag_q[s] <= in_sof[s] ? sof_tag[s] : frame_tag_q[s];
+          pend_cut_q[s] <= in_sof[s] ? start_cut : frame_cut_q[s] || core_hold;
           pend_status_q[s] <= in_status[s];
         end
       end
@@ -124,9 +169,11 @@ module tsn_rx_mac (
   logic wr_ready;
   logic [SpaceW-1:0] wr_space;
   logic wr_blocked;
+  logic wr_far_rst;
   tsn_pkg::rx_cell_t wr_cell;
 
   assign crossing_reset = wr_blocked;
+  assign core_hold = wr_far_rst;
 
   logic [NumStreams-1:0] open_q;
   logic [NumStreams-1:0] drop_q;
@@ -141,7 +188,7 @@ module tsn_rx_mac (
 
   assign sel = !pend_q[0];
   assign pend_any = |pend_q;
-  assign keep = !drop_q[sel] || pend_sof_q[sel];
+  assign keep = !pend_cut_q[sel] && (!drop_q[sel] || pend_sof_q[sel]);
   assign need = SpaceW'(1) + SpaceW'(!pend_eof_q[sel]) + SpaceW'(open_q[!sel]);
   assign fits = wr_ready && wr_space >= need;
   assign write_cell = !crossing_reset && pend_any && keep && fits;
@@ -196,6 +243,7 @@ module tsn_rx_mac (
       .wr_data   (wr_cell),
       .wr_space  (wr_space),
       .wr_blocked(wr_blocked),
+      .wr_far_rst(wr_far_rst),
       .rd_clk    (clk_core),
       .rd_rst_n  (rst_core_n),
       .rd_valid  (rx_cell_valid),
@@ -252,53 +300,103 @@ module tsn_rx_mac (
       .pulse_dst(rx_cut)
   );
 
-  // frames open on the line, sampled by the core like the write pointer of the crossing
-  logic [NumStreams-1:0] line_open_q;
+  // frames open at the MAC
+  // A frame is open from its first word until its end cell has passed the write stage. The tallies
+  // of frame starts and ends have no reset, so that a frame started just before a receive reset
+  // still reaches the core. A core reset clears them, and the core works with differences only.
+  logic [NumStreams-1:0] track_q;
+  logic [NumStreams-1:0][1:0] started_q;
+  logic [NumStreams-1:0][1:0] ended_q;
+  logic [NumStreams-1:0] start_event;
+  logic [NumStreams-1:0] end_event;
+
+  function automatic logic [1:0] gray_step(input logic [1:0] gray);
+    logic [1:0] bin;
+    bin = {gray[1], gray[1] ^ gray[0]} + 2'd1;
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [1:0] gray_value(input logic [1:0] gray);
+    return {gray[1], gray[1] ^ gray[0]};
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      start_event[s] = in_valid[s] && in_sof[s] && !core_hold;
+      end_event[s]   = pend_q[s] && pend_eof_q[s] && track_q[s];
+    end
+  end
 
   always_ff @(posedge clk_rx or negedge rst_rx_n) begin
     if (!rst_rx_n) begin
-      line_open_q <= '0;
+      track_q <= '0;
+    end else if (core_hold) begin
+      track_q <= '0;
     end else begin
-      for (int s = 0; s < NumStreams; s++) begin
-        if (in_valid[s]) begin
-          line_open_q[s] <= !in_eof[s] && (in_sof[s] || line_open_q[s]);
+      track_q <= (track_q & ~end_event) | start_event;
+    end
+  end
+
+  always_ff @(posedge clk_rx) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (core_hold) begin
+        started_q[s] <= '0;
+        ended_q[s]   <= '0;
+      end else begin
+        if (start_event[s]) begin
+          started_q[s] <= gray_step(started_q[s]);
+        end
+        if (end_event[s]) begin
+          ended_q[s] <= gray_step(ended_q[s]);
         end
       end
     end
   end
 
-  logic [NumStreams-1:0] line_open_core;
+  logic [NumStreams-1:0][1:0] started_core;
+  logic [NumStreams-1:0][1:0] ended_core;
 
   tsn_sync #(
-      .Width (NumStreams),
+      .Width (4 * NumStreams),
       .Stages(OpenStages)
-  ) u_open_sync (
+  ) u_tally_sync (
       .clk  (clk_core),
       .rst_n(rst_core_n),
-      .d    (line_open_q),
-      .q    (line_open_core)
+      .d    ({started_q, ended_q}),
+      .q    ({started_core, ended_core})
   );
 
   // receive reset discards
-  // The flush is reported one cycle after the clear starts, so the open flags are taken two
-  // cycles back, from before the reset could reach them.
-  logic [NumStreams-1:0] open_seen_q;
-  logic [NumStreams-1:0] open_before_q;
+  // The crossing reports its flush once the tallies have settled, so the open frames are taken
+  // in the same cycle. Before the first handshake after a core reset the tallies are not known.
+  logic synced_q;
+  logic [NumStreams-1:0][1:0] base_q;
+  logic [NumStreams-1:0][1:0] open_now;
   logic [15:0] reset_cells_q;
   logic [15:0] reset_frames_q;
 
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      open_now[s] = gray_value(started_core[s]) - gray_value(ended_core[s]) - base_q[s];
+    end
+  end
+
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      open_seen_q    <= '0;
-      open_before_q  <= '0;
+      synced_q       <= 1'b0;
+      base_q         <= '0;
       reset_cells_q  <= '0;
       reset_frames_q <= '0;
     end else begin
-      open_seen_q   <= line_open_core;
-      open_before_q <= open_seen_q;
-      if (cell_flush) begin
+      if (!rx_in_reset) begin
+        synced_q <= 1'b1;
+      end
+      if (cell_flush && synced_q) begin
         reset_cells_q  <= reset_cells_q + 16'(cell_flushed);
-        reset_frames_q <= reset_frames_q + 16'(open_before_q[0]) + 16'(open_before_q[1]);
+        reset_frames_q <= reset_frames_q + 16'(open_now[0]) + 16'(open_now[1]);
+        for (int s = 0; s < NumStreams; s++) begin
+          base_q[s] <= base_q[s] + open_now[s];
+        end
       end
     end
   end
@@ -318,5 +416,7 @@ module tsn_rx_mac (
   assert property (@(posedge clk_rx) disable iff (!rst_rx_n) crossing_reset |-> !wr_valid);
   assert property (@(posedge clk_core) disable iff (!rst_core_n) rx_in_reset |-> !rx_cell_valid);
   assert property (@(posedge clk_core) disable iff (!rst_core_n) cell_flush |=> !cell_flush);
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+                   cell_flush && synced_q |-> open_now[0] <= 2'd1 && open_now[1] <= 2'd1);
 
 endmodule

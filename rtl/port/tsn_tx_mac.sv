@@ -163,6 +163,10 @@ module tsn_tx_mac #(
         .wr_data   (push_beat),
         .wr_space  (data_space),
         .wr_blocked(beat_blocked_core),
+        // verilator lint_off PINCONNECTEMPTY
+        // the block covers every use of a transmit reset on the core side
+        .wr_far_rst(),
+        // verilator lint_on PINCONNECTEMPTY
         .rd_clk    (clk_tx),
         .rd_rst_n  (rst_tx_n),
         .rd_valid  (head_valid),
@@ -422,6 +426,7 @@ module tsn_tx_mac #(
         // a start waits for room, so the fill level is not needed
         .wr_space  (),
         .wr_blocked(),
+        .wr_far_rst(),
         // verilator lint_on PINCONNECTEMPTY
         .rd_clk    (clk_core),
         .rd_rst_n  (rst_core_n),

@@ -23,7 +23,6 @@ module tb_common_fifo #(
   typedef struct {
     item_t item;
     int unsigned epoch;
-    int unsigned rd_edges;
   } entry_t;
 
   localparam int unsigned CountW = $clog2(Depth) + 1;
@@ -64,6 +63,7 @@ module tb_common_fifo #(
   item_t wr_data;
   logic [CountW-1:0] wr_space;
   logic wr_blocked;
+  logic wr_far_rst;
   logic rd_valid;
   logic rd_ready;
   item_t rd_data;
@@ -83,6 +83,7 @@ module tb_common_fifo #(
       .wr_data   (wr_data),
       .wr_space  (wr_space),
       .wr_blocked(wr_blocked),
+      .wr_far_rst(wr_far_rst),
       .rd_clk    (rd_clk_g),
       .rd_rst_n  (rd_rst_n),
       .rd_valid  (rd_valid),
@@ -109,8 +110,6 @@ module tb_common_fifo #(
   bit storm;
   bit wr_doomed;
   bit rd_old_ok;
-  int unsigned reset_rd_edges;
-  int unsigned rd_edge_count;
   bit expect_first;
   item_t first_item;
   bit first_known;
@@ -136,12 +135,11 @@ module tb_common_fifo #(
   always @(posedge wr_clk_g) wr_edge = $realtime;
   always @(posedge rd_clk_g) begin
     rd_edge = $realtime;
-    rd_edge_count++;
   end
   always @(negedge wr_rst_n) wr_rst_edge = $realtime;
   always @(negedge rd_rst_n) rd_rst_edge = $realtime;
 
-  always @(wr_ready or wr_space or wr_blocked) begin
+  always @(wr_ready or wr_space or wr_blocked or wr_far_rst) begin
     if (checking && $realtime != wr_edge && $realtime != wr_rst_edge)
       fail("write side output changed between write clock edges");
   end
@@ -160,9 +158,8 @@ module tb_common_fifo #(
     if (wr_doomed && u_dut.u_wr_handshake.clear) wr_doomed = 1'b0;
     if (wr_valid && wr_ready) begin
       entry_t e;
-      e.item = wr_data;
+      e.item  = wr_data;
       e.epoch = wr_doomed ? epoch - 1 : epoch;
-      e.rd_edges = rd_edge_count;
       model.push_back(e);
       writes++;
       if (!first_known && !wr_doomed) begin
@@ -213,21 +210,13 @@ module tb_common_fifo #(
     rd_ready <= ($urandom % 100) < rd_percent;
   end
 
-  // entries counted by a flush: all that were lost, at least those written three read clock
-  // edges before the reset; the lost entries then leave the model
+  // entries counted by a flush: every one that was lost, which then leaves the model
   task automatic check_flush();
     int unsigned lost;
-    int unsigned sure;
     lost = 0;
-    sure = 0;
-    foreach (model[i]) begin
-      if (model[i].epoch != epoch) begin
-        lost++;
-        if (reset_rd_edges - model[i].rd_edges >= 3) sure++;
-      end
-    end
-    if (!storm && (int'(rd_flushed) > lost || int'(rd_flushed) < sure))
-      fail($sformatf("flush counted %0d entries, %0d to %0d lost", rd_flushed, sure, lost));
+    foreach (model[i]) if (model[i].epoch != epoch) lost++;
+    if (!storm && int'(rd_flushed) != lost)
+      fail($sformatf("flush counted %0d entries, %0d lost", rd_flushed, lost));
     flushes++;
     flushed_total += rd_flushed;
     while (model.size() != 0 && model[0].epoch != epoch) void'(model.pop_front());
@@ -251,9 +240,29 @@ module tb_common_fifo #(
     rd_old_ok = write_side;
     first_known = 1'b0;
     expect_first = 1'b1;
-    reset_rd_edges = rd_edge_count;
     if (write_side) wr_pin_n = 1'b0;
     else rd_pin_n = 1'b0;
+  endtask
+
+  // The write side sees a read side reset from its second or third edge after the assertion, and
+  // never sees its own reset as one.
+  task automatic far_rst_check(input bit write_side);
+    int unsigned edges = 0;
+    #1;
+    if (write_side) begin
+      while (!wr_rst_n || wr_blocked) begin
+        @(posedge wr_clk_g or posedge wr_far_rst);
+        if (wr_far_rst) fail("read side reset seen on the write side during a write side reset");
+      end
+    end else begin
+      while (!wr_far_rst && edges < 8) begin
+        @(posedge wr_clk_g);
+        #1;
+        edges++;
+      end
+      if (edges < 2 || edges > 3)
+        fail($sformatf("read side reset seen on the write side after %0d write edges", edges));
+    end
   endtask
 
   // reset of one side at a phase of the other clock, then traffic until the first entry written
@@ -283,6 +292,9 @@ module tb_common_fifo #(
     else @(posedge wr_clk);
     #(far_period * phase / Phases + 7);
     start_reset(write_side);
+    fork
+      far_rst_check(write_side);
+    join_none
     if (short_pulse) begin
       #(200);
     end else begin
@@ -376,7 +388,6 @@ module tb_common_fifo #(
     epoch = 0;
     wr_doomed = 1'b0;
     rd_old_ok = 1'b0;
-    rd_edge_count = 0;
     expect_first = 1'b0;
     first_known = 1'b1;
     next_seq = 0;

@@ -211,6 +211,7 @@ module tb_mac;
     int kind;
     int seq;
     bit optional;
+    bit forbidden;
     int lane;
     time sfd_time;
     time end_time;
@@ -454,6 +455,9 @@ module tb_mac;
         rx_aborted[port]++;
         matched = 1;
       end
+      if (matched && head.forbidden)
+        fail($sformatf("port %0d: frame seq %0d from the line during a core reset delivered", port,
+                       head.seq));
       if (matched) break;
       if (!head.optional) begin
         fail($sformatf(
@@ -1325,6 +1329,48 @@ module tb_mac;
     end
   endtask
 
+  // short core reset a few words into a frame, before its first cell is complete
+  task automatic reset_core_frame_start(int port);
+    rx_frame victim = make_rx(port, KindGood, 600);
+    rx_frame after = make_rx(port, KindGood, 200);
+    time limit = $time + 100_000_000;
+    time t_reset;
+    queue_rx(port, victim);
+    while (victim.sfd_time == 0 || $time < victim.sfd_time + (port == PortXg ? 20_000 : 160_000)) begin
+      @(posedge clk_core);
+      if ($time > limit) begin
+        fail("core reset could not be placed at a frame start");
+        break;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_window[p] = 1;
+      rx_mark_window(p, p == PortXg ? 2_000_000 : 10_000_000);
+      mark_tx_stale(p);
+      rx_ready_mode[p] = 0;
+    end
+    t_reset = $time;
+    rst_core_n = 1'b0;
+    #3000;
+    rst_core_n = 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (rx_exp_q[p][i]) begin
+        if (rx_exp_q[p][i].sfd_time != 0 && (rx_exp_q[p][i].end_time == 0 ||
+                                              rx_exp_q[p][i].end_time >= t_reset))
+          rx_exp_q[p][i].forbidden = 1;
+      end
+    end
+    if (!victim.forbidden) fail("core reset not placed inside the frame");
+    wait_core(100);
+    for (int p = 0; p < NumPorts; p++) begin
+      drop_tx_stale(p);
+      clear_tx_tags(p);
+    end
+    wait_core(3000);
+    for (int p = 0; p < NumPorts; p++) rx_window[p] = 0;
+    queue_rx(port, after);
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     time t0;
@@ -1510,6 +1556,20 @@ module tb_mac;
       wait_tx_idle(PortG);
     join
     reset_core(PortG);
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    reset_core_frame_start(PortXg);
+    fork
+      wait_rx_idle(PortXg);
+      wait_rx_idle(PortG);
+      wait_tx_idle(PortXg);
+      wait_tx_idle(PortG);
+    join
+    reset_core_frame_start(PortG);
     fork
       wait_rx_idle(PortXg);
       wait_rx_idle(PortG);
