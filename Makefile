@@ -12,7 +12,7 @@ TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s g
 	host_reset frer_latent frer_members gate_idle_open gate_swap_all gate_swap_past reset_pulses \
 	bad_frames gig_ports random_init_walk admission_limits tx_reset_midframe all_ports_uniform \
 	all_ports_hotspot latency timestamp_sweep reset_core rx_reset_count first_access reset_rx \
-	reset_tx link_down_shared pcap_cases flood_multicast phase_sweep fdb_learn_forward \
+	reset_tx link_down_shared port_fault pcap_cases flood_multicast phase_sweep fdb_learn_forward \
 	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
 	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
 	frer_admission psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv safety_scrub_pass \

@@ -396,3 +396,14 @@ C-6 to C-17 are findings from reading the design and its tests.
        of the crossing is blocked.
      - ``unit-common`` (the flush count is checked exactly at every reset phase, fails against
        the old count), ``top-rx_reset_count`` (reset phase swept over a core period).
+   * - C-23
+     - ``fault[UnitPort]`` was tied to zero, so a link loss with queued copies and an upset in a
+       receive crossing never reached the island.
+     - major
+     - The port fault source raises a stream fault for a link loss while a class queue of the
+       port holds a copy and an uncorrectable fault when a receive crossing shows more entries
+       than its depth, both with the port number as index. Transmit crossings are not checked,
+       and MAC merge assembly errors are not reported yet.
+     - ``top-port_fault`` (class line, acknowledge and record of a link loss, no event for an
+       idle port). The crossing check has no test, because no fault source reaches the crossing
+       pointers.

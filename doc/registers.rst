@@ -468,6 +468,29 @@ Each event becomes a 104-bit record (``fault_rec_t``) on ``rec``.
      - ``time_stamp``
      - ``ptp_now`` of the cycle in which the event was on ``fault_in``
 
+The line ports report as unit 11 with the port number as index. Their events are given below.
+When several are pending, one leaves per cycle, crossing errors first and the lower port first.
+
+.. list-table:: Port faults, unit 11
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Event
+     - Class
+     - Index
+   * - ``link_up`` of the port falls (as seen after its synchronizer) while one of the port's
+       class queues holds a copy
+     - stream (3)
+     - port
+   * - the core side of the receive cell crossing or of the receive timestamp crossing shows more
+       entries than its depth while it is not blocked, which only an upset in a pointer or its
+       synchronizer can cause
+     - uncorrectable (1)
+     - port
+
+A link loss with empty class queues raises no event, and neither does a transmit reset. The
+transmit crossings are not checked, and MAC merge assembly errors are not yet reported.
+
 Every source has a holding register for one event, and the holding registers enter the record
 FIFO round robin, one per cycle. When events of several sources arrive in one cycle, none is lost.
 An event whose source's holding register is still full (its previous event has not been taken

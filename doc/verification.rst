@@ -156,6 +156,10 @@ on the full build.
        in one cycle, the first access after core reset
    * - ``top-fault_lines``
      - fault lines, acknowledge and records for events raised at the boundary
+   * - ``top-port_fault``
+     - a link loss while eight frames wait for a 1G port raises one stream fault of the port unit
+       with the port as index within 64 cycles, and its acknowledge clears the line; a link loss
+       of an idle port raises none
    * - ``top-safety_watchdog``
      - services inside the window, an early and a missed service, fail-safe left by software
    * - ``top-safety_fail_safe``

@@ -72,6 +72,7 @@ rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_parser.sv
+rtl/core/tsn_port_fault.sv
 rtl/core/tsn_psfp.sv
 rtl/core/tsn_psfp_count.sv
 rtl/core/tsn_psfp_isolate.sv

@@ -699,6 +699,103 @@ task automatic test_random_init_walk();
                         reads, fault_seen.size(), bad_records));
 endtask
 
+// port faults: a link loss with queued copies raises a stream fault of the port unit with the
+// port number as index, a link loss with empty queues raises none
+task automatic test_port_fault();
+  int down = NumXg + 1;
+  int idle = 3;
+  int others = all_line_ports() & ~1;
+  bytes_t f[$];
+  realtime t_down;
+  longint c_down;
+  int cycles, high, sent_before;
+  longint line_cycles;
+  string figures;
+  max_cycles = core_cycles + 200_000;
+  fault_watch = 1;
+  fault_monitor();
+  core_setup();
+  taps_keep(1);
+  if (fault_line != 0) sb.fail($sformatf("fault lines 0b%05b after reset", fault_line));
+
+  // link loss of an idle port
+  xg_link_up[idle] = 0;
+  tsn_dpi_set_link(idle, 0);
+  repeat (100) begin
+    @(posedge clk_core);
+    if (fault_line != 0) high++;
+  end
+  if (high != 0 || fault_seen.size() != 0)
+    sb.fail($sformatf("link loss of idle port %0d: lines high for %0d cycles, %0d records", idle,
+                      high, fault_seen.size()));
+  xg_link_up[idle] = 1;
+  tsn_dpi_set_link(idle, 1);
+  wait_ns(1_000);
+
+  // link loss while eight frames wait for the port, about one of them sent
+  set_limits(2048, 4096, Cfg.num_cells - 40, 16);
+  for (int k = 0; k < 8; k++) begin
+    f.push_back(make_frame(0, 2, 0, 600));
+    send_frame(0, f[k]);
+  end
+  @(negedge clk_core);
+  t_down = $realtime;
+  c_down = core_cycles;
+  g_link_up[down-NumXg] = 0;
+  tsn_dpi_release_port(down);
+  tsn_dpi_set_link(down, 0);
+  sb.err_ok_from[down] = t_down - 20_000_000.0;
+  sb.err_ok_to[down] = t_down + 1_000_000.0;
+  wait_line(FaultStream, 200, cycles);
+  line_cycles = core_cycles - c_down;
+  if (!fault_line[FaultStream])
+    sb.fail($sformatf("no stream fault line after the link of port %0d went down with queued copies",
+                      down));
+  else if (line_cycles > 64)
+    sb.fail($sformatf("stream fault line rose %0d cycles after the link loss", line_cycles));
+  repeat (20) @(posedge clk_core);
+  if (fault_seen.size() != 1)
+    sb.fail($sformatf("%0d fault records after one link loss", fault_seen.size()));
+  else if (fault_seen[0].fault_class != FaultStream || fault_seen[0].unit != UnitPort ||
+           fault_seen[0].index != 16'(down))
+    sb.fail($sformatf("record class %0d unit %0d index %0d, expected %0d %0d %0d",
+                      fault_seen[0].fault_class, fault_seen[0].unit, fault_seen[0].index,
+                      FaultStream, UnitPort, down));
+  if (fault_line != (1 << FaultStream))
+    sb.fail($sformatf("fault lines 0b%05b after a link loss, expected only the stream line",
+                      fault_line));
+  figures = $sformatf(", stream line %0d cycles after the link loss, %0d records", line_cycles,
+                      fault_seen.size());
+
+  // the acknowledge clears the line, and nothing follows while the port stays down
+  @(negedge clk_core);
+  fault_ack[FaultStream] = 1;
+  @(negedge clk_core);
+  fault_ack[FaultStream] = 0;
+  @(negedge clk_core);
+  if (fault_line[FaultStream]) sb.fail("stream line still high after its acknowledge");
+  drain(100_000);
+  sent_before = 0;
+  foreach (start_tap[down].frames[i]) if (start_tap[down].frames[i].t_start < t_down) sent_before++;
+  if (sent_before >= 8) sb.fail("the port had sent every frame before its link went down, the case is void");
+  foreach (f[k]) expect_ports_except($sformatf("frame %0d", k), f[k], others & ~(1 << down), down);
+  wait_idle_buffer("after the link went down");
+  if (fault_seen.size() != 1 || fault_line != 0)
+    sb.fail($sformatf("%0d records and lines 0b%05b after the drain, expected 1 and none",
+                      fault_seen.size(), fault_line));
+
+  // back up without a fault
+  g_link_up[down-NumXg] = 1;
+  tsn_dpi_set_link(down, 1);
+  wait_ns(2_000);
+  if (fault_seen.size() != 1 || fault_line != 0)
+    sb.fail($sformatf("%0d records and lines 0b%05b after the link came back", fault_seen.size(),
+                      fault_line));
+  set_limits(2048, 4096, total_limit_reset(), 16);
+  final_checks();
+  core_finish(figures);
+endtask
+
 task automatic run_reset_test(string name);
   case (name)
     "tx_reset_midframe": test_tx_reset_midframe();
@@ -706,6 +803,7 @@ task automatic run_reset_test(string name);
     "reset_pulses": test_reset_pulses();
     "first_access": test_first_access();
     "random_init_walk": test_random_init_walk();
+    "port_fault": test_port_fault();
     default: run_test(name);
   endcase
 endtask

@@ -10,6 +10,7 @@ module tsn_port_xg (
     output tsn_pkg::ts_event_t              rx_ts_event,
     output logic                            rx_cut,
     output logic                            rx_in_reset,
+    output logic                            rx_cross_error,
     output logic                [15:0]      rx_reset_cells,
     output logic                [15:0]      rx_reset_frames,
     // transmit
@@ -154,6 +155,7 @@ module tsn_port_xg (
       .rx_ts_event    (rx_ts_event),
       .rx_cut         (rx_cut),
       .rx_in_reset    (rx_in_reset),
+      .rx_cross_error (rx_cross_error),
       .rx_reset_cells (rx_reset_cells),
       .rx_reset_frames(rx_reset_frames)
   );

@@ -23,6 +23,7 @@ module tsn_rx_mac (
     output tsn_pkg::ts_event_t                                rx_ts_event,
     output logic                                              rx_cut,
     output logic                                              rx_in_reset,
+    output logic                                              rx_cross_error,
     output logic                [15:0]                        rx_reset_cells,
     output logic                [15:0]                        rx_reset_frames
 );
@@ -231,6 +232,7 @@ module tsn_rx_mac (
 
   logic cell_flush;
   logic [SpaceW-1:0] cell_flushed;
+  logic [SpaceW-1:0] cell_count;
 
   tsn_cdc_fifo_status #(
       .T(tsn_pkg::rx_cell_t),
@@ -249,10 +251,7 @@ module tsn_rx_mac (
       .rd_valid  (rx_cell_valid),
       .rd_ready  (rx_cell_ready),
       .rd_data   (rx_cell),
-      // verilator lint_off PINCONNECTEMPTY
-      // fill level not needed on this side
-      .rd_count  (),
-      // verilator lint_on PINCONNECTEMPTY
+      .rd_count  (cell_count),
       .rd_blocked(rx_in_reset),
       .rd_flush  (cell_flush),
       .rd_flushed(cell_flushed)
@@ -261,6 +260,7 @@ module tsn_rx_mac (
   // timestamp events
   tsn_pkg::ts_event_t ts_event;
   logic ts_ready;
+  logic [$clog2(TsDepth):0] ts_count;
 
   assign ts_event.preempt = ts_preempt;
   assign ts_event.lane = ts_lane;
@@ -284,11 +284,23 @@ module tsn_rx_mac (
       .rd_valid(rx_ts_valid),
       .rd_ready(rx_ts_ready),
       .rd_data (rx_ts_event),
-      // verilator lint_off PINCONNECTEMPTY
-      // fill level not needed on this side
-      .rd_count()
-      // verilator lint_on PINCONNECTEMPTY
+      .rd_count(ts_count)
   );
+
+  // crossing errors
+  // A fill level above the depth is never seen outside a reset block, so it can only come from an
+  // upset in a pointer or its synchronizer.
+  logic cross_error_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      cross_error_q <= 1'b0;
+    end else begin
+      cross_error_q <= cell_count > SpaceW'(FifoDepth) || 32'(ts_count) > TsDepth;
+    end
+  end
+
+  assign rx_cross_error = cross_error_q;
 
   // cut events and reset status
   tsn_pulse_sync u_cut_sync (

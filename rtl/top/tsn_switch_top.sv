@@ -102,6 +102,7 @@ module tsn_switch_top
   ts_event_t  [ NumLine-1:0]            rx_ts_event;
   logic       [ NumLine-1:0]            rx_cut;
   logic       [ NumLine-1:0]            rx_in_reset;
+  logic       [ NumLine-1:0]            rx_cross_error;
   logic       [ NumLine-1:0][15:0]      rx_reset_cells;
   logic       [ NumLine-1:0][15:0]      rx_reset_frames;
   logic       [ NumLine-1:0][31:0]      rx_reset_counts;
@@ -158,6 +159,7 @@ module tsn_switch_top
         .rx_ts_event    (rx_ts_event[port]),
         .rx_cut         (rx_cut[port]),
         .rx_in_reset    (rx_in_reset[port]),
+        .rx_cross_error (rx_cross_error[port]),
         .rx_reset_cells (rx_reset_cells[port]),
         .rx_reset_frames(rx_reset_frames[port]),
         .tx_valid       (tx_valid[port]),
@@ -203,6 +205,7 @@ module tsn_switch_top
         .rx_ts_event    (rx_ts_event[Port]),
         .rx_cut         (rx_cut[Port]),
         .rx_in_reset    (rx_in_reset[Port]),
+        .rx_cross_error (rx_cross_error[Port]),
         .rx_reset_cells (rx_reset_cells[Port]),
         .rx_reset_frames(rx_reset_frames[Port]),
         .tx_valid       (tx_valid[Port]),
@@ -810,7 +813,16 @@ module tsn_switch_top
   );
 
   // safety
-  assign fault[UnitPort]   = '0;
+  tsn_port_fault #(
+      .Cfg(Cfg)
+  ) u_port_fault (
+      .clk           (clk_core),
+      .rst_n         (rst_n),
+      .link_up       (link_up),
+      .queue_nonempty(queue_nonempty),
+      .rx_cross_error(rx_cross_error),
+      .fault         (fault[UnitPort])
+  );
 
   always_comb begin
     stats_underrun = '0;
