@@ -74,6 +74,7 @@ rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_parser.sv
 rtl/core/tsn_psfp.sv
 rtl/core/tsn_psfp_count.sv
+rtl/core/tsn_psfp_blocked.sv
 rtl/core/tsn_psfp_isolate.sv
 rtl/core/tsn_psfp_meter.sv
 rtl/core/tsn_safety.sv

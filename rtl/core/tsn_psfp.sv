@@ -49,7 +49,7 @@ module tsn_psfp #(
   localparam int unsigned DescW = $clog2(DescDepth);
   localparam int unsigned LastStage = 9;
   localparam int unsigned InjectLsb = 126;
-  localparam int unsigned FaultSources = 6;
+  localparam int unsigned FaultSources = 8;
 
   // table selects
   localparam logic [3:0] SelMap = 4'd0;
@@ -535,17 +535,24 @@ module tsn_psfp #(
   );
 
   // babbling ports
-  logic [NumLine-1:0] iso_enable_q;
-  logic [7:0] iso_cut_threshold_q;
-  logic [15:0] iso_red_threshold_q;
-  logic [31:0] iso_window_q;
+  localparam int unsigned PolicyW = NumLine + 56;
+
+  logic iso_policy_write;
+  logic [PolicyW-1:0] iso_policy_wdata;
+  logic [PolicyW-1:0] iso_policy;
+  logic iso_policy_error;
   logic [NumLine-1:0] iso_release;
   logic [NumLine-1:0][7:0] iso_cut_count;
   logic [NumLine-1:0][15:0] iso_red_count;
   fault_t iso_fault;
+  fault_t iso_policy_fault;
 
   assign iso_release = (tbl_pending_q && tbl_write_q && tbl_isolation && tbl_index_q == 16'd1) ?
       tbl_wdata_q[NumLine-1:0] : '0;
+  assign iso_policy_write = tbl_pending_q && tbl_write_q && tbl_isolation && tbl_index_q == 16'd0;
+  assign iso_policy_wdata = {
+    tbl_wdata_q[95:64], tbl_wdata_q[47:32], tbl_wdata_q[23:16], tbl_wdata_q[NumLine-1:0]
+  };
 
   tsn_psfp_isolate #(
       .Ports(NumLine)
@@ -555,32 +562,41 @@ module tsn_psfp #(
       .rx_cut       (rx_cut),
       .red_valid    (stage_valid[9] && meter_drop && 32'(s9.port) < NumLine),
       .red_port     (s9.port),
-      .enable       (iso_enable_q),
-      .cut_threshold(iso_cut_threshold_q),
-      .red_threshold(iso_red_threshold_q),
-      .window       (iso_window_q),
+      .policy_write (iso_policy_write),
+      .policy_wdata (iso_policy_wdata),
+      .policy_inject(tbl_inject),
+      .policy       (iso_policy),
+      .policy_error (iso_policy_error),
       .release_ports(iso_release),
       .isolated     (isolated),
       .cut_count    (iso_cut_count),
       .red_count    (iso_red_count),
-      .fault        (iso_fault)
+      .fault        (iso_fault),
+      .policy_fault (iso_policy_fault)
   );
 
   assign port_isolated = isolated;
 
-  // blocked state, a frame that sets it wins over a clear in the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked_q <= '0;
-    end else begin
-      if (tbl_pending_q && tbl_write_q && tbl_status && tbl_wdata_q[0]) begin
-        blocked_q[tbl_index_q[FilterW-1:0]] <= 1'b0;
-      end
-      if (block_set) begin
-        blocked_q[s4.filter] <= 1'b1;
-      end
-    end
-  end
+  // blocked state, triplicated
+  logic   status_write;
+  fault_t blocked_fault;
+
+  assign status_write = tbl_pending_q && tbl_write_q && tbl_status;
+
+  tsn_psfp_blocked #(
+      .Filters(Filters)
+  ) u_blocked (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .set_valid    (block_set),
+      .set_filter   (s4.filter),
+      .clear_valid  (status_write && tbl_wdata_q[0]),
+      .clear_filter (tbl_index_q[FilterW-1:0]),
+      .inject_valid (status_write && tbl_inject != '0),
+      .inject_filter(tbl_index_q[FilterW-1:0]),
+      .blocked      (blocked_q),
+      .fault        (blocked_fault)
+  );
 
   // table responses
   logic tbl_local_done;
@@ -603,14 +619,15 @@ module tsn_psfp #(
       end else if (tbl_isolation) begin
         tbl_local_done = 1'b1;
         if (tbl_index_q == 16'd0) begin
+          tbl_local_error = !tbl_write_q && iso_policy_error;
           tbl_local_rdata = {
             32'b0,
-            iso_window_q,
+            iso_policy[NumLine+24+:32],
             16'b0,
-            iso_red_threshold_q,
+            iso_policy[NumLine+8+:16],
             8'b0,
-            iso_cut_threshold_q,
-            16'(iso_enable_q)
+            iso_policy[NumLine+:8],
+            16'(iso_policy[NumLine-1:0])
           };
         end else if (tbl_index_q == 16'd1) begin
           tbl_local_rdata = 128'(isolated);
@@ -654,10 +671,6 @@ module tsn_psfp #(
       map_tbl_rd_q <= '0;
       wild_tbl_rd_q <= '0;
       filter_tbl_rd_q <= '0;
-      iso_enable_q <= '0;
-      iso_cut_threshold_q <= '0;
-      iso_red_threshold_q <= '0;
-      iso_window_q <= '0;
       tbl_rsp <= '0;
     end else begin
       tbl_rsp <= '0;
@@ -683,12 +696,6 @@ module tsn_psfp #(
         tbl_rsp.valid <= 1'b1;
         tbl_rsp.error <= tbl_local_error;
         tbl_rsp.rdata <= tbl_local_rdata;
-        if (tbl_write_q && tbl_isolation && tbl_index_q == 16'd0) begin
-          iso_enable_q <= tbl_wdata_q[NumLine-1:0];
-          iso_cut_threshold_q <= tbl_wdata_q[23:16];
-          iso_red_threshold_q <= tbl_wdata_q[47:32];
-          iso_window_q <= tbl_wdata_q[95:64];
-        end
       end
     end
   end
@@ -719,6 +726,8 @@ module tsn_psfp #(
     fault_events[3] = meter_fault;
     fault_events[4] = count_fault;
     fault_events[5] = iso_fault;
+    fault_events[6] = iso_policy_fault;
+    fault_events[7] = blocked_fault;
   end
 
   tsn_fwd_fault #(

@@ -859,6 +859,80 @@ module tb_psfp;
       if (fault_log.size() != first) fail("written-back words still report errors");
     endtask
 
+    function automatic int faults_of(int first, fault_class_e fault_class, int index);
+      int n;
+      n = 0;
+      for (int i = first; i < fault_log.size(); i++) begin
+        if (fault_log[i].fault_class == fault_class && int'(fault_log[i].index) == index) n++;
+      end
+      return n;
+    endfunction
+
+    // isolation policy with SECDED, blocked state in three copies
+    task automatic test_protect();
+      logic [127:0] r;
+      bit error;
+      int first;
+      first = fault_log.size();
+      table_op(SelIsolation, 0, 1'b1, {2'b01, 30'b0, 32'd0, 16'b0, 16'd0, 8'b0, 8'd1, 16'h001},
+               r, error);
+      model.iso_enable = 'h001;
+      model.cut_threshold = 1;
+      model.red_threshold = 0;
+      repeat (10) @(negedge clk);
+      table_op(SelIsolation, 0, 1'b0, '0, r, error);
+      if (error || r[95:0] != {32'd0, 16'b0, 16'd0, 8'b0, 8'd1, 16'h001})
+        fail($sformatf("isolation policy with a single error reads %0h, error %0d", r[95:0], error));
+      if (faults_of(first, FaultCorrected, 'h7000) != 1)
+        fail($sformatf("corrected isolation policy reported %0d times",
+                       faults_of(first, FaultCorrected, 'h7000)));
+      @(negedge clk);
+      rx_cut[0] = 1'b1;
+      @(negedge clk);
+      rx_cut[0] = 1'b0;
+      repeat (4) @(negedge clk);
+      if (!port_isolated[0]) fail("port 0 not isolated under the corrected policy");
+      release_ports('h001);
+      first = fault_log.size();
+      table_op(SelIsolation, 0, 1'b1, {2'b11, 126'b0}, r, error);
+      model.iso_enable = 0;
+      model.cut_threshold = 0;
+      repeat (10) @(negedge clk);
+      table_op(SelIsolation, 0, 1'b0, '0, r, error);
+      if (!error) fail("isolation policy with a double error read without an error");
+      repeat (20) @(negedge clk);
+      if (faults_of(first, FaultUncorrectable, 'h7000) != 1)
+        fail($sformatf("uncorrectable isolation policy reported %0d times",
+                       faults_of(first, FaultUncorrectable, 'h7000)));
+      set_isolation(0, 0, 0, 0);
+      table_op(SelIsolation, 0, 1'b0, '0, r, error);
+      if (error || r[95:0] != '0) fail("isolation policy not restored by a clean write");
+
+      // blocked state: an upset in one copy is outvoted and reported
+      first = fault_log.size();
+      table_write(SelStatus, 20, {2'b01, 126'b0});
+      table_write(SelStatus, 200, {2'b01, 126'b0});
+      repeat (10) @(negedge clk);
+      table_read(SelStatus, 20, r);
+      if (r[0] !== model.blocked[20]) fail("blocked state of filter 20 changed by an upset");
+      table_read(SelStatus, 200, r);
+      if (r[0] !== model.blocked[200]) fail("blocked state of filter 200 changed by an upset");
+      for (int k = 0; k < 6; k++) begin
+        frame_desc_t d;
+        d = stream_frame(100, 0);
+        d.length = 100;
+        send(d, 1);
+      end
+      drain();
+      check_counters(20);
+      if (faults_of(first, FaultCorrected, 'h4000 + 20) != 1 ||
+          faults_of(first, FaultCorrected, 'h4000 + 200) != 1)
+        fail($sformatf("blocked state upsets reported %0d and %0d times",
+                       faults_of(first, FaultCorrected, 'h4000 + 20),
+                       faults_of(first, FaultCorrected, 'h4000 + 200)));
+      if (fault_log.size() != first + 2) fail("blocked state upsets reported other faults");
+    endtask
+
     task automatic run();
       test_unmatched();
       $display("unmatched done, %0d frames checked", checked);
@@ -878,6 +952,8 @@ module tb_psfp;
       $display("isolation done, %0d frames checked", checked);
       test_ecc();
       test_write_back();
+      test_protect();
+      $display("protection done, %0d frames checked", checked);
     endtask
   endclass
 
