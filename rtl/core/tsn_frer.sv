@@ -30,7 +30,10 @@ module tsn_frer #(
     input  req_t            tbl_req,
     output rsp_t            tbl_rsp,
     output tsn_pkg::fault_t fault,
-    output logic            init_done
+    output logic            init_done,
+
+    input  tsn_pkg::scrub_req_t scrub_req,
+    output tsn_pkg::scrub_rsp_t scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -51,6 +54,10 @@ module tsn_frer #(
   localparam logic [3:0] SelSequence = 4'd5;
   localparam logic [3:0] SelRule = 4'd6;
   localparam logic [3:0] SelLatent = 4'd7;
+
+  localparam logic [3:0] ScrubStreams = 4'd0;
+  localparam logic [3:0] ScrubSequence = 4'd1;
+  localparam logic [3:0] ScrubInstances = 4'd2;
 
   // post-reset walk of the stream tables
   logic walk_busy;
@@ -137,6 +144,7 @@ module tsn_frer #(
   inst_state_t pipe_done_state;
   inst_count_t pipe_done_count;
   logic tbl_op_done;
+  logic pipe_done_scrub_cancel;
 
   assign tbl_op_done = pipe_done_valid && pipe_done_op.table_op;
 
@@ -210,21 +218,78 @@ module tsn_frer #(
 
   assign stream_wdata = stream_cfg_t'(req_wdata[36:13]);
 
+  // scrub of the stream tables and generation counters
+  // A stream is read in a cycle with no other read of these RAMs and written back two cycles
+  // later, unless a table write or a generated number has written it since the read.
+  logic scrub_front_read;
+  logic scrub_stream_read;
+  logic scrub_seq_read;
+  logic [StreamW-1:0] scrub_stream;
+  logic [2:1] scrub_stream_q;
+  logic [2:1] scrub_seq_q;
+  logic [StreamW-1:0] scrub_stream_index_q;
+  logic scrub_written_q;
+  logic scrub_write_hit;
+  logic scrub_stream_fix;
+  logic scrub_seq_fix;
+  logic scrub_front_cancel;
+
+  assign scrub_stream = StreamW'(scrub_req.index);
+  assign scrub_stream_read = scrub_front_read && scrub_req.table_sel == ScrubStreams;
+  assign scrub_seq_read = scrub_front_read && scrub_req.table_sel == ScrubSequence;
+  assign scrub_write_hit = (scrub_stream_q != '0 && tbl_stream_write &&
+      req_index[StreamW-1:0] == scrub_stream_index_q) ||
+      (scrub_seq_q != '0 && seq_we && seq_waddr == scrub_stream_index_q);
+
+  logic scrub_stream_wanted;
+  logic scrub_seq_wanted;
+
+  assign scrub_stream_wanted = scrub_stream_q[2] && |(front_single[1:0]) &&
+      !(|front_double[1:0]) && !scrub_written_q && !scrub_write_hit;
+  assign scrub_seq_wanted = scrub_seq_q[2] && front_single[2] && !front_double[2] &&
+      !scrub_written_q && !scrub_write_hit;
+  assign scrub_stream_fix = scrub_stream_wanted && !walk_busy && !tbl_stream_write;
+  assign scrub_seq_fix = scrub_seq_wanted && !walk_busy && !seq_we;
+  assign scrub_front_cancel = ((scrub_stream_q[2] || scrub_seq_q[2]) &&
+      (scrub_written_q || scrub_write_hit)) || (scrub_stream_wanted && !scrub_stream_fix) ||
+      (scrub_seq_wanted && !scrub_seq_fix);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_stream_q <= '0;
+      scrub_seq_q <= '0;
+      scrub_stream_index_q <= '0;
+      scrub_written_q <= 1'b0;
+    end else begin
+      scrub_stream_q <= {scrub_stream_q[1], scrub_stream_read};
+      scrub_seq_q <= {scrub_seq_q[1], scrub_seq_read};
+      if (scrub_front_read) begin
+        scrub_stream_index_q <= scrub_stream;
+        scrub_written_q <= (scrub_stream_read && tbl_stream_write &&
+            req_index[StreamW-1:0] == scrub_stream) ||
+            (scrub_seq_read && seq_we && seq_waddr == scrub_stream);
+      end else begin
+        scrub_written_q <= scrub_written_q || scrub_write_hit;
+      end
+    end
+  end
+
   tsn_ram_1r1w #(
       .Depth(NumStreams),
       .Width(MaxPorts),
       .Ecc  (1'b1)
   ) u_repl_ram (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        (walk_busy || tbl_stream_write),
-      .waddr     (walk_busy ? walk_index : req_index[StreamW-1:0]),
-      .wdata     (walk_busy ? '0 : req_wdata[MaxPorts-1:0]),
-      .inject    (walk_busy ? 2'b00 : req_wdata[InjectLsb+:2]),
-      .re        (repl_re || tbl_stream_read),
-      .raddr     (repl_re ? repl_stream : req_index[StreamW-1:0]),
-      .rd_valid  (front_valid[0]),
-      .rdata     (repl_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(walk_busy || tbl_stream_write || scrub_stream_fix),
+      .waddr     (walk_busy ? walk_index : (scrub_stream_fix ? scrub_stream_index_q :
+          req_index[StreamW-1:0])),
+      .wdata(walk_busy ? '0 : (scrub_stream_fix ? repl_rdata : req_wdata[MaxPorts-1:0])),
+      .inject(tbl_stream_write ? req_wdata[InjectLsb+:2] : 2'b00),
+      .re(repl_re || tbl_stream_read || scrub_stream_read),
+      .raddr(repl_re ? repl_stream : (tbl_stream_read ? req_index[StreamW-1:0] : scrub_stream)),
+      .rd_valid(front_valid[0]),
+      .rdata(repl_rdata),
       .err_single(front_single[0]),
       .err_double(front_double[0])
   );
@@ -236,16 +301,17 @@ module tsn_frer #(
       .Width($bits(stream_cfg_t)),
       .Ecc  (1'b1)
   ) u_stream_ram (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        (walk_busy || tbl_stream_write),
-      .waddr     (walk_busy ? walk_index : req_index[StreamW-1:0]),
-      .wdata     (walk_busy ? '0 : stream_wdata),
-      .inject    (walk_busy ? 2'b00 : req_wdata[InjectLsb+:2]),
-      .re        (accept || tbl_stream_read),
-      .raddr     (accept ? accept_stream : req_index[StreamW-1:0]),
-      .rd_valid  (front_valid[1]),
-      .rdata     (stream_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(walk_busy || tbl_stream_write || scrub_stream_fix),
+      .waddr     (walk_busy ? walk_index : (scrub_stream_fix ? scrub_stream_index_q :
+          req_index[StreamW-1:0])),
+      .wdata(walk_busy ? '0 : (scrub_stream_fix ? stream_rdata : stream_wdata)),
+      .inject(tbl_stream_write ? req_wdata[InjectLsb+:2] : 2'b00),
+      .re(accept || tbl_stream_read || scrub_stream_read),
+      .raddr(accept ? accept_stream : (tbl_stream_read ? req_index[StreamW-1:0] : scrub_stream)),
+      .rd_valid(front_valid[1]),
+      .rdata(stream_rdata),
       .err_single(front_single[1]),
       .err_double(front_double[1])
   );
@@ -257,12 +323,12 @@ module tsn_frer #(
   ) u_seq_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (walk_busy || seq_we),
-      .waddr     (walk_busy ? walk_index : seq_waddr),
-      .wdata     (walk_busy ? '0 : seq_wdata),
-      .inject    (walk_busy ? 2'b00 : req_wdata[InjectLsb+:2]),
-      .re        (accept || tbl_seq_read),
-      .raddr     (accept ? accept_stream : req_index[StreamW-1:0]),
+      .we        (walk_busy || seq_we || scrub_seq_fix),
+      .waddr     (walk_busy ? walk_index : (seq_we ? seq_waddr : scrub_stream_index_q)),
+      .wdata     (walk_busy ? '0 : (seq_we ? seq_wdata : seq_rdata)),
+      .inject    (tbl_seq_write ? req_wdata[InjectLsb+:2] : 2'b00),
+      .re        (accept || tbl_seq_read || scrub_seq_read),
+      .raddr     (accept ? accept_stream : (tbl_seq_read ? req_index[StreamW-1:0] : scrub_stream)),
       .rd_valid  (front_valid[2]),
       .rdata     (seq_rdata),
       .err_single(front_single[2]),
@@ -433,7 +499,9 @@ module tsn_frer #(
     end
   end
 
-  // one operation a cycle: table, then frame, then timer
+  // one operation a cycle: table, then frame, then timer, then scrub
+  logic scrub_pipe_valid;
+  logic scrub_pipe_issue;
   logic pipe_ready;
   logic pipe_valid;
   op_t  pipe_op;
@@ -473,31 +541,90 @@ module tsn_frer #(
       pipe_op.kind = OpTimer;
       pipe_op.entry = timer_index;
       timer_op_taken = pipe_ready;
+    end else if (scrub_pipe_valid) begin
+      pipe_valid = 1'b1;
+      pipe_op = '0;
+      pipe_op.kind = OpRead;
+      pipe_op.entry = InstW'(scrub_req.index);
     end
   end
 
   fault_t [2:0] pipe_fault;
 
   tsn_frer_pipe u_pipe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .op_valid    (pipe_valid),
-      .op_ready    (pipe_ready),
-      .op          (pipe_op),
-      .cfg_we      (tbl_cfg_write),
-      .cfg_waddr   (req_index[InstW-1:0]),
-      .cfg_wdata   (inst_cfg_t'(req_wdata[$bits(inst_cfg_t)-1:0])),
-      .cfg_inject  (req_wdata[InjectLsb+:2]),
-      .done_valid  (pipe_done_valid),
-      .done_op     (pipe_done_op),
-      .done_pass   (pipe_done_pass),
-      .done_error  (pipe_done_error),
-      .done_cfg    (pipe_done_cfg),
-      .done_state  (pipe_done_state),
-      .done_count  (pipe_done_count),
-      .fault_events(pipe_fault),
-      .init_done   (pipe_init_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid         (pipe_valid),
+      .op_ready         (pipe_ready),
+      .op               (pipe_op),
+      .cfg_we           (tbl_cfg_write),
+      .cfg_waddr        (req_index[InstW-1:0]),
+      .cfg_wdata        (inst_cfg_t'(req_wdata[$bits(inst_cfg_t)-1:0])),
+      .cfg_inject       (req_wdata[InjectLsb+:2]),
+      .done_valid       (pipe_done_valid),
+      .done_op          (pipe_done_op),
+      .done_pass        (pipe_done_pass),
+      .done_error       (pipe_done_error),
+      .done_cfg         (pipe_done_cfg),
+      .done_state       (pipe_done_state),
+      .done_count       (pipe_done_count),
+      .done_scrub_cancel(pipe_done_scrub_cancel),
+      .fault_events     (pipe_fault),
+      .init_done        (pipe_init_done)
   );
+
+  // scrub requests, one at a time
+  // Streams and generation counters are answered three cycles after the request is taken,
+  // recovery instances six cycles after, when their operation has committed.
+  logic scrub_busy_q;
+  logic scrub_front_free;
+  logic scrub_pipe_free;
+  logic scrub_pipe_done;
+
+  assign scrub_front_free = init_done && !repl_re && !accept && !tbl_stream_read && !tbl_seq_read;
+  assign scrub_pipe_free = init_done && pipe_ready && !tbl_op_valid && !frame_op_valid &&
+      !timer_busy;
+  assign scrub_pipe_valid = scrub_req.valid && !scrub_busy_q &&
+      scrub_req.table_sel == ScrubInstances && scrub_pipe_free;
+
+  always_comb begin
+    scrub_rsp.ready = 1'b0;
+    if (!scrub_busy_q) begin
+      unique case (scrub_req.table_sel)
+        ScrubStreams, ScrubSequence: scrub_rsp.ready = scrub_front_free;
+        ScrubInstances: scrub_rsp.ready = scrub_pipe_free;
+        default: scrub_rsp.ready = init_done;
+      endcase
+    end
+  end
+
+  assign scrub_front_read = scrub_req.valid && scrub_rsp.ready &&
+      (scrub_req.table_sel == ScrubStreams || scrub_req.table_sel == ScrubSequence);
+  assign scrub_pipe_issue = scrub_pipe_valid;
+  assign scrub_pipe_done = pipe_done_valid && pipe_done_op.kind == OpRead && !pipe_done_op.table_op;
+
+  logic [2:1] scrub_other_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q <= 1'b0;
+      scrub_other_q <= '0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      scrub_other_q <= {
+        scrub_other_q[1],
+        scrub_req.valid && scrub_rsp.ready && !scrub_front_read && !scrub_pipe_issue
+      };
+      if (scrub_req.valid && scrub_rsp.ready) begin
+        scrub_busy_q <= 1'b1;
+      end else if (scrub_stream_q[2] || scrub_seq_q[2] || scrub_other_q[2] || scrub_pipe_done) begin
+        scrub_busy_q <= 1'b0;
+      end
+      scrub_rsp.done <= scrub_stream_q[2] || scrub_seq_q[2] || scrub_other_q[2] || scrub_pipe_done;
+      scrub_rsp.cancelled <= scrub_front_cancel || (scrub_pipe_done && pipe_done_scrub_cancel);
+    end
+  end
 
   // slot bookkeeping
   logic frame_done;
@@ -605,7 +732,8 @@ module tsn_frer #(
   logic [2:0] front_error;
 
   always_ff @(posedge clk) begin
-    front_raddr_q[1] <= accept ? accept_stream : (repl_re ? repl_stream : req_index[StreamW-1:0]);
+    front_raddr_q[1] <= accept ? accept_stream : (repl_re ? repl_stream :
+        (scrub_front_read ? scrub_stream : req_index[StreamW-1:0]));
     front_raddr_q[2] <= front_raddr_q[1];
   end
 
@@ -653,5 +781,12 @@ module tsn_frer #(
       out_valid |-> (out_desc.admit_mask & ~slot_desc[rd_slot].admit_mask) == '0);
 
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |-> !req_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_stream_fix |-> !tbl_stream_write && !walk_busy);
+
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_seq_fix |-> !seq_we && !walk_busy);
+
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_pipe_issue |-> pipe_ready);
 
 endmodule

@@ -25,6 +25,7 @@ module tsn_frer_pipe
     output inst_cfg_t   done_cfg,
     output inst_state_t done_state,
     output inst_count_t done_count,
+    output logic        done_scrub_cancel,
 
     output tsn_pkg::fault_t [2:0] fault_events,
     output logic                  init_done
@@ -56,6 +57,8 @@ module tsn_frer_pipe
     outcome_t outcome_b;
     logic written;
     inst_count_t count;
+    logic cfg_fix;
+    logic cfg_written;
   } stage_t;
 
   logic [Depth:1] valid_q;
@@ -137,6 +140,9 @@ module tsn_frer_pipe
       .err_double(rd_double[0])
   );
 
+  // a scrub writes a corrected configuration word back at its commit
+  logic cfg_fix_we;
+
   tsn_ram_1r1w #(
       .Depth(NumInstances),
       .Width($bits(inst_cfg_t)),
@@ -144,10 +150,10 @@ module tsn_frer_pipe
   ) u_cfg_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (walk_busy || cfg_we),
-      .waddr     (walk_busy ? walk_index : cfg_waddr),
-      .wdata     (walk_busy ? '0 : cfg_wdata),
-      .inject    (walk_busy ? 2'b00 : cfg_inject),
+      .we        (walk_busy || cfg_we || cfg_fix_we),
+      .waddr     (walk_busy ? walk_index : (cfg_we ? cfg_waddr : stage_q[Commit].op.entry)),
+      .wdata     (walk_busy ? '0 : (cfg_we ? cfg_wdata : stage_q[Commit].cfg)),
+      .inject    ((walk_busy || !cfg_we) ? 2'b00 : cfg_inject),
       .re        (issue_valid),
       .raddr     (issue_op.entry),
       .rd_valid  (rd_valid[1]),
@@ -318,6 +324,15 @@ module tsn_frer_pipe
     endcase
   end
 
+  // scrubs are reads that no table request made
+  logic commit_scrub;
+  logic cfg_fix_wanted;
+
+  assign commit_scrub = valid_q[Commit] && commit.op.kind == OpRead && !commit.op.table_op;
+  assign cfg_fix_wanted = commit_scrub && commit.cfg_fix;
+  assign cfg_fix_we = cfg_fix_wanted && !commit.cfg_written && !cfg_we && !walk_busy;
+  assign done_scrub_cancel = !commit_ok || (cfg_fix_wanted && !cfg_fix_we);
+
   assign state_we = commit_ok;
   assign state_wdata = commit.state_b;
   assign count_we = commit_ok;
@@ -337,8 +352,12 @@ module tsn_frer_pipe
     stage_q[1].poisoned <= 1'b0;
     stage_q[1].failed <= 1'b0;
     stage_q[1].written <= 1'b0;
+    stage_q[1].cfg_fix <= 1'b0;
+    stage_q[1].cfg_written <= cfg_we && cfg_waddr == issue_op.entry;
     for (int age = 2; age <= Depth; age++) begin
       stage_q[age] <= stage_q[age-1];
+      stage_q[age].cfg_written <= stage_q[age-1].cfg_written ||
+          (cfg_we && cfg_waddr == stage_q[age-1].op.entry);
     end
 
     // operations already issued on an entry that failed take no part any more
@@ -349,6 +368,7 @@ module tsn_frer_pipe
     end
 
     stage_q[ComputeA+1].cfg <= cfg_rdata;
+    stage_q[ComputeA+1].cfg_fix <= rd_single[1] && !rd_double[1];
     stage_q[ComputeA+1].ram_state <= state_rdata;
     stage_q[ComputeA+1].ram_count <= rd_double[2] ? '0 : count_rdata;
     stage_q[ComputeA+1].ram_double <= rd_double[0] || rd_double[1];
@@ -358,7 +378,9 @@ module tsn_frer_pipe
     stage_q[ComputeB+1].state_b <= next_b;
     stage_q[ComputeB+1].outcome_b <= outcome_b;
     stage_q[ComputeB+1].poisoned <= poisoned_b;
-    stage_q[ComputeB+1].failed <= !poisoned_b && (disagree || stage_q[ComputeB].ram_double);
+    // a reset does not use the word it read, so an uncorrectable word cannot fail it
+    stage_q[ComputeB+1].failed <= !poisoned_b && (disagree ||
+        (stage_q[ComputeB].ram_double && stage_q[ComputeB].op.kind != OpReset));
 
     stage_q[Commit+1].written <= commit_ok;
     stage_q[Commit+1].count <= count_next;
@@ -404,5 +426,7 @@ module tsn_frer_pipe
 
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[Commit] && commit.failed |-> !commit.poisoned);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_fix_we |-> !cfg_we && !walk_busy);
 
 endmodule

@@ -610,7 +610,9 @@ module tsn_switch_top
       .tbl_req    (tbl_req[TblFrer]),
       .tbl_rsp    (tbl_rsp[TblFrer]),
       .fault      (fault[UnitFrer]),
-      .init_done  (frer_init_done)
+      .init_done  (frer_init_done),
+      .scrub_req  ('0),
+      .scrub_rsp  ()
   );
 
   // egress

@@ -22,6 +22,8 @@ module tb_frer;
   tbl_rsp_t tbl_rsp;
   fault_t fault;
   logic init_done;
+  scrub_req_t scrub_req;
+  scrub_rsp_t scrub_rsp;
 
   initial begin
     clk   = 1'b0;
@@ -47,7 +49,9 @@ module tb_frer;
       .tbl_req    (tbl_req),
       .tbl_rsp    (tbl_rsp),
       .fault      (fault),
-      .init_done  (init_done)
+      .init_done  (init_done),
+      .scrub_req  (scrub_req),
+      .scrub_rsp  (scrub_rsp)
   );
 
   // recovery of one instance as IEEE 802.1CB describes it, with the history as a list of flags
@@ -169,6 +173,30 @@ module tb_frer;
     if (cycle > WatchdogCycles) begin
       $display("FAIL: watchdog at cycle %0d", cycle);
       $finish;
+    end
+  end
+
+  // scrub requests taken and answered, sampled at the clock edge
+  int scrub_takes;
+  int scrub_dones;
+  longint scrub_take_cycle;
+  longint scrub_done_cycle;
+  bit scrub_done_cancelled;
+
+  initial begin
+    scrub_takes = 0;
+    scrub_dones = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_req.valid && scrub_rsp.ready) begin
+      scrub_takes++;
+      scrub_take_cycle = longint'(cycle);
+    end
+    if (rst_n && scrub_rsp.done) begin
+      scrub_dones++;
+      scrub_done_cycle = longint'(cycle);
+      scrub_done_cancelled = scrub_rsp.cancelled;
     end
   end
 
@@ -626,6 +654,156 @@ module tb_frer;
       check_counters(100, "clear");
     endtask
 
+    // one scrub request, answered three cycles after it is taken for streams and counters and
+    // six cycles after for recovery instances
+    task automatic scrub(int table_sel, int index, output bit cancelled);
+      int latency;
+      int takes;
+      int dones;
+      latency = (table_sel == 2) ? 6 : 3;
+      takes = scrub_takes;
+      dones = scrub_dones;
+      @(negedge clk);
+      scrub_req.valid = 1'b1;
+      scrub_req.table_sel = 4'(table_sel);
+      scrub_req.index = 16'(index);
+      @(negedge clk);
+      while (scrub_takes == takes) @(negedge clk);
+      scrub_req = '0;
+      while (scrub_dones == dones) @(negedge clk);
+      if (scrub_done_cycle - scrub_take_cycle != longint'(latency))
+        fail($sformatf("scrub %0d/%0d answered %0d cycles after it was taken", table_sel, index,
+                       scrub_done_cycle - scrub_take_cycle));
+      cancelled = scrub_done_cancelled;
+    endtask
+
+    function automatic int faults_of(int first, fault_class_e fault_class, int index);
+      int n;
+      n = 0;
+      for (int i = first; i < fault_log.size(); i++) begin
+        if (fault_log[i].fault_class == fault_class && int'(fault_log[i].index) == index) n++;
+      end
+      return n;
+    endfunction
+
+    task automatic expect_faults(string what, int first, int total, fault_class_e fault_class,
+                                 int index, int count);
+      tick(12);
+      if (fault_log.size() - first != total || faults_of(first, fault_class, index) != count)
+        fail($sformatf("%s: %0d faults, %0d of class %0d index %h, expected %0d and %0d", what,
+                       fault_log.size() - first, faults_of(first, fault_class, index),
+                       fault_class, index, total, count));
+    endtask
+
+    task automatic test_scrub();
+      bit cancelled;
+      int first;
+      logic [127:0] r;
+      // a pass over the three tables finds nothing and cancels nothing
+      first = fault_log.size();
+      for (int table_sel = 0; table_sel < 3; table_sel++) begin
+        for (int i = 0; i < 1024; i++) begin
+          scrub(table_sel, i, cancelled);
+          if (cancelled) fail($sformatf("clean scrub %0d/%0d cancelled", table_sel, i));
+        end
+      end
+      expect_faults("clean pass", first, 0, FaultCorrected, 0, 0);
+
+      // single errors are corrected, written back and reported once
+      member_pair(110, 111, 700, 1'b0, 8);
+      for (int n = 0; n < 6; n++) send(110 + n % 2, 13'b110, 1'b1, n, 3);
+      drain();
+      first = fault_log.size();
+      dut.u_pipe.u_state_ram.flip_stored_bit(700, 3);
+      dut.u_pipe.u_cfg_ram.flip_stored_bit(701, 1);
+      dut.u_stream_ram.flip_stored_bit(110, 2);
+      dut.u_repl_ram.flip_stored_bit(111, 0);
+      dut.u_seq_ram.flip_stored_bit(112, 5);
+      scrub(2, 700, cancelled);
+      if (cancelled) fail("scrub of instance 700 cancelled");
+      scrub(2, 701, cancelled);
+      if (cancelled) fail("scrub of instance 701 cancelled");
+      scrub(0, 110, cancelled);
+      if (cancelled) fail("scrub of stream 110 cancelled");
+      scrub(0, 111, cancelled);
+      if (cancelled) fail("scrub of stream 111 cancelled");
+      scrub(1, 112, cancelled);
+      if (cancelled) fail("scrub of counter 112 cancelled");
+      expect_faults("single errors", first, 5, FaultCorrected, 'h4000 | 'h0400 | 700, 1);
+      if (faults_of(first, FaultCorrected, 'h4000 | 'h0800 | 701) != 1 ||
+          faults_of(first, FaultCorrected, 'h8000 | 'h0800 | 110) != 1 ||
+          faults_of(first, FaultCorrected, 'h8000 | 'h0400 | 111) != 1 ||
+          faults_of(first, FaultCorrected, 'h8000 | 'h1000 | 112) != 1)
+        fail("single errors not reported with their table and index");
+      first = fault_log.size();
+      scrub(2, 700, cancelled);
+      scrub(2, 701, cancelled);
+      scrub(0, 110, cancelled);
+      scrub(0, 111, cancelled);
+      scrub(1, 112, cancelled);
+      expect_faults("second scrub of the corrected words", first, 0, FaultCorrected, 0, 0);
+      for (int n = 6; n < 12; n++) send(110 + n % 2, 13'b110, 1'b1, n, 3);
+      drain();
+      check_counters(700, "scrubbed");
+      table_read(1, 701, r);
+      if (r[0] !== 1'b1 || r[7:2] != 6'd8) fail("configuration of instance 701 not restored");
+
+      // a double error in a recovery state restarts the instance
+      first = fault_log.size();
+      dut.u_pipe.u_state_ram.flip_stored_bit(700, 3);
+      dut.u_pipe.u_state_ram.flip_stored_bit(700, 4);
+      scrub(2, 700, cancelled);
+      if (!cancelled) fail("scrub of a double error not cancelled");
+      // the word is read by the scrub and again by the reset that follows the failed commit
+      expect_faults("double error", first, 3, FaultUncorrectable, 'h4000 | 'h0400 | 700, 2);
+      if (faults_of(first, FaultStream, 700) != 1) begin
+        fail("double error raised no stream fault");
+        for (int i = first; i < fault_log.size(); i++)
+          $display("  fault class %0d index %h", fault_log[i].fault_class, fault_log[i].index);
+      end
+      model[700].reset();
+      first = fault_log.size();
+      for (int n = 12; n < 16; n++) send(110 + n % 2, 13'b110, 1'b1, n, 3);
+      drain();
+      expect_faults("frames after the reset", first, 0, FaultCorrected, 0, 0);
+
+      // a table write between read and write-back cancels the write-back
+      first = fault_log.size();
+      dut.u_stream_ram.flip_stored_bit(113, 2);
+      fork
+        scrub(0, 113, cancelled);
+        begin
+          @(negedge clk);
+          tbl_req.valid = 1'b1;
+          tbl_req.write = 1'b1;
+          tbl_req.table_sel = 4'd0;
+          tbl_req.index = 16'd113;
+          tbl_req.wdata = 128'h5;
+          @(negedge clk);
+          tbl_req = '0;
+        end
+      join
+      if (!cancelled) fail("scrub with a table write in its window not cancelled");
+      tick(4);
+      table_read(0, 113, r);
+      if (r[36:0] != 37'h5) fail($sformatf("stream 113 reads %h after the cancelled scrub", r));
+
+      // a generated number between read and write-back cancels the write-back
+      dut.u_seq_ram.flip_stored_bit(80, 7);
+      fork
+        send(80, 13'b11000, 1'b0, 0, 2, 1'b1);
+        begin
+          @(negedge clk);
+          scrub(1, 80, cancelled);
+        end
+      join
+      if (!cancelled) fail("scrub with a generated number in its window not cancelled");
+      for (int n = 0; n < 4; n++) send(80, 13'b11000, 1'b0, 0, 2, 1'b1);
+      drain();
+      table_read(5, 80, r);
+      if (r[15:0] != 16'(gen_next[80])) fail($sformatf("generation counter reads %0d", r[15:0]));
+    endtask
+
     task automatic run();
       test_random_members();
       test_distance();
@@ -639,6 +817,7 @@ module tb_frer;
       test_latent();
       test_disagree();
       test_clear();
+      test_scrub();
     endtask
   endclass
 
@@ -651,6 +830,7 @@ module tb_frer;
     repl_stream = '0;
     ptp_now = '0;
     tbl_req = '0;
+    scrub_req = '0;
     ns_per_cycle = 0;
     cycle = 0;
     errors = 0;
