@@ -33,7 +33,10 @@ module tsn_psfp #(
     input  req_t            tbl_req,
     output rsp_t            tbl_rsp,
     output tsn_pkg::fault_t fault,
-    output logic            init_done
+    output logic            init_done,
+
+    input  tsn_pkg::scrub_req_t scrub_req,
+    output tsn_pkg::scrub_rsp_t scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -60,6 +63,12 @@ module tsn_psfp #(
   localparam logic [3:0] SelMeter = 4'd5;
   localparam logic [3:0] SelMeterState = 4'd6;
   localparam logic [3:0] SelIsolation = 4'd7;
+
+  // scrub tables
+  localparam logic [3:0] ScrubMap = 4'd0;
+  localparam logic [3:0] ScrubFilter = 4'd1;
+  localparam logic [3:0] ScrubMeter = 4'd2;
+  localparam logic [3:0] ScrubCount = 4'd3;
 
   // counter order in the counter word
   localparam int unsigned CntMatch = 0;
@@ -268,6 +277,22 @@ module tsn_psfp #(
   assign tbl_ram_read = tbl_pending_q && !tbl_write_q && !tbl_read_sent_q && step_q[0]
       && (tbl_map || tbl_wild || tbl_filter);
 
+  // scrubs of the map and filter words take the odd steps that table reads leave
+  logic scrub_busy_q;
+  logic scrub_map_read;
+  logic scrub_wild_read;
+  logic scrub_filter_read;
+  logic scrub_ram_ready;
+  logic [2:1] scrub_ram_q;
+
+  assign scrub_ram_ready = init_done && step_q[0] && !tbl_ram_read;
+  assign scrub_map_read = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == ScrubMap
+      && 32'(scrub_req.index) < Streams;
+  assign scrub_wild_read = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == ScrubMap
+      && 32'(scrub_req.index) == Streams;
+  assign scrub_filter_read = scrub_req.valid && scrub_rsp.ready &&
+      scrub_req.table_sel == ScrubFilter;
+
   // stream map: one filter per priority for every handle, and a wildcard row
   logic map_rd_valid;
   logic [MapW-1:0] map_rdata;
@@ -280,7 +305,8 @@ module tsn_psfp #(
   logic [StreamW-1:0] map_raddr;
   logic [2:1][StreamW-1:0] map_raddr_q;
 
-  assign map_raddr = accept ? in_desc.stream : tbl_index_q[StreamW-1:0];
+  assign map_raddr = accept ? in_desc.stream :
+      (tbl_ram_read ? tbl_index_q[StreamW-1:0] : scrub_req.index[StreamW-1:0]);
 
   // corrected words are written back
   // A write-back is skipped when the port is taken or the word may have been written after it
@@ -323,7 +349,7 @@ module tsn_psfp #(
       .waddr     (map_fix ? map_raddr_q[2] : (walk_q ? walk_index_q : tbl_index_q[StreamW-1:0])),
       .wdata     (map_fix ? map_rdata : (walk_q ? '0 : tbl_wdata_q[MapW-1:0])),
       .inject    ((walk_q || map_fix) ? 2'b00 : tbl_inject),
-      .re        (accept || (tbl_ram_read && tbl_map)),
+      .re        (accept || (tbl_ram_read && tbl_map) || scrub_map_read),
       .raddr     (map_raddr),
       .rd_valid  (map_rd_valid),
       .rdata     (map_rdata),
@@ -342,7 +368,7 @@ module tsn_psfp #(
       .waddr     ('0),
       .wdata     (wild_fix ? wild_rdata : (walk_q ? '0 : tbl_wdata_q[MapW-1:0])),
       .inject    ((walk_q || wild_fix) ? 2'b00 : tbl_inject),
-      .re        (accept || (tbl_ram_read && tbl_wild)),
+      .re        (accept || (tbl_ram_read && tbl_wild) || scrub_wild_read),
       .raddr     ('0),
       .rd_valid  (wild_rd_valid),
       .rdata     (wild_rdata),
@@ -379,7 +405,8 @@ module tsn_psfp #(
   logic [FilterW-1:0] filter_raddr;
   logic [2:1][FilterW-1:0] filter_raddr_q;
 
-  assign filter_raddr = stage_valid[2] ? s3_next.filter : tbl_index_q[FilterW-1:0];
+  assign filter_raddr = stage_valid[2] ? s3_next.filter :
+      (tbl_ram_read ? tbl_index_q[FilterW-1:0] : scrub_req.index[FilterW-1:0]);
 
   // corrected words are written back, as for the map
   logic filter_table_we;
@@ -412,7 +439,7 @@ module tsn_psfp #(
           (walk_q ? walk_index_q[FilterW-1:0] : tbl_index_q[FilterW-1:0])),
       .wdata(filter_fix ? filter_rdata : (walk_q ? '0 : tbl_wdata_q[FilterCfgW-1:0])),
       .inject((walk_q || filter_fix) ? 2'b00 : tbl_inject),
-      .re(stage_valid[2] || (tbl_ram_read && tbl_filter)),
+      .re(stage_valid[2] || (tbl_ram_read && tbl_filter) || scrub_filter_read),
       .raddr(filter_raddr),
       .rd_valid(filter_rd_valid),
       .rdata(filter_rdata),
@@ -466,31 +493,40 @@ module tsn_psfp #(
   logic meter_tbl_error;
   logic [127:0] meter_tbl_rdata;
   fault_t meter_fault;
+  logic meter_scrub_ready;
+  logic meter_scrub_done;
+  logic meter_scrub_cancel;
 
   tsn_psfp_meter #(
       .Meters(Meters)
   ) u_meter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (step_q),
-      .walk       (walk_q),
-      .walk_index (walk_index_q),
-      .req_valid  (stage_valid[4] && s5_next.meter_on),
-      .req_meter  (filter_rdata.meter),
-      .req_bytes  (s4.length),
-      .req_yellow (s4.yellow),
-      .res_valid  (meter_res_valid),
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step_q),
+      .walk(walk_q),
+      .walk_index(walk_index_q),
+      .req_valid(stage_valid[4] && s5_next.meter_on),
+      .req_meter(filter_rdata.meter),
+      .req_bytes(s4.length),
+      .req_yellow(s4.yellow),
+      .res_valid(meter_res_valid),
       .res_discard(meter_res_discard),
-      .tbl_valid  (tbl_pending_q && tbl_meter),
-      .tbl_write  (tbl_write_q),
-      .tbl_state  (tbl_sel_q == SelMeterState),
-      .tbl_index  (tbl_index_q[MeterW-1:0]),
-      .tbl_wdata  (tbl_wdata_q[91:0]),
-      .tbl_inject (tbl_inject),
-      .tbl_done   (meter_tbl_done),
-      .tbl_error  (meter_tbl_error),
-      .tbl_rdata  (meter_tbl_rdata),
-      .fault      (meter_fault)
+      .tbl_valid(tbl_pending_q && tbl_meter),
+      .tbl_write(tbl_write_q),
+      .tbl_state(tbl_sel_q == SelMeterState),
+      .tbl_index(tbl_index_q[MeterW-1:0]),
+      .tbl_wdata(tbl_wdata_q[91:0]),
+      .tbl_inject(tbl_inject),
+      .tbl_done(meter_tbl_done),
+      .tbl_error(meter_tbl_error),
+      .tbl_rdata(meter_tbl_rdata),
+      .scrub_valid (scrub_req.valid && !scrub_busy_q && scrub_req.table_sel == ScrubMeter &&
+          init_done),
+      .scrub_ready(meter_scrub_ready),
+      .scrub_meter(scrub_req.index[MeterW-1:0]),
+      .scrub_done(meter_scrub_done),
+      .scrub_cancel(meter_scrub_cancel),
+      .fault(meter_fault)
   );
 
   // stage 9: verdict, counters and red events
@@ -514,24 +550,31 @@ module tsn_psfp #(
   logic count_tbl_error;
   logic [5:0][31:0] count_tbl_rdata;
   fault_t count_fault;
+  logic count_scrub_ready;
+  logic count_scrub_done;
 
   tsn_psfp_count #(
       .Filters(Filters)
   ) u_count (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .walk      (walk_q),
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk(walk_q),
       .walk_index(walk_index_q),
-      .inc_valid (stage_valid[9] && s9.counted),
+      .inc_valid(stage_valid[9] && s9.counted),
       .inc_filter(s9.filter),
-      .inc_mask  (count_mask),
-      .tbl_valid (tbl_pending_q && tbl_count),
-      .tbl_clear (tbl_write_q),
-      .tbl_index (tbl_index_q[FilterW-1:0]),
-      .tbl_done  (count_tbl_done),
-      .tbl_error (count_tbl_error),
-      .tbl_rdata (count_tbl_rdata),
-      .fault     (count_fault)
+      .inc_mask(count_mask),
+      .tbl_valid(tbl_pending_q && tbl_count),
+      .tbl_clear(tbl_write_q),
+      .tbl_index(tbl_index_q[FilterW-1:0]),
+      .tbl_done(count_tbl_done),
+      .tbl_error(count_tbl_error),
+      .tbl_rdata(count_tbl_rdata),
+      .scrub_valid (scrub_req.valid && !scrub_busy_q && scrub_req.table_sel == ScrubCount &&
+          init_done),
+      .scrub_ready(count_scrub_ready),
+      .scrub_filter(scrub_req.index[FilterW-1:0]),
+      .scrub_done(count_scrub_done),
+      .fault(count_fault)
   );
 
   // babbling ports
@@ -597,6 +640,50 @@ module tsn_psfp #(
       .blocked      (blocked_q),
       .fault        (blocked_fault)
   );
+
+  // scrub answers, one request at a time
+  // Map and filter words are answered three cycles after the request is taken, with the
+  // cancel of a write-back that was skipped, meters five cycles after and counters three.
+  logic scrub_ram_fix_skipped;
+
+  assign scrub_ram_fix_skipped = (map_rd_valid && map_single && !map_double && !map_fix) ||
+      (wild_rd_valid && wild_single && !wild_double && !wild_fix) ||
+      (filter_rd_valid && filter_single && !filter_double && !filter_fix);
+
+  always_comb begin
+    scrub_rsp.ready = 1'b0;
+    if (!scrub_busy_q && init_done) begin
+      unique case (scrub_req.table_sel)
+        ScrubMap: scrub_rsp.ready = scrub_ram_ready;
+        ScrubFilter: scrub_rsp.ready = scrub_ram_ready;
+        ScrubMeter: scrub_rsp.ready = meter_scrub_ready;
+        ScrubCount: scrub_rsp.ready = count_scrub_ready;
+        default: scrub_rsp.ready = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q <= 1'b0;
+      scrub_ram_q <= '0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      scrub_ram_q <= {
+        scrub_ram_q[1],
+        scrub_req.valid && scrub_rsp.ready &&
+          scrub_req.table_sel != ScrubMeter && scrub_req.table_sel != ScrubCount
+      };
+      if (scrub_req.valid && scrub_rsp.ready) begin
+        scrub_busy_q <= 1'b1;
+      end else if (scrub_ram_q[2] || meter_scrub_done || count_scrub_done) begin
+        scrub_busy_q <= 1'b0;
+      end
+      scrub_rsp.done <= scrub_ram_q[2] || meter_scrub_done || count_scrub_done;
+      scrub_rsp.cancelled <= (scrub_ram_q[2] && scrub_ram_fix_skipped) || meter_scrub_cancel;
+    end
+  end
 
   // table responses
   logic tbl_local_done;

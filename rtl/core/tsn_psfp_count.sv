@@ -24,6 +24,11 @@ module tsn_psfp_count #(
     output logic                            tbl_error,
     output logic [Counters-1:0][CountW-1:0] tbl_rdata,
 
+    input  logic               scrub_valid,
+    output logic               scrub_ready,
+    input  logic [FilterW-1:0] scrub_filter,
+    output logic               scrub_done,
+
     output tsn_pkg::fault_t fault
 );
 
@@ -35,6 +40,7 @@ module tsn_psfp_count #(
 
   typedef struct packed {
     logic valid;
+    logic scrub;
     logic table_op;
     logic clear;
     logic [FilterW-1:0] filter;
@@ -56,6 +62,9 @@ module tsn_psfp_count #(
 
   assign table_issue = tbl_valid && !table_sent_q && !inc_valid && !walk;
 
+  // a scrub adds nothing and writes back what it read, in a slot left by frames and tables
+  assign scrub_ready = !inc_valid && !walk && !table_issue;
+
   always_comb begin
     op0 = '0;
     if (inc_valid) begin
@@ -67,6 +76,10 @@ module tsn_psfp_count #(
       op0.table_op = 1'b1;
       op0.clear = tbl_clear;
       op0.filter = tbl_index;
+    end else if (scrub_valid && scrub_ready) begin
+      op0.valid  = 1'b1;
+      op0.scrub  = 1'b1;
+      op0.filter = scrub_filter;
     end
   end
 
@@ -149,6 +162,7 @@ module tsn_psfp_count #(
       hist1_q <= '0;
       hist2_q <= '0;
       table_sent_q <= 1'b0;
+      scrub_done <= 1'b0;
       tbl_done <= 1'b0;
       tbl_error <= 1'b0;
       tbl_rdata <= '0;
@@ -165,8 +179,9 @@ module tsn_psfp_count #(
       end else if (table_issue) begin
         table_sent_q <= 1'b1;
       end
-      tbl_done  <= op2.valid && op2.table_op;
-      tbl_error <= op2.valid && op2.table_op && bad;
+      scrub_done <= op2.valid && op2.scrub;
+      tbl_done   <= op2.valid && op2.table_op;
+      tbl_error  <= op2.valid && op2.table_op && bad;
       if (op2.valid && op2.table_op) begin
         tbl_rdata <= bad ? '0 : current;
       end

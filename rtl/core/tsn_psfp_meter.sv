@@ -32,6 +32,12 @@ module tsn_psfp_meter #(
     output logic              tbl_error,
     output logic [     127:0] tbl_rdata,
 
+    input  logic              scrub_valid,
+    output logic              scrub_ready,
+    input  logic [MeterW-1:0] scrub_meter,
+    output logic              scrub_done,
+    output logic              scrub_cancel,
+
     output tsn_pkg::fault_t fault
 );
 
@@ -54,7 +60,8 @@ module tsn_psfp_meter #(
     OpRefresh = 3'd1,
     OpRestart = 3'd2,
     OpClear   = 3'd3,
-    OpRead    = 3'd4
+    OpRead    = 3'd4,
+    OpScrub   = 3'd5
   } op_e;
 
   typedef struct packed {
@@ -126,6 +133,9 @@ module tsn_psfp_meter #(
   assign table_issue = tbl_valid && !table_sent_q && !walk && !step[0] && !req_valid
       && !(tbl_write && !tbl_state && !table_cfg_written_q);
 
+  // a scrub is an operation that writes back what it read, in a slot left by frames and tables
+  assign scrub_ready = !walk && !step[0] && !req_valid && !table_issue;
+
   always_comb begin
     op0 = '0;
     if (refresh_issue) begin
@@ -148,6 +158,10 @@ module tsn_psfp_meter #(
       end else begin
         op0.kind = OpRestart;
       end
+    end else if (scrub_valid && scrub_ready) begin
+      op0.valid = 1'b1;
+      op0.kind  = OpScrub;
+      op0.meter = scrub_meter;
     end
   end
 
@@ -209,6 +223,8 @@ module tsn_psfp_meter #(
   logic cfg_bad4;
   logic cfg_fixed3;
   logic cfg_fixed4;
+  logic cfg_skipped3;
+  logic cfg_skipped4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,6 +260,7 @@ module tsn_psfp_meter #(
       cfg3 <= cfg_rdata;
       cfg_bad3 <= cfg_double;
       cfg_fixed3 <= cfg_single;
+      cfg_skipped3 <= cfg_single && !cfg_double && !cfg_fix;
     end
     if (op3.valid) begin
       bounds4.cir <= derived3.cir;
@@ -257,6 +274,7 @@ module tsn_psfp_meter #(
       cfg4 <= cfg3;
       cfg_bad4 <= cfg_bad3;
       cfg_fixed4 <= cfg_fixed3;
+      cfg_skipped4 <= cfg_skipped3;
     end
   end
 
@@ -450,7 +468,7 @@ module tsn_psfp_meter #(
           table_sent_q <= 1'b1;
         end
       end
-      if (op4.valid && op4.kind != OpFrame && op4.kind != OpRefresh) begin
+      if (op4.valid && op4.kind != OpFrame && op4.kind != OpRefresh && op4.kind != OpScrub) begin
         tbl_done <= 1'b1;
         if (tbl_state) begin
           tbl_error <= state_bad;
@@ -460,6 +478,17 @@ module tsn_psfp_meter #(
           tbl_rdata <= 128'(cfg4);
         end
       end
+    end
+  end
+
+  // a configuration word left uncorrected cancels the scrub, the state is always written back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_done   <= 1'b0;
+      scrub_cancel <= 1'b0;
+    end else begin
+      scrub_done   <= op4.valid && op4.kind == OpScrub;
+      scrub_cancel <= op4.valid && op4.kind == OpScrub && cfg_skipped4;
     end
   end
 
@@ -490,5 +519,6 @@ module tsn_psfp_meter #(
   assert property (@(posedge clk) disable iff (!rst_n) op0.valid && op0.kind != OpRefresh |-> !step[0]);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_done |-> !table_issue);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_error |-> tbl_done);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_valid && scrub_ready |-> !table_issue && !req_valid);
 
 endmodule

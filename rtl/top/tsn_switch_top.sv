@@ -517,7 +517,9 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblPsfp]),
       .tbl_rsp         (tbl_rsp[TblPsfp]),
       .fault           (fault[UnitPsfp]),
-      .init_done       (psfp_init_done)
+      .init_done       (psfp_init_done),
+      .scrub_req       ('0),
+      .scrub_rsp       ()
   );
 
   tsn_fwd #(

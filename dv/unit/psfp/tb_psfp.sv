@@ -40,6 +40,8 @@ module tb_psfp;
   tbl_rsp_t tbl_rsp;
   fault_t fault;
   logic init_done;
+  scrub_req_t scrub_req;
+  scrub_rsp_t scrub_rsp;
 
   initial begin
     clk   = 1'b0;
@@ -66,7 +68,9 @@ module tb_psfp;
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp),
       .fault           (fault),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .scrub_req       (scrub_req),
+      .scrub_rsp       (scrub_rsp)
   );
 
   // cycles since the end of reset, the step count of the meters
@@ -330,6 +334,30 @@ module tb_psfp;
     errors++;
     if (errors <= 20) $display("FAIL: %s (cycle %0d)", msg, cycle);
   endfunction
+
+  // scrub requests taken and answered, sampled at the clock edge
+  int scrub_takes;
+  int scrub_dones;
+  longint scrub_take_cycle;
+  longint scrub_done_cycle;
+  bit scrub_done_cancelled;
+
+  initial begin
+    scrub_takes = 0;
+    scrub_dones = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_req.valid && scrub_rsp.ready) begin
+      scrub_takes++;
+      scrub_take_cycle = longint'(cycle);
+    end
+    if (rst_n && scrub_rsp.done) begin
+      scrub_dones++;
+      scrub_done_cycle = longint'(cycle);
+      scrub_done_cancelled = scrub_rsp.cancelled;
+    end
+  end
 
   // model and checks run on every clock edge
   always @(posedge clk) begin
@@ -933,6 +961,120 @@ module tb_psfp;
       if (fault_log.size() != first + 2) fail("blocked state upsets reported other faults");
     endtask
 
+    // scrub tables and their answer latency in cycles after the request is taken
+    localparam int ScrubMap = 0;
+    localparam int ScrubFilter = 1;
+    localparam int ScrubMeter = 2;
+    localparam int ScrubCount = 3;
+
+    task automatic scrub(input int table_sel, input int index, input bit with_write,
+                         input int write_sel, input int write_index, input logic [127:0] write_data,
+                         output bit cancelled);
+      int latency;
+      int takes;
+      int dones;
+      latency = (table_sel == ScrubMeter) ? 6 : ((table_sel == ScrubCount) ? 4 : 3);
+      takes = scrub_takes;
+      dones = scrub_dones;
+      @(negedge clk);
+      scrub_req.valid = 1'b1;
+      scrub_req.table_sel = 4'(table_sel);
+      scrub_req.index = 16'(index);
+      if (with_write) begin
+        tbl_req.valid = 1'b1;
+        tbl_req.write = 1'b1;
+        tbl_req.table_sel = 4'(write_sel);
+        tbl_req.index = 16'(write_index);
+        tbl_req.wdata = write_data;
+      end
+      @(negedge clk);
+      tbl_req = '0;
+      while (scrub_takes == takes) @(negedge clk);
+      scrub_req = '0;
+      while (scrub_dones == dones) @(negedge clk);
+      if (scrub_done_cycle - scrub_take_cycle != longint'(latency))
+        fail($sformatf("scrub %0d/%0d answered %0d cycles after it was taken", table_sel, index,
+                       scrub_done_cycle - scrub_take_cycle));
+      cancelled = scrub_done_cancelled;
+    endtask
+
+    task automatic scrub_clean(int table_sel, int index);
+      bit cancelled;
+      scrub(table_sel, index, 1'b0, 0, 0, '0, cancelled);
+      if (cancelled) fail($sformatf("scrub %0d/%0d cancelled", table_sel, index));
+    endtask
+
+    task automatic expect_faults(string what, int first, int total, fault_class_e fault_class,
+                                 int index, int count);
+      repeat (12) @(negedge clk);
+      if (fault_log.size() - first != total || faults_of(first, fault_class, index) != count)
+        fail($sformatf("%s: %0d faults, %0d of class %0d index %h, expected %0d and %0d", what,
+                       fault_log.size() - first, faults_of(first, fault_class, index),
+                       fault_class, index, total, count));
+    endtask
+
+    task automatic test_scrub();
+      int first;
+      int row[8];
+      bit cancelled;
+      logic [127:0] r;
+      // a pass over every table finds nothing
+      first = fault_log.size();
+      for (int i = 0; i <= Streams; i++) scrub_clean(ScrubMap, i);
+      for (int i = 0; i < Filters; i++) scrub_clean(ScrubFilter, i);
+      for (int i = 0; i < Meters; i++) scrub_clean(ScrubMeter, i);
+      for (int i = 0; i < Filters; i++) scrub_clean(ScrubCount, i);
+      expect_faults("clean pass", first, 0, FaultCorrected, 0, 0);
+
+      // single errors are corrected, written back and reported once
+      dut.u_map_ram.flip_stored_bit(100, 4);
+      dut.u_wild_ram.flip_stored_bit(0, 9);
+      dut.u_filter_ram.flip_stored_bit(20, 1);
+      dut.u_meter.u_cfg_ram.flip_stored_bit(40, 2);
+      dut.u_count.u_ram.flip_stored_bit(21, 3);
+      scrub_clean(ScrubMap, 100);
+      scrub_clean(ScrubMap, Streams);
+      scrub_clean(ScrubFilter, 20);
+      scrub_clean(ScrubMeter, 40);
+      scrub_clean(ScrubCount, 21);
+      expect_faults("single errors", first, 5, FaultCorrected, 100, 1);
+      if (faults_of(first, FaultCorrected, 'h0400) != 1 ||
+          faults_of(first, FaultCorrected, 'h1000 + 20) != 1 ||
+          faults_of(first, FaultCorrected, 'h5000 + 40) != 1 ||
+          faults_of(first, FaultCorrected, 'h2000 + 21) != 1)
+        fail("single errors not reported with their table and index");
+      first = fault_log.size();
+      scrub_clean(ScrubMap, 100);
+      scrub_clean(ScrubMap, Streams);
+      scrub_clean(ScrubFilter, 20);
+      scrub_clean(ScrubMeter, 40);
+      scrub_clean(ScrubCount, 21);
+      expect_faults("second scrub of the corrected words", first, 0, FaultCorrected, 0, 0);
+      for (int k = 0; k < 10; k++) send(stream_frame(100 + k % 2, k % 8), 2);
+      drain();
+      check_counters(20);
+      check_counters(21);
+
+      // a double error is reported on every pass
+      first = fault_log.size();
+      dut.u_filter_ram.flip_stored_bit(200, 1);
+      dut.u_filter_ram.flip_stored_bit(200, 2);
+      scrub(ScrubFilter, 200, 1'b0, 0, 0, '0, cancelled);
+      scrub(ScrubFilter, 200, 1'b0, 0, 0, '0, cancelled);
+      expect_faults("double error", first, 2, FaultUncorrectable, 'h1000 + 200, 2);
+      table_write(SelFilter, 200, '0);
+
+      // a table write between the read and the write-back cancels the write-back
+      foreach (row[p]) row[p] = -1;
+      map_row(900, row);
+      dut.u_map_ram.flip_stored_bit(900, 0);
+      scrub(ScrubMap, 900, 1'b1, SelMap, 900, 128'h1_05, cancelled);
+      if (!cancelled) fail("scrub with a table write in its window not cancelled");
+      model.map_filter[900][0] = 5;
+      table_read(SelMap, 900, r);
+      if (r[71:0] != 72'h1_05) fail($sformatf("map row 900 reads %h after the cancelled scrub", r));
+    endtask
+
     task automatic run();
       test_unmatched();
       $display("unmatched done, %0d frames checked", checked);
@@ -954,6 +1096,8 @@ module tb_psfp;
       test_write_back();
       test_protect();
       $display("protection done, %0d frames checked", checked);
+      test_scrub();
+      $display("scrub done, %0d frames checked", checked);
     endtask
   endclass
 
@@ -963,6 +1107,7 @@ module tb_psfp;
     in_valid = 1'b0;
     in_desc = '0;
     tbl_req = '0;
+    scrub_req = '0;
     gate_open = '1;
     gate_ipv = '0;
     rx_cut = '0;
