@@ -2,35 +2,37 @@ module tsn_csr #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NumTblPorts = tsn_pkg::NumTblPorts
 ) (
-    input  logic                                clk,
+    input  logic                                  clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                rst_n,
+    input  logic                                  rst_n,
     // verilator lint_on SYNCASYNCNET
     // AXI4-Lite slave
-    input  logic                                s_axil_awvalid,
-    output logic                                s_axil_awready,
-    input  logic              [           15:0] s_axil_awaddr,
-    input  logic                                s_axil_wvalid,
-    output logic                                s_axil_wready,
-    input  logic              [           31:0] s_axil_wdata,
-    input  logic              [            3:0] s_axil_wstrb,
-    output logic                                s_axil_bvalid,
-    input  logic                                s_axil_bready,
-    output logic              [            1:0] s_axil_bresp,
-    input  logic                                s_axil_arvalid,
-    output logic                                s_axil_arready,
-    input  logic              [           15:0] s_axil_araddr,
-    output logic                                s_axil_rvalid,
-    input  logic                                s_axil_rready,
-    output logic              [           31:0] s_axil_rdata,
-    output logic              [            1:0] s_axil_rresp,
+    input  logic                                  s_axil_awvalid,
+    output logic                                  s_axil_awready,
+    input  logic                [           15:0] s_axil_awaddr,
+    input  logic                                  s_axil_wvalid,
+    output logic                                  s_axil_wready,
+    input  logic                [           31:0] s_axil_wdata,
+    input  logic                [            3:0] s_axil_wstrb,
+    output logic                                  s_axil_bvalid,
+    input  logic                                  s_axil_bready,
+    output logic                [            1:0] s_axil_bresp,
+    input  logic                                  s_axil_arvalid,
+    output logic                                  s_axil_arready,
+    input  logic                [           15:0] s_axil_araddr,
+    output logic                                  s_axil_rvalid,
+    input  logic                                  s_axil_rready,
+    output logic                [           31:0] s_axil_rdata,
+    output logic                [            1:0] s_axil_rresp,
     // configuration and table ports
-    output tsn_pkg::csr_cfg_t                   csr_cfg,
-    output tsn_pkg::tbl_req_t [NumTblPorts-1:0] tbl_req,
-    input  tsn_pkg::tbl_rsp_t [NumTblPorts-1:0] tbl_rsp,
-    input  logic                                init_done,
-    output tsn_pkg::fault_t                     fault
+    output tsn_pkg::csr_cfg_t                     csr_cfg,
+    output tsn_pkg::tbl_req_t   [NumTblPorts-1:0] tbl_req,
+    input  tsn_pkg::tbl_rsp_t   [NumTblPorts-1:0] tbl_rsp,
+    input  logic                                  init_done,
+    output tsn_pkg::fault_t                       fault,
+    input  tsn_pkg::scrub_req_t                   scrub_req,
+    output tsn_pkg::scrub_rsp_t                   scrub_rsp
 );
 
   localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg);
@@ -289,7 +291,9 @@ module tsn_csr #(
       .csr_cfg      (csr_cfg),
       .corrected    (reg_corrected),
       .uncorrectable(reg_uncorrectable),
-      .reg_addr     (reg_addr)
+      .reg_addr     (reg_addr),
+      .scrub_req    (scrub_req),
+      .scrub_rsp    (scrub_rsp)
   );
 
   // table window

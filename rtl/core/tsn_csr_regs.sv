@@ -3,25 +3,27 @@ module tsn_csr_regs #(
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg),
     localparam int unsigned NumRegs = 10 + NumPorts
 ) (
-    input  logic                                  clk,
+    input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                  rst_n,
+    input  logic                                    rst_n,
     // verilator lint_on SYNCASYNCNET
     // write, applied at the end of the cycle
-    input  logic                                  wr_valid,
-    input  logic              [       13:0]       wr_word,
-    input  logic              [       31:0]       wr_data,
-    input  logic              [        3:0]       wr_strb,
-    output logic                                  wr_hit,
+    input  logic                                    wr_valid,
+    input  logic                [       13:0]       wr_word,
+    input  logic                [       31:0]       wr_data,
+    input  logic                [        3:0]       wr_strb,
+    output logic                                    wr_hit,
     // read, combinational from the decoded registers
-    input  logic              [       13:0]       rd_word,
-    output logic                                  rd_hit,
-    output logic              [       31:0]       rd_data,
-    output tsn_pkg::csr_cfg_t                     csr_cfg,
-    output logic              [NumRegs-1:0]       corrected,
-    output logic              [NumRegs-1:0]       uncorrectable,
-    output logic              [NumRegs-1:0][15:0] reg_addr
+    input  logic                [       13:0]       rd_word,
+    output logic                                    rd_hit,
+    output logic                [       31:0]       rd_data,
+    output tsn_pkg::csr_cfg_t                       csr_cfg,
+    output logic                [NumRegs-1:0]       corrected,
+    output logic                [NumRegs-1:0]       uncorrectable,
+    output logic                [NumRegs-1:0][15:0] reg_addr,
+    input  tsn_pkg::scrub_req_t                     scrub_req,
+    output tsn_pkg::scrub_rsp_t                     scrub_rsp
 );
 
   localparam int unsigned DataW = 32;
@@ -158,7 +160,46 @@ module tsn_csr_regs #(
     );
   end
 
-  assign code_we = {NumRegs{!loaded_q}} | write_hit | repair_q;
+  // scrub of one register
+  // The request is taken in cycle t and the word is rewritten from the decoded register in
+  // t + 1, because that register shows the codeword of t only when nothing wrote it in t. A
+  // write or repair in t or t + 1 cancels the rewrite, and a double error is never rewritten.
+  logic [NumRegs-1:0] scrub_sel;
+  logic [NumRegs-1:0] scrub_sel_q;
+  logic [NumRegs-1:0] scrub_spoiled_q;
+  logic [NumRegs-1:0] scrub_we;
+  logic [NumRegs-1:0] code_we_other;
+  logic scrub_take;
+  logic scrub_pending_q;
+
+  assign scrub_rsp.ready = loaded_q && !scrub_pending_q;
+  assign scrub_take = scrub_req.valid && scrub_rsp.ready;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRegs; i++) begin
+      scrub_sel[i] = scrub_take && scrub_req.table_sel == 4'd0 && 32'(scrub_req.index) == i;
+    end
+  end
+
+  assign code_we_other = {NumRegs{!loaded_q}} | write_hit | repair_q;
+  assign scrub_we = scrub_sel_q & ~scrub_spoiled_q & ~code_we_other & ~double & ~double_seen_q;
+  assign code_we = code_we_other | scrub_we;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pending_q <= 1'b0;
+      scrub_sel_q <= '0;
+      scrub_spoiled_q <= '0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      scrub_pending_q <= scrub_take;
+      scrub_sel_q <= scrub_sel;
+      scrub_spoiled_q <= scrub_sel & code_we_other;
+      scrub_rsp.done <= scrub_pending_q;
+      scrub_rsp.cancelled <= |(scrub_sel_q & ~scrub_we);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,8 +227,9 @@ module tsn_csr_regs #(
         if (loaded_q) begin
           value_q[i] <= decoded[i];
         end
+        // a scrub rewrite keeps the data, so what the decoder found is still reported
         repair_q[i] <= loaded_q && single[i] && !code_we[i];
-        corrected[i] <= loaded_q && single[i] && !code_we[i];
+        corrected[i] <= loaded_q && single[i] && !code_we_other[i];
         uncorrectable[i] <= loaded_q && double[i] && !code_we[i] && !double_seen_q[i];
         if (code_we[i]) begin
           double_seen_q[i] <= 1'b0;
@@ -238,6 +280,7 @@ module tsn_csr_regs #(
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) (scrub_we & code_we_other) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !$isunknown(
       {wr_word, wr_strb}
   ));

@@ -388,7 +388,9 @@ module tsn_switch_top
       .tbl_rsp       (tbl_rsp),
       .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
                       frer_init_done && gate_init_done),
-      .fault         (fault[UnitCsr])
+      .fault         (fault[UnitCsr]),
+      .scrub_req     ('0),
+      .scrub_rsp     ()
   );
 
   // time

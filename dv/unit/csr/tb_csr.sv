@@ -64,6 +64,28 @@ module tb_csr;
   tbl_rsp_t [NumTblPorts-1:0] tb_rsp = '0;
   logic init_done = 1'b0;
   fault_t csr_fault;
+  scrub_req_t scrub_req = '0;
+  scrub_rsp_t scrub_rsp;
+
+  // scrub requests taken and answered, sampled at the clock edge
+  int scrub_takes = 0;
+  int scrub_dones = 0;
+  int scrub_take_cycle;
+  int scrub_done_cycle;
+  bit scrub_done_cancelled;
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_req.valid && scrub_rsp.ready) begin
+      scrub_takes++;
+      scrub_take_cycle = cyc;
+    end
+    if (rst_n && scrub_rsp.done) begin
+      scrub_dones++;
+      scrub_done_cycle = cyc;
+      scrub_done_cancelled = scrub_rsp.cancelled;
+    end
+  end
+
   fault_t time_fault;
   fault_t safety_fault;
 
@@ -119,7 +141,9 @@ module tb_csr;
       .tbl_req       (tbl_req),
       .tbl_rsp       (tbl_rsp),
       .init_done     (init_done),
-      .fault         (csr_fault)
+      .fault         (csr_fault),
+      .scrub_req     (scrub_req),
+      .scrub_rsp     (scrub_rsp)
   );
 
   tsn_time #(
@@ -1035,6 +1059,97 @@ module tb_csr;
     wr(16'h0008, 32'h0);
   endtask
 
+  // scrub of one register, answered two cycles after the request is taken
+  task automatic scrub_reg(input int index, output bit cancelled);
+    int takes;
+    int dones;
+    takes = scrub_takes;
+    dones = scrub_dones;
+    scrub_req.valid = 1'b1;
+    scrub_req.table_sel = 4'd0;
+    scrub_req.index = 16'(index);
+    @(negedge clk);
+    while (scrub_takes == takes) @(negedge clk);
+    scrub_req = '0;
+    while (scrub_dones == dones) @(negedge clk);
+    check(scrub_done_cycle - scrub_take_cycle == 2,
+          $sformatf("scrub of register %0d answered %0d cycles after it was taken", index,
+                    scrub_done_cycle - scrub_take_cycle));
+    cancelled = scrub_done_cancelled;
+  endtask
+
+  task automatic test_scrub();
+    bit cancelled;
+    int prior;
+    int faults_before;
+    int reg_age = 3;
+    int reg_scratch = 0;
+    logic [NumCfgRegs*CodeW-1:0] clean_codes;
+
+    // a pass over clean registers changes nothing
+    @(negedge clk);
+    clean_codes = u_csr.u_regs.code_q;
+    faults_before = csr_faults.size();
+    for (int i = 0; i < NumCfgRegs; i++) begin
+      scrub_reg(i, cancelled);
+      check(!cancelled, $sformatf("clean scrub of register %0d cancelled", i));
+    end
+    cycles(4);
+    check(u_csr.u_regs.code_q == clean_codes, "clean pass changed a codeword");
+    check(csr_faults.size() == faults_before, "clean pass reported a fault");
+
+    // an error that appears after the request is taken is corrected by the rewrite
+    prior = count_csr_faults(FaultCorrected, 16'h0108);
+    fork
+      scrub_reg(reg_age, cancelled);
+      begin
+        while (!(scrub_req.valid && scrub_rsp.ready)) @(negedge clk);
+        @(negedge clk);
+        codes = u_csr.u_regs.code_q;
+        codes[reg_age*CodeW+5] = ~codes[reg_age*CodeW+5];
+        force u_csr.u_regs.code_q = codes;
+        #1;
+        release u_csr.u_regs.code_q;
+      end
+    join
+    cycles(8);
+    check(!cancelled, "scrub of a single error cancelled");
+    check(count_csr_faults(FaultCorrected, 16'h0108) == prior + 1, "scrubbed error reported once");
+    check(!u_csr.u_regs.single[reg_age], "scrubbed codeword written back");
+    check(u_csr.u_regs.code_q == clean_codes, "scrubbed codeword differs from the original");
+    rd_check(16'h0108, 32'd533_333);
+
+    // a double error is not rewritten
+    prior = count_csr_faults(FaultUncorrectable, 16'h0008);
+    @(negedge clk);
+    codes = u_csr.u_regs.code_q;
+    codes[reg_scratch*CodeW+0] = ~codes[reg_scratch*CodeW+0];
+    codes[reg_scratch*CodeW+1] = ~codes[reg_scratch*CodeW+1];
+    force u_csr.u_regs.code_q = codes;
+    #1;
+    release u_csr.u_regs.code_q;
+    cycles(3);
+    scrub_reg(reg_scratch, cancelled);
+    cycles(4);
+    check(cancelled, "scrub of a double error not cancelled");
+    check(u_csr.u_regs.double[reg_scratch], "double error rewritten by a scrub");
+    check(count_csr_faults(FaultUncorrectable, 16'h0008) == prior + 1,
+          "double error reported once");
+    wr(16'h0008, 32'h0);
+
+    // a write in the cycle the request is taken cancels the rewrite
+    fork
+      wr(16'h0008, 32'h0000_A5A5);
+      begin
+        while (!u_csr.u_regs.write_hit[reg_scratch]) @(negedge clk);
+        scrub_reg(reg_scratch, cancelled);
+      end
+    join
+    check(cancelled, "scrub with a write in its window not cancelled");
+    rd_check(16'h0008, 32'h0000_A5A5);
+    wr(16'h0008, 32'h0);
+  endtask
+
   task automatic time_step(input longint offset_ns, input bit expect_ok);
     logic [ 31:0] status;
     logic [127:0] data;
@@ -1621,6 +1736,7 @@ module tb_csr;
     test_table();
     test_tmr();
     test_secded();
+    test_scrub();
     test_time();
     test_capture();
     test_egress();
