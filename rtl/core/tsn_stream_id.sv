@@ -349,10 +349,26 @@ module tsn_stream_id #(
   logic [Ways-1:0] scrub_we;
   entry_t [Ways-1:0] way_wdata;
 
+  // The overflow CAM checks and corrects one entry a cycle by itself, so a CAM request is
+  // answered when that check next passes the entry. Only a check that read the entry after the
+  // request was taken counts, which puts the answer 4 to 19 cycles after the take.
+  logic cam_visit_valid;
+  logic [CamW-1:0] cam_visit_index;
+  logic cam_visit_cancel;
+  logic scrub_cam_take;
+  logic scrub_cam_pending_q;
+  logic [CamW-1:0] scrub_cam_index_q;
+  logic scrub_cam_done;
+  logic [1:0] scrub_cam_age_q;
+
   assign scrub_set = SetW'(scrub_req.index);
-  assign scrub_rsp.ready = init_done && !sv_q[2] && !sv_q[3] && !tbl_read_issue &&
-      scrub_q == '0 && scrub_req.table_sel == 4'd0;
-  assign scrub_issue = scrub_req.valid && scrub_rsp.ready;
+  assign scrub_rsp.ready = init_done && scrub_q == '0 && !scrub_cam_pending_q && (
+      (scrub_req.table_sel == 4'd0 && !sv_q[2] && !sv_q[3] && !tbl_read_issue) ||
+      scrub_req.table_sel == 4'd1);
+  assign scrub_issue = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == 4'd0;
+  assign scrub_cam_take = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == 4'd1;
+  assign scrub_cam_done = scrub_cam_pending_q && scrub_cam_age_q == 2'd2 && cam_visit_valid &&
+      cam_visit_index == scrub_cam_index_q;
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
@@ -376,10 +392,25 @@ module tsn_stream_id #(
       scrub_written_q <= '0;
       scrub_rsp.done <= 1'b0;
       scrub_rsp.cancelled <= 1'b0;
+      scrub_cam_pending_q <= 1'b0;
+      scrub_cam_index_q <= '0;
+      scrub_cam_age_q <= '0;
     end else begin
       scrub_q <= {scrub_q[0], scrub_issue};
-      scrub_rsp.done <= scrub_q[1];
-      scrub_rsp.cancelled <= scrub_q[1] && (scrub_port_busy || (scrub_written_q | scrub_hit) != '0);
+      scrub_rsp.done <= scrub_q[1] || scrub_cam_done;
+      scrub_rsp.cancelled <= (scrub_q[1] && (scrub_port_busy || (scrub_written_q | scrub_hit) != '0))
+          || (scrub_cam_done && cam_visit_cancel);
+      if (scrub_cam_take) begin
+        scrub_cam_age_q <= '0;
+      end else if (scrub_cam_age_q != 2'd2) begin
+        scrub_cam_age_q <= scrub_cam_age_q + 2'd1;
+      end
+      if (scrub_cam_take) begin
+        scrub_cam_pending_q <= 1'b1;
+        scrub_cam_index_q   <= CamW'(scrub_req.index);
+      end else if (scrub_cam_done) begin
+        scrub_cam_pending_q <= 1'b0;
+      end
       if (scrub_issue) begin
         scrub_set_q <= scrub_set;
         scrub_written_q <= '0;
@@ -499,7 +530,10 @@ module tsn_stream_id #(
       .handle      (cam_handle),
       .err_valid   (cam_err_valid),
       .err_double  (cam_err_double),
-      .err_index   (cam_err_index)
+      .err_index   (cam_err_index),
+      .visit_valid (cam_visit_valid),
+      .visit_index (cam_visit_index),
+      .visit_cancel(cam_visit_cancel)
   );
 
   // way compare: IP and destination in stage 4, source in stage 5

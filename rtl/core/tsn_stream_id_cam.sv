@@ -30,7 +30,11 @@ module tsn_stream_id_cam #(
     // background check
     output logic                           err_valid,
     output logic                           err_double,
-    output logic [IndexW-1:0]              err_index
+    output logic [IndexW-1:0]              err_index,
+    // every entry visited, cancelled when a found error was not written back
+    output logic                           visit_valid,
+    output logic [IndexW-1:0]              visit_index,
+    output logic                           visit_cancel
 );
 
   localparam logic [1:0] KindNull = 2'd0;
@@ -98,6 +102,8 @@ module tsn_stream_id_cam #(
   logic fix_double_q;
   logic [IndexW-1:0] fix_index_q;
   logic [EntryW-1:0] fix_data_q;
+  logic found_q;
+  logic visit_valid_q;
 
   tsn_secded_dec #(
       .DataW(EntryW)
@@ -117,7 +123,11 @@ module tsn_stream_id_cam #(
       fix_valid_q <= 1'b0;
       fix_double_q <= 1'b0;
       fix_index_q <= '0;
+      found_q <= 1'b0;
+      visit_valid_q <= 1'b0;
     end else begin
+      found_q <= check_valid_q && (check_single || check_double);
+      visit_valid_q <= check_valid_q;
       check_index_q <= (32'(check_index_q) == Entries - 1) ? '0 : check_index_q + 1'b1;
       check_valid_q <= 1'b1;
       check_rd_index_q <= check_index_q;
@@ -161,9 +171,12 @@ module tsn_stream_id_cam #(
     end
   end
 
-  assign err_valid  = fix_valid_q;
+  assign err_valid = fix_valid_q;
   assign err_double = fix_double_q;
-  assign err_index  = fix_index_q;
+  assign err_index = fix_index_q;
+  assign visit_valid = visit_valid_q;
+  assign visit_index = fix_index_q;
+  assign visit_cancel = found_q && !fix_write;
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_index) < Entries);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({check_single, check_double}));

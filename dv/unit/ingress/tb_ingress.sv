@@ -89,6 +89,8 @@ module tb_ingress;
   tbl_req_t sid_tbl_req;
   tbl_rsp_t sid_tbl_rsp;
   fault_t sid_fault;
+  scrub_req_t sid_scrub_req;
+  scrub_rsp_t sid_scrub_rsp;
   logic init_done;
   logic buf_init_done;
 
@@ -146,8 +148,8 @@ module tb_ingress;
       .tbl_rsp  (sid_tbl_rsp),
       .fault    (sid_fault),
       .init_done(init_done),
-      .scrub_req('0),
-      .scrub_rsp()
+      .scrub_req(sid_scrub_req),
+      .scrub_rsp(sid_scrub_rsp)
   );
 
   // stream table model
@@ -1345,6 +1347,97 @@ module tb_ingress;
                        int'(sid_fault_seen.exists(second_key))));
     endtask
 
+    // overflow CAM scrubs, driven at the falling edge against the CAM's own check index
+    task automatic cam_wait_check(input int index);
+      while (int'(u_sid.u_cam.check_index_q) != index % CamEntries) @(negedge clk);
+    endtask
+
+    task automatic cam_scrub(input int entry, input bit flip_one, input bit flip_two,
+                             input bit write_between, input entry_c rewrite, output bit cancelled,
+                             output int latency);
+      latency = 0;
+      cam_wait_check(entry + 1);
+      if (flip_one) u_sid.u_cam.code_q[entry][7] = ~u_sid.u_cam.code_q[entry][7];
+      if (flip_two) u_sid.u_cam.code_q[entry][8] = ~u_sid.u_cam.code_q[entry][8];
+      sid_scrub_req.valid = 1'b1;
+      sid_scrub_req.table_sel = 4'd1;
+      sid_scrub_req.index = 16'(entry);
+      while (!sid_scrub_rsp.ready) @(negedge clk);
+      @(negedge clk);
+      sid_scrub_req = '0;
+      latency = 1;
+      if (write_between) begin
+        while (int'(u_sid.u_cam.check_index_q) != (entry + CamEntries - 1) % CamEntries) begin
+          @(negedge clk);
+          latency++;
+        end
+        sid_tbl_req.valid = 1'b1;
+        sid_tbl_req.write = 1'b1;
+        sid_tbl_req.table_sel = 4'd2;
+        sid_tbl_req.index = 16'(HashEntries + entry);
+        sid_tbl_req.wdata = (rewrite.kind == KindIp) ? rewrite.dip : '0;
+        @(negedge clk);
+        sid_tbl_req.valid = 1'b0;
+        latency++;
+      end
+      while (!sid_scrub_rsp.done) begin
+        @(negedge clk);
+        latency++;
+      end
+      cancelled = sid_scrub_rsp.cancelled;
+    endtask
+
+    task automatic cam_scrubs();
+      entry_c e;
+      entry_c rewrite;
+      bit cancelled;
+      int latency;
+      int entry;
+      logic [$bits(u_sid.u_cam.code_q[0])-1:0] clean;
+      tbl_rsp_t rsp;
+      // a pass over the CAM finds nothing
+      for (int n = 0; n < CamEntries; n++) begin
+        cam_scrub(n, 1'b0, 1'b0, 1'b0, null, cancelled, latency);
+        if (cancelled) fail($sformatf("clean scrub of CAM entry %0d cancelled", n));
+        if (latency < 4 || latency > 19)
+          fail($sformatf("CAM scrub answered %0d cycles after it was taken", latency));
+      end
+      // a single error is corrected, written back and reported
+      entry = cam_used;
+      cam_used++;
+      e = new_entry(KindSource);
+      e.index = HashEntries + entry;
+      program_entry(e, 0);
+      @(negedge clk);
+      clean = u_sid.u_cam.code_q[entry];
+      sid_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, e.index)] = 1'b1;
+      sid_fault_seen.delete();
+      cam_scrub(entry, 1'b1, 1'b0, 1'b0, null, cancelled, latency);
+      if (cancelled) fail("scrub of a single CAM error cancelled");
+      if (u_sid.u_cam.code_q[entry] != clean) fail("CAM entry not written back intact");
+      repeat (20) @(negedge clk);
+      if (!sid_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, e.index)))
+        fail("single CAM error not reported");
+      // a table write between the check read and the write-back cancels it
+      rewrite = new_entry(KindSource);
+      rewrite.index = e.index;
+      table_access(1'b1, 1'b1, 0, e.index, word0(rewrite, 0), rsp);
+      table_access(1'b1, 1'b1, 1, e.index, '0, rsp);
+      @(negedge clk);
+      sid_fault_seen.delete();
+      cam_scrub(entry, 1'b1, 1'b0, 1'b1, rewrite, cancelled, latency);
+      if (!cancelled) fail("CAM scrub with a table write in its window not cancelled");
+      repeat (20) @(negedge clk);
+      if (u_sid.u_cam.code_q[entry][13:4] != rewrite.handle)
+        fail("CAM entry does not hold the table write after the cancelled scrub");
+      // a double error is reported
+      sid_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, e.index)] = 1'b1;
+      cam_scrub(entry, 1'b1, 1'b1, 1'b0, null, cancelled, latency);
+      repeat (20) @(negedge clk);
+      if (!sid_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, e.index)))
+        fail("double CAM error not reported");
+    endtask
+
     task automatic check_counters();
       tbl_rsp_t rsp;
       // receive counters against the model
@@ -1380,6 +1473,7 @@ module tb_ingress;
     present_in_reset = 1'b0;
     arb_tbl_req = '0;
     sid_tbl_req = '0;
+    sid_scrub_req = '0;
     slot_skip_pct = 30;
     ready_pct = 70;
     next_handle = 1;
@@ -1398,6 +1492,7 @@ module tb_ingress;
     tests.lookup_order();
     tests.injected_errors();
     tests.same_set_errors();
+    tests.cam_scrubs();
     tests.check_counters();
 
     repeat (50) @(posedge clk);
