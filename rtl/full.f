@@ -68,6 +68,7 @@ rtl/core/tsn_gate_add.sv
 rtl/core/tsn_gate_core.sv
 rtl/core/tsn_gate_left.sv
 rtl/core/tsn_gate_list.sv
+rtl/core/tsn_gate_scrub.sv
 rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv

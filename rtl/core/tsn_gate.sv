@@ -6,33 +6,35 @@ module tsn_gate
     parameter type rsp_t = tsn_pkg::tbl_rsp_t,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
-    input  logic                                                       clk,
+    input  logic                                                         clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                                       rst_n,
+    input  logic                                                         rst_n,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
     // only the increment fields of the configuration are used here
-    input  tsn_pkg::csr_cfg_t                                          csr_cfg,
+    input  tsn_pkg::csr_cfg_t                                            csr_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // verilator lint_off UNUSEDSIGNAL
     // the nanosecond field stays below 2^30
-    input  logic              [ tsn_pkg::PtpW-1:0]                     ptp_now,
+    input  logic                [ tsn_pkg::PtpW-1:0]                     ptp_now,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                       step_announce,
+    input  logic                                                         step_announce,
     // port gates
-    output logic              [            NP-1:0][7:0]                gate_open,
-    output logic              [            NP-1:0][7:0]                gate_next,
-    output logic              [            NP-1:0]                     gate_hold,
-    output logic              [            NP-1:0][7:0][GateLeftW-1:0] gate_left,
-    output logic              [            NP-1:0][7:0][GateLeftW-1:0] gate_until_open,
+    output logic                [            NP-1:0][7:0]                gate_open,
+    output logic                [            NP-1:0][7:0]                gate_next,
+    output logic                [            NP-1:0]                     gate_hold,
+    output logic                [            NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    output logic                [            NP-1:0][7:0][GateLeftW-1:0] gate_until_open,
     // stream gates
-    output logic              [NumStreamGates-1:0]                     stream_gate_open,
-    output logic              [NumStreamGates-1:0][3:0]                stream_gate_ipv,
-    input  req_t                                                       tbl_req,
-    output rsp_t                                                       tbl_rsp,
-    output tsn_pkg::fault_t                                            fault,
-    output logic                                                       init_done
+    output logic                [NumStreamGates-1:0]                     stream_gate_open,
+    output logic                [NumStreamGates-1:0][3:0]                stream_gate_ipv,
+    input  req_t                                                         tbl_req,
+    output rsp_t                                                         tbl_rsp,
+    output tsn_pkg::fault_t                                              fault,
+    output logic                                                         init_done,
+    input  tsn_pkg::scrub_req_t                                          scrub_req,
+    output tsn_pkg::scrub_rsp_t                                          scrub_rsp
 );
 
   localparam int unsigned NumLists = NP + NumStreamGates;
@@ -308,6 +310,50 @@ module tsn_gate
   assign entry_write = req_valid_q && req_write_q && req_sel_q == SelAdminEntry && req_list_ok &&
       req_entry_ok && !view_a[req_list].pending && req_entry_valid && !init_busy;
 
+  // scrub of one word, in a read slot the list and the table access leave free
+  logic [NumLists-1:0] list_read;
+  logic scrub_read;
+  logic [ListW-1:0] scrub_read_list;
+  logic [AddrW-1:0] scrub_read_addr;
+  logic scrub_fix;
+  logic [ListW-1:0] scrub_fix_list;
+  logic [AddrW-1:0] scrub_fix_addr;
+  gate_entry_t scrub_fix_data;
+  logic [AddrW-1:0] entry_addr;
+
+  assign entry_addr = {!bank_a[req_list], req_entry};
+
+  always_comb begin
+    list_read = rd_req_a;
+    if (tbl_read_go) begin
+      list_read[read_list_q] = 1'b1;
+    end
+  end
+
+  tsn_gate_scrub #(
+      .NumPortLists(NP)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .scrub_req  (scrub_req),
+      .scrub_rsp  (scrub_rsp),
+      .init_busy  (init_busy),
+      .list_read  (list_read),
+      .write_valid(entry_write),
+      .write_list (req_list),
+      .write_addr (entry_addr),
+      .rd_data    (rd_data),
+      .rd_single  (ram_single),
+      .rd_double  (ram_double),
+      .read_valid (scrub_read),
+      .read_list  (scrub_read_list),
+      .read_addr  (scrub_read_addr),
+      .fix_valid  (scrub_fix),
+      .fix_list   (scrub_fix_list),
+      .fix_addr   (scrub_fix_addr),
+      .fix_data   (scrub_fix_data)
+  );
+
   for (genvar l = 0; l < NumLists; l++) begin : g_ram
     localparam int unsigned Entries = list_entries(l);
     localparam int unsigned RamAddrW = $clog2(Entries) + 1;
@@ -329,12 +375,24 @@ module tsn_gate
         we    = 1'b1;
         waddr = {!bank_a[l], req_entry[RamAddrW-2:0]};
         wdata = req_wdata_q[EntryW-1:0];
+      end else if (scrub_fix && scrub_fix_list == ListW'(l)) begin
+        we    = 1'b1;
+        waddr = RamAddrW'(scrub_fix_addr);
+        wdata = scrub_fix_data;
       end
     end
 
-    assign re = rd_req_a[l] || (tbl_read_go && read_list_q == ListW'(l));
-    assign raddr = rd_req_a[l] ? RamAddrW'(rd_addr_a[l]) :
-        {read_bank_q, read_entry_q[RamAddrW-2:0]};
+    assign re = rd_req_a[l] || (tbl_read_go && read_list_q == ListW'(l)) ||
+        (scrub_read && scrub_read_list == ListW'(l));
+    always_comb begin
+      if (rd_req_a[l]) begin
+        raddr = RamAddrW'(rd_addr_a[l]);
+      end else if (tbl_read_go && read_list_q == ListW'(l)) begin
+        raddr = {read_bank_q, read_entry_q[RamAddrW-2:0]};
+      end else begin
+        raddr = RamAddrW'(scrub_read_addr);
+      end
+    end
 
     tsn_ram_1r1w #(
         .Depth(2 * Entries),
@@ -345,7 +403,7 @@ module tsn_gate
         .we        (we),
         .waddr     (waddr),
         .wdata     (wdata),
-        .inject    ((we && !init_busy) ? req_wdata_q[InjectLsb+:2] : 2'b00),
+        .inject    (entry_write && req_list == ListW'(l) ? req_wdata_q[InjectLsb+:2] : 2'b00),
         .re        (re),
         .raddr     (raddr),
         .rd_valid  (ram_rd_valid[l]),

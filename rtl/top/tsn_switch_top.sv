@@ -438,7 +438,9 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblGate]),
       .tbl_rsp         (tbl_rsp[TblGate]),
       .fault           (fault[UnitGate]),
-      .init_done       (gate_init_done)
+      .init_done       (gate_init_done),
+      .scrub_req       ('0),
+      .scrub_rsp       ()
   );
 
   // ingress

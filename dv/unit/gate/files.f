@@ -7,6 +7,7 @@ rtl/common/tsn_ram_1r1w.sv
 rtl/core/tsn_time_cycle.sv
 rtl/core/tsn_gate_add.sv
 rtl/core/tsn_gate_list.sv
+rtl/core/tsn_gate_scrub.sv
 rtl/core/tsn_gate_left.sv
 rtl/core/tsn_gate_core.sv
 rtl/core/tsn_gate.sv

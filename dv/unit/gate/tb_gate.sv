@@ -68,6 +68,8 @@ module tb_gate;
   tbl_rsp_t tbl_rsp;
   fault_t fault;
   logic init_done;
+  scrub_req_t scrub_req;
+  scrub_rsp_t scrub_rsp;
 
   initial begin
     clk = 1'b0;
@@ -92,7 +94,9 @@ module tb_gate;
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp),
       .fault           (fault),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .scrub_req       (scrub_req),
+      .scrub_rsp       (scrub_rsp)
   );
 
   // testbench clock: 64-bit nanoseconds and a 32-bit fraction
@@ -120,6 +124,30 @@ module tb_gate;
     r = a % m;
     return (r < 0) ? r + m : r;
   endfunction
+
+  // scrub requests taken and answered, sampled at the clock edge
+  int scrub_takes;
+  int scrub_dones;
+  longint scrub_take_cycle;
+  longint scrub_done_cycle;
+  bit scrub_done_cancelled;
+
+  initial begin
+    scrub_takes = 0;
+    scrub_dones = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_req.valid && scrub_rsp.ready) begin
+      scrub_takes++;
+      scrub_take_cycle = longint'(cycle_count);
+    end
+    if (rst_n && scrub_rsp.done) begin
+      scrub_dones++;
+      scrub_done_cycle = longint'(cycle_count);
+      scrub_done_cancelled = scrub_rsp.cancelled;
+    end
+  end
 
   class gate_test;
     segment_t segs[NumLists][$];
@@ -633,6 +661,152 @@ module tb_gate;
       end
     endtask
 
+    // one scrub request; the answer is checked to come three cycles after the request is taken
+    task automatic scrub(input int table_sel, input int index, input bit with_write,
+                         input logic [15:0] write_index, input logic [127:0] write_data,
+                         output bit cancelled);
+      int takes;
+      int dones;
+      takes = scrub_takes;
+      dones = scrub_dones;
+      @(negedge clk);
+      scrub_req.valid = 1'b1;
+      scrub_req.table_sel = 4'(table_sel);
+      scrub_req.index = 16'(index);
+      if (with_write) begin
+        tbl_req.valid = 1'b1;
+        tbl_req.write = 1'b1;
+        tbl_req.table_sel = SelAdminEntry;
+        tbl_req.index = write_index;
+        tbl_req.wdata = write_data;
+      end
+      @(negedge clk);
+      tbl_req.valid = 1'b0;
+      while (scrub_takes == takes) @(negedge clk);
+      scrub_req = '0;
+      while (scrub_dones == dones) @(negedge clk);
+      if (scrub_done_cycle - scrub_take_cycle != 3) begin
+        errors++;
+        $display("ERROR scrub table %0d index %0d answered %0d cycles after it was taken",
+                 table_sel, index, scrub_done_cycle - scrub_take_cycle);
+      end
+      cancelled = scrub_done_cancelled;
+    endtask
+
+    // physical index of an admin entry for the scrubber
+    task automatic admin_index(input int list, input int entry, output int table_sel,
+                               output int index);
+      logic [127:0] word;
+      bit admin_bank;
+      read_word(SelSwap, 16'({7'(list), 8'd0}), word);
+      admin_bank = !word[96];
+      if (list < NumPorts) begin
+        table_sel = 0;
+        index = list * 2 * PortEntries + int'(admin_bank) * PortEntries + entry;
+      end else begin
+        table_sel = 1;
+        index = (list - NumPorts) * 2 * StreamEntries + int'(admin_bank) * StreamEntries + entry;
+      end
+    endtask
+
+    task automatic check_faults(input string what, input int first, input int expected,
+                                input fault_class_e fault_class, input int index);
+      if (fault_count - first != expected || (expected > 0 && (last_fault.unit != UnitGate ||
+          last_fault.fault_class != fault_class || last_fault.index != 16'(index)))) begin
+        errors++;
+        $display("ERROR %s: %0d faults, last class %0d index %0d", what, fault_count - first,
+                 last_fault.fault_class, last_fault.index);
+      end
+    endtask
+
+    task automatic test_scrub();
+      bit cancelled;
+      int table_sel;
+      int index;
+      int first;
+      int lists[2];
+      logic [127:0] word;
+      logic error;
+      $display("test scrub");
+      // a full pass over both tables while the lists run finds nothing
+      first = fault_count;
+      for (int i = 0; i < NumPorts * 2 * PortEntries; i++) begin
+        scrub(0, i, 1'b0, '0, '0, cancelled);
+        if (cancelled) begin
+          errors++;
+          $display("ERROR scrub of port word %0d cancelled", i);
+        end
+      end
+      for (int i = 0; i < NumStream * 2 * StreamEntries; i++) begin
+        scrub(1, i, 1'b0, '0, '0, cancelled);
+        if (cancelled) begin
+          errors++;
+          $display("ERROR scrub of stream word %0d cancelled", i);
+        end
+      end
+      settle(10);
+      check_faults("full pass", first, 0, FaultCorrected, 0);
+
+      // a single error is corrected, written back and reported once
+      lists = '{2, NumPorts + 5};
+      foreach (lists[k]) begin
+        word = 128'(32'd1_500);
+        word[127:126] = 2'b01;
+        write_ok(SelAdminEntry, 16'({7'(lists[k]), 8'd7}), word);
+        admin_index(lists[k], 7, table_sel, index);
+        first = fault_count;
+        scrub(table_sel, index, 1'b0, '0, '0, cancelled);
+        settle(10);
+        if (cancelled) begin
+          errors++;
+          $display("ERROR scrub of list %0d cancelled", lists[k]);
+        end
+        check_faults("scrub of a single error", first, 1, FaultCorrected, lists[k]);
+        scrub(table_sel, index, 1'b0, '0, '0, cancelled);
+        table_access(1'b0, SelAdminEntry, 16'({7'(lists[k]), 8'd7}), '0, error, word);
+        settle(10);
+        check_faults("scrub and read after the write-back", first, 1, FaultCorrected, lists[k]);
+        if (error || word[31:0] != 32'd1_500) begin
+          errors++;
+          $display("ERROR list %0d reads %0d after the scrub, error %0d", lists[k], word[31:0],
+                   error);
+        end
+      end
+
+      // a double error is reported on every pass and never written back
+      word = 128'(32'd1_500);
+      word[127:126] = 2'b10;
+      write_ok(SelAdminEntry, 16'({7'd3, 8'd31}), word);
+      admin_index(3, 31, table_sel, index);
+      first = fault_count;
+      scrub(table_sel, index, 1'b0, '0, '0, cancelled);
+      settle(10);
+      check_faults("first scrub of a double error", first, 1, FaultUncorrectable, 3);
+      scrub(table_sel, index, 1'b0, '0, '0, cancelled);
+      settle(10);
+      check_faults("second scrub of a double error", first, 2, FaultUncorrectable, 3);
+      write_ok(SelAdminEntry, 16'({7'd3, 8'd31}), 128'(32'd1_500));
+
+      // a table write between the read and the write-back cancels the write-back
+      word = 128'(32'd1_500);
+      word[127:126] = 2'b01;
+      write_ok(SelAdminEntry, 16'({7'd4, 8'd32}), word);
+      admin_index(4, 32, table_sel, index);
+      scrub(table_sel, index, 1'b1, 16'({7'd4, 8'd32}), 128'(32'd2_000), cancelled);
+      if (!cancelled) begin
+        errors++;
+        $display("ERROR scrub with a table write in its window not cancelled");
+      end
+      first = fault_count;
+      table_access(1'b0, SelAdminEntry, 16'({7'd4, 8'd32}), '0, error, word);
+      settle(10);
+      check_faults("read after the cancelled scrub", first, 0, FaultCorrected, 0);
+      if (error || word[31:0] != 32'd2_000) begin
+        errors++;
+        $display("ERROR list 4 reads %0d after a cancelled scrub, error %0d", word[31:0], error);
+      end
+    endtask
+
     task automatic test_oper_readback();
       logic [127:0] word;
       $display("test operational list readback");
@@ -687,6 +861,7 @@ module tb_gate;
   initial begin
     rst_n = 1'b0;
     tbl_req = '0;
+    scrub_req = '0;
     csr_cfg = '0;
     csr_cfg.time_incr_ns = 8'(IncrNs);
     csr_cfg.time_incr_frac = IncrFrac;
@@ -714,6 +889,7 @@ module tb_gate;
     end
     test.test_comparator();
     test.test_ram_errors();
+    test.test_scrub();
 
     $display("checks %0d, transitions measured %0d, error %0d ps to %0d ps", test.checks,
              test.transitions, test.err_min_ps, test.err_max_ps);
