@@ -63,6 +63,7 @@ rtl/core/tsn_host_tx.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv
 rtl/core/tsn_fwd_fdb.sv
+rtl/core/tsn_fwd_scrub.sv
 rtl/core/tsn_gate.sv
 rtl/core/tsn_gate_add.sv
 rtl/core/tsn_gate_core.sv

@@ -492,68 +492,152 @@ module tsn_fwd #(
     end
   end
 
-  // learning and aging table; the VLAN and group tables take no scrub requests
-  fault_t [3:0] fdb_fault;
-  logic         fdb_scrub_ready;
+  // scrub requests, one at a time
+  // FDB sets are answered five cycles after the request is taken, VLAN and group words three
+  // cycles after, in a read slot that frames and table reads leave free.
+  fault_t [       3:0] fdb_fault;
+  logic                fdb_scrub_ready;
+  logic                fdb_scrub_done;
+  logic                fdb_scrub_cancel;
+  logic                scrub_busy_q;
+  logic                scrub_take;
+  logic                vlan_scrub_read;
+  logic                vlan_scrub_fix;
+  logic   [  VidW-1:0] vlan_scrub_index;
+  logic                vlan_scrub_done;
+  logic                vlan_scrub_cancel;
+  logic                group_scrub_read;
+  logic                group_scrub_fix;
+  logic   [McastW-1:0] group_scrub_index;
+  logic                group_scrub_done;
+  logic                group_scrub_cancel;
+  logic                group_frame_read;
 
-  assign scrub_rsp.ready = fdb_scrub_ready && scrub_req.table_sel == TableFdb;
+  always_comb begin
+    scrub_rsp.ready = 1'b0;
+    if (init_done && !scrub_busy_q) begin
+      unique case (scrub_req.table_sel)
+        TableFdb: scrub_rsp.ready = fdb_scrub_ready;
+        TableVlan:
+        scrub_rsp.ready = !stage_valid[1] && !vlan_tbl_read && scrub_req.index < 16'(NumVlans);
+        TableMcast:
+        scrub_rsp.ready = !group_frame_read && !group_tbl_read && scrub_req.index < 16'(NumMcast);
+        default: scrub_rsp.ready = 1'b0;
+      endcase
+    end
+  end
+
+  assign scrub_take = scrub_req.valid && scrub_rsp.ready;
+  assign vlan_scrub_read = scrub_take && scrub_req.table_sel == TableVlan;
+  assign group_scrub_read = scrub_take && scrub_req.table_sel == TableMcast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q <= 1'b0;
+    end else if (scrub_take) begin
+      scrub_busy_q <= 1'b1;
+    end else if (scrub_rsp.done) begin
+      scrub_busy_q <= 1'b0;
+    end
+  end
+
+  assign scrub_rsp.done = fdb_scrub_done || vlan_scrub_done || group_scrub_done;
+  assign scrub_rsp.cancelled = fdb_scrub_cancel || vlan_scrub_cancel || group_scrub_cancel;
+
+  tsn_fwd_scrub #(
+      .IndexW(VidW)
+  ) u_vlan_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read       (vlan_scrub_read),
+      .read_index (scrub_req.index[VidW-1:0]),
+      .rd_single  (vlan_single),
+      .rd_double  (vlan_double),
+      .write_valid(walk_busy || vlan_tbl_write),
+      .write_index(walk_busy ? walk_index : req_index[VidW-1:0]),
+      .fix_valid  (vlan_scrub_fix),
+      .fix_index  (vlan_scrub_index),
+      .done       (vlan_scrub_done),
+      .cancelled  (vlan_scrub_cancel)
+  );
+
+  tsn_fwd_scrub #(
+      .IndexW(McastW)
+  ) u_group_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read       (group_scrub_read),
+      .read_index (scrub_req.index[McastW-1:0]),
+      .rd_single  (group_single),
+      .rd_double  (group_double),
+      .write_valid((walk_busy && walk_index < VidW'(NumMcast)) || group_tbl_write),
+      .write_index(walk_busy ? walk_index[McastW-1:0] : req_index[McastW-1:0]),
+      .fix_valid  (group_scrub_fix),
+      .fix_index  (group_scrub_index),
+      .done       (group_scrub_done),
+      .cancelled  (group_scrub_cancel)
+  );
+
+  // learning and aging table
 
   tsn_fwd_fdb #(
       .Cfg(Cfg)
   ) u_fdb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .age_enable    (csr_cfg.age_enable),
-      .age_period    (csr_cfg.age_period),
-      .frame_valid   (stage_valid[2] || stage_valid[3]),
-      .frame_learn   (stage_valid[3]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_enable(csr_cfg.age_enable),
+      .age_period(csr_cfg.age_period),
+      .frame_valid(stage_valid[2] || stage_valid[3]),
+      .frame_learn(stage_valid[3]),
       .frame_learn_ok(s3.learn_candidate && !s3_next.filtered),
-      .frame_set     (stage_valid[3] ? s3.sa_set : s2.da_set),
-      .frame_mac     (stage_valid[3] ? s3.smac : s2.dmac),
-      .frame_vid     (stage_valid[3] ? s3.key_vid : s2.key_vid),
-      .frame_port    (s3.port),
-      .lookup_valid  (lookup_valid),
-      .lookup_hit    (lookup_hit),
-      .lookup_entry  (lookup_entry),
-      .tbl_valid     (req_valid && req_fdb),
-      .tbl_ready     (fdb_tbl_ready),
-      .tbl_write     (req_write),
-      .tbl_index     (req_index[FdbIndexW-1:0]),
-      .tbl_wdata     (req_wdata[FdbEntryW-1:0]),
-      .tbl_inject    (req_wdata[InjectLsb+:2]),
-      .tbl_done      (fdb_tbl_done),
-      .tbl_error     (fdb_tbl_error),
-      .tbl_rdata     (fdb_tbl_rdata),
-      .scrub_valid   (scrub_req.valid && scrub_req.table_sel == TableFdb),
-      .scrub_ready   (fdb_scrub_ready),
-      .scrub_set     (scrub_req.index[SetW-1:0]),
-      .scrub_done    (scrub_rsp.done),
-      .scrub_cancel  (scrub_rsp.cancelled),
-      .init_done     (fdb_init_done),
-      .fault         (fdb_fault)
+      .frame_set(stage_valid[3] ? s3.sa_set : s2.da_set),
+      .frame_mac(stage_valid[3] ? s3.smac : s2.dmac),
+      .frame_vid(stage_valid[3] ? s3.key_vid : s2.key_vid),
+      .frame_port(s3.port),
+      .lookup_valid(lookup_valid),
+      .lookup_hit(lookup_hit),
+      .lookup_entry(lookup_entry),
+      .tbl_valid(req_valid && req_fdb),
+      .tbl_ready(fdb_tbl_ready),
+      .tbl_write(req_write),
+      .tbl_index(req_index[FdbIndexW-1:0]),
+      .tbl_wdata(req_wdata[FdbEntryW-1:0]),
+      .tbl_inject(req_wdata[InjectLsb+:2]),
+      .tbl_done(fdb_tbl_done),
+      .tbl_error(fdb_tbl_error),
+      .tbl_rdata(fdb_tbl_rdata),
+      .scrub_valid   (scrub_req.valid && scrub_req.table_sel == TableFdb && init_done &&
+          !scrub_busy_q),
+      .scrub_ready(fdb_scrub_ready),
+      .scrub_set(scrub_req.index[SetW-1:0]),
+      .scrub_done(fdb_scrub_done),
+      .scrub_cancel(fdb_scrub_cancel),
+      .init_done(fdb_init_done),
+      .fault(fdb_fault)
   );
 
   // VLAN table, by VID
   logic [VidW-1:0] vlan_raddr;
   logic [2:1][VidW-1:0] vlan_raddr_delay;
 
-  assign vlan_raddr = vlan_tbl_read ? req_index[VidW-1:0] : s1_next.vid;
+  assign vlan_raddr = vlan_tbl_read ? req_index[VidW-1:0] :
+      (vlan_scrub_read ? scrub_req.index[VidW-1:0] : s1_next.vid);
 
   tsn_ram_1r1w #(
       .Depth(NumVlans),
       .Width(VlanEntryW),
       .Ecc  (1)
   ) u_vlan_ram (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        (walk_busy || vlan_tbl_write),
-      .waddr     (walk_busy ? walk_index : req_index[VidW-1:0]),
-      .wdata     (walk_busy ? '0 : req_wdata[VlanEntryW-1:0]),
-      .inject    (walk_busy ? 2'b00 : req_wdata[InjectLsb+:2]),
-      .re        (stage_valid[1] || vlan_tbl_read),
-      .raddr     (vlan_raddr),
-      .rd_valid  (vlan_rd_valid),
-      .rdata     (vlan_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(walk_busy || vlan_tbl_write || vlan_scrub_fix),
+      .waddr(walk_busy ? walk_index : (vlan_scrub_fix ? vlan_scrub_index : req_index[VidW-1:0])),
+      .wdata(walk_busy ? '0 : (vlan_scrub_fix ? vlan_rdata : req_wdata[VlanEntryW-1:0])),
+      .inject(vlan_tbl_write ? req_wdata[InjectLsb+:2] : 2'b00),
+      .re(stage_valid[1] || vlan_tbl_read || vlan_scrub_read),
+      .raddr(vlan_raddr),
+      .rd_valid(vlan_rd_valid),
+      .rdata(vlan_rdata),
       .err_single(vlan_single),
       .err_double(vlan_double)
   );
@@ -561,26 +645,27 @@ module tsn_fwd #(
   // multicast group table
   logic [McastW-1:0] group_raddr;
   logic [2:1][McastW-1:0] group_raddr_delay;
-  logic group_frame_read;
 
   assign group_frame_read = stage_valid[7] && s7_next.dest == DestGroup;
-  assign group_raddr = group_tbl_read ? req_index[McastW-1:0] : lookup_entry.dest[McastW-1:0];
+  assign group_raddr = group_tbl_read ? req_index[McastW-1:0] :
+      (group_scrub_read ? scrub_req.index[McastW-1:0] : lookup_entry.dest[McastW-1:0]);
 
   tsn_ram_1r1w #(
       .Depth(NumMcast),
       .Width(MaxPorts),
       .Ecc  (1)
   ) u_group_ram (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        ((walk_busy && walk_index < VidW'(NumMcast)) || group_tbl_write),
-      .waddr     (walk_busy ? walk_index[McastW-1:0] : req_index[McastW-1:0]),
-      .wdata     (walk_busy ? '0 : req_wdata[MaxPorts-1:0]),
-      .inject    (walk_busy ? 2'b00 : req_wdata[InjectLsb+:2]),
-      .re        (group_frame_read || group_tbl_read),
-      .raddr     (group_raddr),
-      .rd_valid  (group_rd_valid),
-      .rdata     (group_rdata),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we((walk_busy && walk_index < VidW'(NumMcast)) || group_tbl_write || group_scrub_fix),
+      .waddr     (walk_busy ? walk_index[McastW-1:0] : (group_scrub_fix ? group_scrub_index :
+          req_index[McastW-1:0])),
+      .wdata(walk_busy ? '0 : (group_scrub_fix ? group_rdata : req_wdata[MaxPorts-1:0])),
+      .inject(group_tbl_write ? req_wdata[InjectLsb+:2] : 2'b00),
+      .re(group_frame_read || group_tbl_read || group_scrub_read),
+      .raddr(group_raddr),
+      .rd_valid(group_rd_valid),
+      .rdata(group_rdata),
       .err_single(group_single),
       .err_double(group_double)
   );

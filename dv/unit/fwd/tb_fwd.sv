@@ -41,6 +41,8 @@ module tb_fwd;
   tbl_rsp_t tbl_rsp;
   fault_t fault;
   logic init_done;
+  scrub_req_t scrub_req;
+  scrub_rsp_t scrub_rsp;
 
   initial begin
     clk   = 1'b0;
@@ -73,8 +75,8 @@ module tb_fwd;
       .fail_safe     (1'b0),
       .fail_safe_mark('0),
       .fail_safe_drop(),
-      .scrub_req     ('0),
-      .scrub_rsp     ()
+      .scrub_req     (scrub_req),
+      .scrub_rsp     (scrub_rsp)
   );
 
   // reference model of the tables and forwarding rules
@@ -602,6 +604,7 @@ module tb_fwd;
   initial begin
     int guard;
     tbl_req = '0;
+    scrub_req = '0;
     tbl_go  = 1'b0;
     forever begin
       wait (tbl_go);
@@ -625,6 +628,65 @@ module tb_fwd;
       tbl_go = 1'b0;
     end
   end
+
+  // scrub requests taken and answered, sampled at the clock edge
+  int scrub_takes = 0;
+  int scrub_dones = 0;
+  longint unsigned scrub_take_cycle;
+  longint unsigned scrub_done_cycle;
+  bit scrub_done_cancelled;
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_req.valid && scrub_rsp.ready) begin
+      scrub_takes++;
+      scrub_take_cycle = cycle;
+    end
+    if (rst_n && scrub_rsp.done) begin
+      scrub_dones++;
+      scrub_done_cycle = cycle;
+      scrub_done_cancelled = scrub_rsp.cancelled;
+    end
+  end
+
+  function automatic int faults_since(int first, fault_class_e fault_class, logic [15:0] index);
+    int n;
+    n = 0;
+    for (int i = first; i < fault_log.size(); i++) begin
+      if (fault_log[i].fault_class == fault_class && fault_log[i].index == index) n++;
+    end
+    return n;
+  endfunction
+
+  // one scrub of a VLAN or group word, answered three cycles after it is taken; a table write
+  // can be started in the cycle the request is made
+  task automatic scrub(input int table_sel, input int index, input bit with_write,
+                       input logic [127:0] write_data, output bit cancelled);
+    int takes;
+    int dones;
+    takes = scrub_takes;
+    dones = scrub_dones;
+    @(negedge clk);
+    if (with_write) begin
+      tbl_go_write = 1'b1;
+      tbl_go_sel = table_sel;
+      tbl_go_index = index;
+      tbl_go_wdata = write_data;
+      tbl_go = 1'b1;
+      @(negedge clk);
+    end
+    scrub_req.valid = 1'b1;
+    scrub_req.table_sel = 4'(table_sel);
+    scrub_req.index = 16'(index);
+    @(negedge clk);
+    while (scrub_takes == takes) @(negedge clk);
+    scrub_req = '0;
+    while (scrub_dones == dones) @(negedge clk);
+    if (scrub_done_cycle - scrub_take_cycle != 3)
+      fail($sformatf("scrub %0d/%0d answered %0d cycles after it was taken", table_sel, index,
+                     scrub_done_cycle - scrub_take_cycle));
+    cancelled = scrub_done_cancelled;
+    if (with_write) wait (!tbl_go);
+  endtask
 
   task automatic tbl_access(input bit write, input int sel, input int index,
                             input logic [127:0] wdata, output logic [127:0] rdata,
@@ -1338,6 +1400,53 @@ module tb_fwd;
     end
     csr_cfg.vlan_aware = 1'b0;
     csr_cfg.ingress_filter = '0;
+
+    // scrub of the VLAN and group tables: a pass finds the errors left by the test above
+    begin
+      int first;
+      bit cancelled;
+      first = fault_log.size();
+      for (int v = 0; v < Vlans; v++) begin
+        scrub(1, v, 1'b0, '0, cancelled);
+        if (cancelled) fail($sformatf("scrub of VLAN %0d cancelled", v));
+      end
+      for (int g = 0; g < Groups; g++) begin
+        scrub(2, g, 1'b0, '0, cancelled);
+        if (cancelled) fail($sformatf("scrub of group %0d cancelled", g));
+      end
+      repeat (20) @(negedge clk);
+      if (fault_log.size() - first != 3 ||
+          faults_since(first, FaultCorrected, 16'h4000 | 16'd30) != 1 ||
+          faults_since(first, FaultUncorrectable, 16'h4000 | 16'd31) != 1 ||
+          faults_since(first, FaultUncorrectable, 16'h8000 | 16'd77) != 1)
+        fail($sformatf("VLAN and group pass reported %0d faults", fault_log.size() - first));
+      // corrected words are written back, uncorrectable ones are reported again
+      group_write(78, 13'h155, 2'b01);
+      first = fault_log.size();
+      scrub(2, 78, 1'b0, '0, cancelled);
+      scrub(1, 30, 1'b0, '0, cancelled);
+      scrub(2, 78, 1'b0, '0, cancelled);
+      scrub(1, 31, 1'b0, '0, cancelled);
+      repeat (20) @(negedge clk);
+      if (fault_log.size() - first != 2 ||
+          faults_since(first, FaultCorrected, 16'h8000 | 16'd78) != 1 ||
+          faults_since(first, FaultUncorrectable, 16'h4000 | 16'd31) != 1)
+        fail($sformatf("second scrub reported %0d faults", fault_log.size() - first));
+      tbl_access(1'b0, 2, 78, '0, rdata, error);
+      if (error || rdata[12:0] != 13'h155) fail("scrubbed group entry reads wrong");
+      // a table write between the read and the write-back cancels it
+      vlan_write(40, 1'b1, AllPorts, 13'h0f0, 2'b01);
+      scrub(1, 40, 1'b1, {100'b0, 1'b1, 13'h003, 13'h0ff}, cancelled);
+      model.m_vlan_valid[40] = 1'b1;
+      model.m_vlan_member[40] = 13'h0ff;
+      model.m_vlan_untag[40] = 13'h003;
+      if (!cancelled) fail("VLAN scrub with a table write in its window not cancelled");
+      tbl_access(1'b0, 1, 40, '0, rdata, error);
+      if (error || rdata[26:0] != {1'b1, 13'h003, 13'h0ff})
+        fail($sformatf("VLAN 40 reads %h after the cancelled scrub", rdata[26:0]));
+      vlan_write(31, 1'b1, AllPorts, 13'h00f, 2'b00);
+      group_write(77, 13'h0aa, 2'b00);
+    end
 
     // internal priority values: every class reached through the ipv, against the pcp of a tagged
     // flood and of an untagged unicast frame
