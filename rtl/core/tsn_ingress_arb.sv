@@ -45,7 +45,9 @@ module tsn_ingress_arb #(
     output tsn_pkg::frame_desc_t                                 out_desc,
     input  req_t                                                 tbl_req,
     output rsp_t                                                 tbl_rsp,
-    output tsn_pkg::fault_t                                      fault
+    output tsn_pkg::fault_t                                      fault,
+    input  tsn_pkg::scrub_req_t                                  scrub_req,
+    output tsn_pkg::scrub_rsp_t                                  scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -457,6 +459,57 @@ module tsn_ingress_arb #(
   logic rec_err_single;
   logic rec_err_double;
 
+  // scrub of one record, in a cycle with no frame end, answered three cycles after it is taken
+  logic scrub_busy_q;
+  logic scrub_read;
+  logic scrub_fix;
+  logic [RecAddrW-1:0] scrub_index;
+  logic scrub_done;
+  logic scrub_cancel;
+  logic scrub_err_q;
+  logic scrub_err_double_q;
+  logic [RecAddrW-1:0] scrub_err_index_q;
+
+  assign scrub_rsp.ready = init_done && !rec_walk_q && !rec_re && !scrub_busy_q;
+  assign scrub_read = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == 4'd0 &&
+      32'(scrub_req.index) < RecDepth;
+
+  logic scrub_other_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q  <= 1'b0;
+      scrub_other_q <= 1'b0;
+    end else begin
+      if (scrub_req.valid && scrub_rsp.ready) begin
+        scrub_busy_q <= 1'b1;
+      end else if (scrub_rsp.done) begin
+        scrub_busy_q <= 1'b0;
+      end
+      scrub_other_q <= scrub_req.valid && scrub_rsp.ready && !scrub_read;
+    end
+  end
+
+  assign scrub_rsp.done = scrub_done || scrub_other_q;
+  assign scrub_rsp.cancelled = scrub_cancel;
+
+  tsn_fwd_scrub #(
+      .IndexW(RecAddrW)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read       (scrub_read),
+      .read_index (scrub_req.index[RecAddrW-1:0]),
+      .rd_single  (rec_err_single),
+      .rd_double  (rec_err_double),
+      .write_valid(rec_valid_q[2] || rec_walk_q),
+      .write_index(rec_walk_q ? rec_walk_addr_q : rec_addr_q[2]),
+      .fix_valid  (scrub_fix),
+      .fix_index  (scrub_index),
+      .done       (scrub_done),
+      .cancelled  (scrub_cancel)
+  );
+
   tsn_ram_1r1w #(
       .Depth(RecDepth),
       .Width(RecW),
@@ -464,12 +517,12 @@ module tsn_ingress_arb #(
   ) u_record (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (rec_valid_q[2] || rec_walk_q),
-      .waddr     (rec_walk_q ? rec_walk_addr_q : rec_addr_q[2]),
-      .wdata     (rec_walk_q ? '0 : rec_wdata),
+      .we        (rec_valid_q[2] || rec_walk_q || scrub_fix),
+      .waddr     (rec_walk_q ? rec_walk_addr_q : (scrub_fix ? scrub_index : rec_addr_q[2])),
+      .wdata     (rec_walk_q ? '0 : (scrub_fix ? rec_rdata : rec_wdata)),
       .inject    (2'b00),
-      .re        (rec_re),
-      .raddr     (rec_raddr),
+      .re        (rec_re || scrub_read),
+      .raddr     (rec_re ? rec_raddr : scrub_req.index[RecAddrW-1:0]),
       .rd_valid  (rec_rd_valid),
       .rdata     (rec_rdata),
       .err_single(rec_err_single),
@@ -725,11 +778,30 @@ module tsn_ingress_arb #(
 
   assign rec_err = f2_valid_q && !f2_abort_q && (rec_err_single || rec_err_double);
 
+  // a scrub read has no frame behind it, so its error is held until the frame errors leave a slot
+  logic [1:0] scrub_read_q;
+  logic [RecAddrW-1:0] scrub_read_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_q <= '0;
+      scrub_read_index_q <= '0;
+    end else begin
+      scrub_read_q <= {scrub_read_q[0], scrub_read};
+      if (scrub_read) begin
+        scrub_read_index_q <= scrub_req.index[RecAddrW-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault <= '0;
       overflow_pending_q <= 1'b0;
       overflow_src_q <= '0;
+      scrub_err_q <= 1'b0;
+      scrub_err_double_q <= 1'b0;
+      scrub_err_index_q <= '0;
     end else begin
       fault <= '0;
       if (rec_err) begin
@@ -742,6 +814,18 @@ module tsn_ingress_arb #(
         fault.fault_class <= FaultUncorrectable;
         fault.unit <= UnitArb;
         fault.index <= 16'h8000 | 16'(overflow_src_q);
+      end else if (scrub_err_q) begin
+        fault.valid <= 1'b1;
+        fault.fault_class <= scrub_err_double_q ? FaultUncorrectable : FaultCorrected;
+        fault.unit <= UnitArb;
+        fault.index <= 16'(scrub_err_index_q[RecAddrW-1:1]);
+      end
+      if (scrub_read_q[1] && (rec_err_single || rec_err_double)) begin
+        scrub_err_q <= 1'b1;
+        scrub_err_double_q <= rec_err_double;
+        scrub_err_index_q <= scrub_read_index_q;
+      end else if (!rec_err && !overflow_pending_q) begin
+        scrub_err_q <= 1'b0;
       end
       if (c_overflow) begin
         overflow_pending_q <= 1'b1;

@@ -480,7 +480,9 @@ module tsn_switch_top
       .out_desc          (arb_desc),
       .tbl_req           (tbl_req[TblArb]),
       .tbl_rsp           (tbl_rsp[TblArb]),
-      .fault             (fault[UnitArb])
+      .fault             (fault[UnitArb]),
+      .scrub_req         ('0),
+      .scrub_rsp         ()
   );
 
   tsn_stream_id #(

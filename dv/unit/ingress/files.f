@@ -10,5 +10,6 @@ rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_stream_id_hash.sv
 rtl/core/tsn_stream_id_cam.sv
 rtl/core/tsn_fwd_fault.sv
+rtl/core/tsn_fwd_scrub.sv
 rtl/core/tsn_stream_id.sv
 dv/unit/ingress/tb_ingress.sv

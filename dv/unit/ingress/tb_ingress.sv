@@ -91,6 +91,8 @@ module tb_ingress;
   fault_t sid_fault;
   scrub_req_t sid_scrub_req;
   scrub_rsp_t sid_scrub_rsp;
+  scrub_req_t arb_scrub_req;
+  scrub_rsp_t arb_scrub_rsp;
   logic init_done;
   logic buf_init_done;
 
@@ -130,7 +132,9 @@ module tb_ingress;
       .out_desc          (arb_desc),
       .tbl_req           (arb_tbl_req),
       .tbl_rsp           (arb_tbl_rsp),
-      .fault             (arb_fault)
+      .fault             (arb_fault),
+      .scrub_req         (arb_scrub_req),
+      .scrub_rsp         (arb_scrub_rsp)
   );
 
   tsn_stream_id #(
@@ -509,6 +513,8 @@ module tb_ingress;
   // fault monitors
   int sid_fault_seen[string];
   bit sid_fault_allowed[string];
+  int arb_fault_seen[string];
+  bit arb_fault_allowed[string];
 
   always @(posedge clk) begin
     if (rst_n && sid_fault.valid) begin
@@ -519,7 +525,14 @@ module tb_ingress;
       if (!sid_fault_allowed.exists(key)) fail($sformatf("unexpected stream fault %s", key));
       if (sid_fault.unit != UnitStreamId) fail("stream fault with wrong unit");
     end
-    if (rst_n && arb_fault.valid) fail("unexpected arbiter fault");
+    if (rst_n && arb_fault.valid) begin
+      string key;
+      key = $sformatf("%0d:%0d", arb_fault.fault_class, arb_fault.index);
+      if (!arb_fault_seen.exists(key)) arb_fault_seen[key] = 0;
+      arb_fault_seen[key]++;
+      if (!arb_fault_allowed.exists(key) || arb_fault.unit != UnitArb)
+        fail($sformatf("unexpected arbiter fault %s", key));
+    end
     if (rst_n && !buf_init_done && (rx_cell_ready != '0 || host_cell_ready)) begin
       fail("cell taken before the buffer walk ended");
     end
@@ -1438,6 +1451,70 @@ module tb_ingress;
         fail("double CAM error not reported");
     endtask
 
+    // record RAM scrubs, answered three cycles after they are taken
+    task automatic arb_scrub(input int index, output bit cancelled, output int latency);
+      arb_scrub_req.valid = 1'b1;
+      arb_scrub_req.table_sel = 4'd0;
+      arb_scrub_req.index = 16'(index);
+      while (!arb_scrub_rsp.ready) @(negedge clk);
+      @(negedge clk);
+      arb_scrub_req = '0;
+      latency = 1;
+      while (!arb_scrub_rsp.done) begin
+        @(negedge clk);
+        latency++;
+      end
+      cancelled = arb_scrub_rsp.cancelled;
+    endtask
+
+    task automatic arb_scrubs();
+      bit cancelled;
+      int latency;
+      int record_bad;
+      int table_bad;
+      logic [1023:0] raw;
+      entry_c e;
+      frame_c f;
+      // a pass finds nothing
+      @(negedge clk);
+      for (int i = 0; i < 2 * NS; i++) begin
+        arb_scrub(i, cancelled, latency);
+        if (cancelled) fail($sformatf("clean scrub of record %0d cancelled", i));
+        if (latency != 3) fail($sformatf("record scrub answered after %0d cycles", latency));
+      end
+      if (arb_fault_seen.size() != 0) fail("clean record pass reported a fault");
+      // a single error is written back and reported, a double error is only reported
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, 2)] = 1'b1;
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, 3)] = 1'b1;
+      u_arb.u_record.flip_stored_bit(5, 3);
+      u_arb.u_record.flip_stored_bit(7, 3);
+      u_arb.u_record.flip_stored_bit(7, 4);
+      @(negedge clk);
+      arb_scrub(5, cancelled, latency);
+      if (cancelled) fail("scrub of a single record error cancelled");
+      arb_scrub(7, cancelled, latency);
+      repeat (10) @(negedge clk);
+      u_arb.u_record.read_stored_word(5, raw);
+      if (!stored_ok(raw, RecordW)) fail("record 5 not written back");
+      u_arb.u_record.read_stored_word(7, raw);
+      if (stored_ok(raw, RecordW)) fail("record 7 with a double error rewritten");
+      if (!arb_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, 2)) ||
+          !arb_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, 3)))
+        fail("record errors not reported");
+      // a frame that writes the record between read and write-back cancels it
+      e = null;
+      foreach (entries[i]) begin
+        if (e == null && entries[i].usable && entries[i].kind != KindIp) e = entries[i];
+      end
+      f = mac_frame(e);
+      expect_q[0].push_back(f);
+      for (int c = 0; c < f.cell_data.size(); c++) fifo_q[0].push_back(make_cell(f, c));
+      while (!u_arb.rec_valid_q[1]) @(negedge clk);
+      arb_scrub(int'(u_arb.rec_addr_q[1]), cancelled, latency);
+      if (!cancelled) fail("record scrub with a frame write in its window not cancelled");
+      drain(3000);
+    endtask
+
     task automatic check_counters();
       tbl_rsp_t rsp;
       // receive counters against the model
@@ -1474,6 +1551,7 @@ module tb_ingress;
     arb_tbl_req = '0;
     sid_tbl_req = '0;
     sid_scrub_req = '0;
+    arb_scrub_req = '0;
     slot_skip_pct = 30;
     ready_pct = 70;
     next_handle = 1;
@@ -1493,6 +1571,7 @@ module tb_ingress;
     tests.injected_errors();
     tests.same_set_errors();
     tests.cam_scrubs();
+    tests.arb_scrubs();
     tests.check_counters();
 
     repeat (50) @(posedge clk);
