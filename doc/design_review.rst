@@ -336,15 +336,16 @@ C-6 to C-17 are findings from reading the design and its tests.
      - The isolation policy registers of policing and the 256 blocked-due-to-oversize bits are
        plain flip-flops, so an upset there is neither corrected nor reported.
      - major
-     - Not built.
-     - Not written yet.
+     - Fixed as C-27.
+     - See C-27.
    * - C-13
      - The scrubber walks only the stream hash ways and the forwarding table, so upsets in the
        buffer manager, gate, policing and FRER tables wait for traffic to read them, and the
        release-count and queue-pointer race of R-6 is never exercised.
      - major
-     - Not built.
-     - Not written yet.
+     - The owner ports are built as C-28. The scrubber and the buffer manager owner are not
+       changed yet.
+     - See C-28.
    * - C-14
      - The residence-time monitor takes a frame's ingress timestamp, which has no valid flag, so a
        frame whose capture was lost reports a wrong residence time.
@@ -373,3 +374,28 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-27
+     - An upset in the isolation policy (enable mask, thresholds, window) silently changes which
+       ports can be isolated and when, and an upset in a blocked state blocks a filter or
+       releases it. Neither is seen by the island.
+     - major
+     - The policy is one SECDED codeword decoded and repaired in every cycle, and the blocked
+       states are three copies voted in every cycle. Both report through the fault events of
+       the policing unit, and the table writes inject errors into them.
+     - ``unit-psfp`` (a single error in the policy is corrected and reported once and the
+       corrected policy isolates a port, a double error answers reads with an error and is
+       reported once, upsets of two blocked states are outvoted and reported once each).
+   * - C-28
+     - Only the stream hash ways and the FDB take scrub requests, so the gate lists, policing,
+       FRER, stream CAM, VLAN and group tables, configuration registers and arbiter records are
+       checked only when traffic reads them, and an upset in a word that is rarely read stays
+       there.
+     - major
+     - Every one of these owners has a scrub port that reads, corrects and writes back in its
+       own pipeline under its hazard checks and cancels the write-back when the entry was written
+       in between. The ports are not connected at the top level yet, and the editor input RAM has
+       no port.
+     - ``unit-gate``, ``unit-frer``, ``unit-psfp``, ``unit-csr``, ``unit-ingress`` (stream CAM
+       and arbiter records) and ``unit-fwd``: a clean pass reports nothing, a planted single
+       error is written back and reported once, a double error is reported, and a table write
+       or frame in the window cancels the write-back.

@@ -141,11 +141,21 @@ filtering and is not counted. The port stays isolated until software releases it
 clears its counts. The release takes effect in the cycle after the table write, so every frame
 of the port that reaches the unit after the write has been answered is filtered as usual.
 
+The isolation policy (select 7, index 0) is stored as one SECDED codeword and decoded in every
+cycle into the register that the counting logic uses, so a new policy applies from the second
+cycle after the write. A corrected word is rewritten from that register in the next cycle and
+reported once. An uncorrectable word is reported once, stays in use as decoded and makes reads of
+the policy answer with an error until software writes it again. The blocked states of the 256
+filters are kept in three copies that are voted and reloaded from the vote in every cycle, so an
+upset of one copy lasts one cycle and is reported as corrected.
+
 Table port 8
 ~~~~~~~~~~~~
 
-Entries of the stream map, filter and meter configuration are stored with SECDED. A write sets
-bits 127:126 of the data as the injection field of the tables chapter. A read of an entry with an
+Entries of the stream map, filter and meter configuration and the isolation policy are stored
+with SECDED. A write sets bits 127:126 of the data as the injection field of the tables chapter.
+A write of select 4 with a nonzero injection field flips one copy of the filter's blocked state
+for one cycle. A read of an entry with an
 uncorrectable error gets an error response. An index outside a select gets an error response.
 
 .. list-table:: Selects of table port 8
@@ -292,7 +302,10 @@ Faults
 A corrected or uncorrectable error found in a table read is reported with its class. The fault
 index is the stream handle for the stream map (1,024 for the wildcard row), 0x1000 plus the filter
 for the filter configuration, 0x2000 plus the filter for counters, and 0x5000 plus the meter for
-meter configuration (0x5100 plus the meter for meter state). A corrected word of the stream map,
+meter configuration (0x5100 plus the meter for meter state). A blocked state whose copies
+disagree is reported as corrected with index 0x4000 plus the filter, and the isolation policy
+with index 0x7000. Scrub requests read the map, filter, meter and counter tables with the same
+indexes, as described in the safety monitors chapter (Scrub owners). A corrected word of the stream map,
 the filter configuration or the meter configuration is written back two cycles after its read, so
 it is reported once. The write-back is skipped when a table write or the reset walk has the write
 port in that cycle or wrote the RAM in the two cycles before, and the next read then reports the

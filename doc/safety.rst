@@ -141,8 +141,9 @@ frames and table accesses take the idle slots.
      - ``tsn_fwd``
      - set, 0 to 1,023
 
-The other protected RAMs do not take scrub requests yet. They are shown in ``unscrubbed``, one bit
-per table, and their errors are found only when traffic or software reads them.
+The scrubber sends requests to the stream identification and FDB owners only. The other
+protected RAMs are shown in ``unscrubbed``, one bit per table, and their errors are found only
+when traffic or software reads them.
 
 .. list-table:: Protected tables not scrubbed
    :header-rows: 1
@@ -220,6 +221,128 @@ record is written before it is read, and the mark words are corrected as they ar
 The scrubber is off after reset and software enables it once the initialisation walks have
 finished (``TBL_INIT_DONE``). The walks write every word of the stream and FDB RAMs with good check
 bits, so a pass from any power-up state finds no error.
+
+Scrub owners
+~~~~~~~~~~~~
+
+Every owner of a protected table has a scrub port. An owner takes one request at a time and
+answers it with ``done`` a fixed number of cycles after the request is taken (the latency
+below, counted from the cycle in which ``valid`` and ``ready`` are both high). ``cancelled`` is
+set with ``done`` when the owner dropped its write-back because the entry was written between the
+scrub read and the write-back, or because the write port was taken in the write-back cycle. A
+request for a ``table_sel`` or index outside the list is answered without a read. An
+uncorrectable word is reported and left as it is, except in the overflow CAM, whose own check
+clears it. The owners report what a scrub finds with the fault indexes of their other reads.
+
+.. list-table:: Scrub owners
+   :header-rows: 1
+   :widths: 14 36 10 18 12
+
+   * - Owner
+     - Table
+     - ``table_sel``
+     - Entries (index)
+     - Latency
+   * - ``ScrubStream``
+     - hash ways (both copies, four ways)
+     - 0
+     - 256 sets
+     - 3
+   * - ``ScrubStream``
+     - overflow CAM
+     - 1
+     - 16 entries
+     - 4 to 19
+   * - ``ScrubFwd``
+     - FDB (four ways)
+     - 0
+     - 1,024 sets
+     - 5
+   * - ``ScrubFwd``
+     - VLAN table
+     - 1
+     - 4,096 VIDs
+     - 3
+   * - ``ScrubFwd``
+     - multicast group table
+     - 2
+     - 256 groups
+     - 3
+   * - ``ScrubArb``
+     - ingress arbiter frame records
+     - 0
+     - 50 records (source × 2 + parity)
+     - 3
+   * - ``ScrubGate``
+     - port gate lists, both banks
+     - 0
+     - 6,656 words (list × 512 + bank × 256 + entry)
+     - 3
+   * - ``ScrubGate``
+     - stream gate lists, both banks
+     - 1
+     - 4,096 words (gate × 64 + bank × 32 + entry)
+     - 3
+   * - ``ScrubPsfp``
+     - stream map and wildcard row
+     - 0
+     - 1,025 rows (handle, 1,024 for the wildcard row)
+     - 3
+   * - ``ScrubPsfp``
+     - filter configuration
+     - 1
+     - 256 filters
+     - 3
+   * - ``ScrubPsfp``
+     - meter configuration and state
+     - 2
+     - 256 meters
+     - 6
+   * - ``ScrubPsfp``
+     - filter counters
+     - 3
+     - 256 filters
+     - 4
+   * - ``ScrubFrer``
+     - replication list and stream entry
+     - 0
+     - 1,024 streams
+     - 3
+   * - ``ScrubFrer``
+     - generation counters
+     - 1
+     - 1,024 streams
+     - 3
+   * - ``ScrubFrer``
+     - recovery state, configuration and counters
+     - 2
+     - 1,024 instances
+     - 6
+   * - ``ScrubCsr``
+     - configuration registers
+     - 0
+     - 23 registers (register list order)
+     - 2
+
+The entry counts are those of the full configuration. The owners take requests in the slots
+their own traffic leaves. The hash ways, the VLAN and group tables, the gate lists, the map and
+filter words and the frame records are read in a cycle without a lookup or table read of the same
+RAM and written back two cycles later. Meters, policing counters and FRER instances are scrubbed
+as an operation of their own pipeline that adds nothing and writes back what it read. These
+pipelines already forward the newest result to a later operation on the same index, so such a
+write-back never restores an older value and is cancelled only when a corrected configuration
+word of a meter or instance cannot be written back. The overflow CAM and the configuration
+registers correct themselves. The CAM checks one entry a cycle, and a CAM request is answered
+when that check has read the entry after the request was taken. A register request rewrites the
+stored codeword from the decoded value in the next cycle, unless the register was written or
+repaired in either cycle or holds an uncorrectable error.
+
+The gate owner has the most entries. With the default interval of 64 a pass over its 10,752
+words takes at least 10,752 × 67 = 720,384 cycles, which is within the 2^20 cycles of a pass
+only while frames leave the gate RAMs most of their read slots.
+
+The isolation policy and the blocked states of policing have no scrub requests, because the
+policy is decoded and repaired in every cycle and the blocked states are voted in every cycle.
 
 Diagnostic injection
 ~~~~~~~~~~~~~~~~~~~~
