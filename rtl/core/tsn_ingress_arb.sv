@@ -468,7 +468,7 @@ module tsn_ingress_arb #(
   logic scrub_cancel;
   logic scrub_err_q;
   logic scrub_err_double_q;
-  logic [RecAddrW-1:0] scrub_err_index_q;
+  logic [SourceW-1:0] scrub_err_source_q;
 
   assign scrub_rsp.ready = init_done && !rec_walk_q && !rec_re && !scrub_busy_q;
   assign scrub_read = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == 4'd0 &&
@@ -780,16 +780,16 @@ module tsn_ingress_arb #(
 
   // a scrub read has no frame behind it, so its error is held until the frame errors leave a slot
   logic [1:0] scrub_read_q;
-  logic [RecAddrW-1:0] scrub_read_index_q;
+  logic [SourceW-1:0] scrub_read_source_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_read_q <= '0;
-      scrub_read_index_q <= '0;
+      scrub_read_source_q <= '0;
     end else begin
       scrub_read_q <= {scrub_read_q[0], scrub_read};
       if (scrub_read) begin
-        scrub_read_index_q <= scrub_req.index[RecAddrW-1:0];
+        scrub_read_source_q <= SourceW'(scrub_req.index[RecAddrW-1:1]);
       end
     end
   end
@@ -801,7 +801,7 @@ module tsn_ingress_arb #(
       overflow_src_q <= '0;
       scrub_err_q <= 1'b0;
       scrub_err_double_q <= 1'b0;
-      scrub_err_index_q <= '0;
+      scrub_err_source_q <= '0;
     end else begin
       fault <= '0;
       if (rec_err) begin
@@ -818,12 +818,12 @@ module tsn_ingress_arb #(
         fault.valid <= 1'b1;
         fault.fault_class <= scrub_err_double_q ? FaultUncorrectable : FaultCorrected;
         fault.unit <= UnitArb;
-        fault.index <= 16'(scrub_err_index_q[RecAddrW-1:1]);
+        fault.index <= 16'(scrub_err_source_q);
       end
       if (scrub_read_q[1] && (rec_err_single || rec_err_double)) begin
         scrub_err_q <= 1'b1;
         scrub_err_double_q <= rec_err_double;
-        scrub_err_index_q <= scrub_read_index_q;
+        scrub_err_source_q <= scrub_read_source_q;
       end else if (!rec_err && !overflow_pending_q) begin
         scrub_err_q <= 1'b0;
       end
