@@ -17,7 +17,11 @@ module tsn_egress_edit_in (
     output logic                                          pass_valid,
     output tsn_egress_pkg::pass_t                         pass,
     output logic                  [tsn_pkg::BeatBits-1:0] pass_data,
-    output logic                                          single_err
+    output logic                                          single_err,
+
+    input  tsn_pkg::scrub_req_t scrub_req,
+    output tsn_pkg::scrub_rsp_t scrub_rsp,
+    output logic                scrub_double
 );
 
   import tsn_pkg::*;
@@ -66,7 +70,74 @@ module tsn_egress_edit_in (
   logic [CellBeats-1:0] bank_double;
   logic [2:0] seq_q;
 
+  // scrub of one beat of a waiting cell, index entry × 4 + beat
+  // Free entries hold no data and are never written after reset, so a request for one is
+  // answered at once without a read.
+  logic [AddrW-1:0] scrub_entry;
+  logic [1:0] scrub_bank;
+  logic scrub_take;
+  logic scrub_read;
+  logic scrub_busy_q;
+  logic [2:1] scrub_read_q;
+  logic scrub_other_q;
+  logic [AddrW-1:0] scrub_entry_q;
+  logic [1:0] scrub_bank_q;
+  logic scrub_written_q;
+  logic scrub_hit;
+  logic scrub_wanted;
+  logic scrub_fix;
+  logic [AddrW-1:0] scrub_offset;
+
+  assign scrub_entry = scrub_req.index[AddrW+1:2];
+  assign scrub_bank = scrub_req.index[1:0];
+  assign scrub_offset = scrub_entry - rptr_q;
+  assign scrub_rsp.ready = !scrub_busy_q && !bank_re[scrub_bank];
+  assign scrub_take = scrub_req.valid && scrub_rsp.ready;
+  assign scrub_read = scrub_take && scrub_req.table_sel == 4'd0 &&
+      32'(scrub_req.index) < CellBeats * Depth && (AddrW + 1)'(scrub_offset) < count_q;
+
+  assign scrub_hit = scrub_read_q != '0 && edit_valid && wptr_q == scrub_entry_q;
+  assign scrub_wanted = scrub_read_q[2] && bank_single[scrub_bank_q] &&
+      !bank_double[scrub_bank_q] && !scrub_written_q && !scrub_hit;
+  assign scrub_fix = scrub_wanted && !edit_valid;
+  assign scrub_double = scrub_read_q[2] && bank_double[scrub_bank_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy_q <= 1'b0;
+      scrub_read_q <= '0;
+      scrub_other_q <= 1'b0;
+      scrub_entry_q <= '0;
+      scrub_bank_q <= '0;
+      scrub_written_q <= 1'b0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      if (scrub_take) begin
+        scrub_busy_q <= 1'b1;
+      end else if (scrub_rsp.done) begin
+        scrub_busy_q <= 1'b0;
+      end
+      scrub_read_q <= {scrub_read_q[1], scrub_read};
+      scrub_other_q <= scrub_take && !scrub_read;
+      scrub_rsp.done <= scrub_read_q[2] || scrub_other_q;
+      scrub_rsp.cancelled <= (scrub_read_q[2] && (scrub_written_q || scrub_hit)) ||
+          (scrub_wanted && !scrub_fix);
+      if (scrub_read) begin
+        scrub_entry_q <= scrub_entry;
+        scrub_bank_q <= scrub_bank;
+        scrub_written_q <= edit_valid && wptr_q == scrub_entry;
+      end else begin
+        scrub_written_q <= scrub_written_q || scrub_hit;
+      end
+    end
+  end
+
   for (genvar k = 0; k < CellBeats; k++) begin : g_bank
+    logic fix;
+
+    assign fix = scrub_fix && scrub_bank_q == 2'(k);
+
     tsn_ram_1r1w #(
         .Depth(Depth),
         .Width(BeatBits),
@@ -74,12 +145,12 @@ module tsn_egress_edit_in (
     ) u_bank (
         .clk       (clk),
         .rst_n     (rst_n),
-        .we        (edit_valid),
-        .waddr     (wptr_q),
-        .wdata     (cell_q[k*BeatBits+:BeatBits]),
+        .we        (edit_valid || fix),
+        .waddr     (edit_valid ? wptr_q : scrub_entry_q),
+        .wdata     (edit_valid ? cell_q[k*BeatBits+:BeatBits] : bank_rdata[k]),
         .inject    (2'b00),
-        .re        (bank_re[k]),
-        .raddr     (rptr_q),
+        .re        (bank_re[k] || (scrub_read && scrub_bank == 2'(k))),
+        .raddr     (bank_re[k] ? rptr_q : scrub_entry),
         .rd_valid  (bank_rd_valid[k]),
         .rdata     (bank_rdata[k]),
         .err_single(bank_single[k]),

@@ -19,7 +19,10 @@ module tsn_egress_editor #(
     output logic              [tsn_pkg::ContextW-1:0] tx_context,
     output tsn_pkg::tx_beat_t                         tx_beat,
 
-    output tsn_pkg::fault_t fault
+    output tsn_pkg::fault_t fault,
+
+    input  tsn_pkg::scrub_req_t scrub_req,
+    output tsn_pkg::scrub_rsp_t scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -101,6 +104,7 @@ module tsn_egress_editor #(
   pass_t a_pass;
   logic [BeatBits-1:0] a_data;
   logic a_single;
+  logic scrub_double;
 
   tsn_egress_edit_in u_in (
       .clk         (clk),
@@ -113,7 +117,10 @@ module tsn_egress_editor #(
       .pass_valid  (a_valid),
       .pass        (a_pass),
       .pass_data   (a_data),
-      .single_err  (a_single)
+      .single_err  (a_single),
+      .scrub_req   (scrub_req),
+      .scrub_rsp   (scrub_rsp),
+      .scrub_double(scrub_double)
   );
 
   // stage b: residue fetch, bypassed from the pass in the shifter
@@ -478,18 +485,19 @@ module tsn_egress_editor #(
   );
 
   // fault events, one a cycle; an event of a kind already waiting is merged into it
-  localparam int unsigned NumKinds = 4;
+  localparam int unsigned NumKinds = 5;
   logic [NumKinds-1:0] fault_pend_q;
   logic [NumKinds-1:0][15:0] fault_index_q;
   logic [NumKinds-1:0] fault_new;
   logic [NumKinds-1:0][15:0] fault_new_index;
   logic [NumKinds-1:0] fault_take;
 
-  assign fault_new = {a_single, mon_mismatch, fcs_event, kill_event};
+  assign fault_new = {scrub_double, a_single, mon_mismatch, fcs_event, kill_event};
   assign fault_new_index[0] = FaultCellIndex | 16'(b_pass_q.context_id);
   assign fault_new_index[1] = FaultFcsIndex | 16'(fcs_event_ctx);
   assign fault_new_index[2] = FaultOutputIndex | 16'(mon_ctx);
   assign fault_new_index[3] = FaultBufferIndex;
+  assign fault_new_index[4] = FaultBufferIndex;
 
   always_comb begin
     fault_take = '0;

@@ -715,7 +715,9 @@ module tsn_switch_top
       .tx_valid      (editor_tx_valid),
       .tx_context    (editor_tx_context),
       .tx_beat       (editor_tx_beat),
-      .fault         (fault[UnitEditor])
+      .fault         (fault[UnitEditor]),
+      .scrub_req     ('0),
+      .scrub_rsp     ()
   );
 
   // editor beats to the TX FIFO of their context

@@ -89,6 +89,8 @@ module tb_egress;
   tbl_rsp_t tbl_rsp;
   fault_t sched_fault;
   fault_t edit_fault;
+  scrub_req_t edit_scrub_req;
+  scrub_rsp_t edit_scrub_rsp;
 
   tsn_egress_sched #(
       .Cfg(Cfg)
@@ -158,7 +160,9 @@ module tb_egress;
       .tx_valid      (tx_valid),
       .tx_context    (tx_context),
       .tx_beat       (tx_beat),
-      .fault         (edit_fault)
+      .fault         (edit_fault),
+      .scrub_req     (edit_scrub_req),
+      .scrub_rsp     (edit_scrub_rsp)
   );
 
   // reference crc, one bit at a time
@@ -908,6 +912,45 @@ module tb_egress;
     end
   end
 
+  // editor input RAM scrubs in the background: a waiting cell's beat is answered three cycles
+  // after the request is taken, a free entry two cycles after
+  bit scrub_on;
+  int scrub_reads;
+  int scrub_free;
+  int scrub_pending;
+  int scrub_take_cycle;
+
+  initial begin
+    edit_scrub_req = '0;
+    scrub_on = 1'b0;
+    scrub_reads = 0;
+    scrub_free = 0;
+    scrub_pending = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && edit_scrub_req.valid && edit_scrub_rsp.ready) begin
+      scrub_pending = 1;
+      scrub_take_cycle = cycle;
+    end else if (rst_n && edit_scrub_rsp.done) begin
+      if (scrub_pending == 0) fail("editor scrub answered with none taken");
+      if (cycle - scrub_take_cycle == 3) scrub_reads++;
+      else if (cycle - scrub_take_cycle == 2) scrub_free++;
+      else fail($sformatf("editor scrub answered %0d cycles after it was taken",
+                          cycle - scrub_take_cycle));
+      scrub_pending = 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (edit_scrub_req.valid && scrub_pending != 0) edit_scrub_req = '0;
+    if (scrub_on && !edit_scrub_req.valid && scrub_pending == 0) begin
+      edit_scrub_req.valid = 1'b1;
+      edit_scrub_req.table_sel = 4'd0;
+      edit_scrub_req.index = 16'($urandom_range(0, 4 * EditDepth - 1));
+    end
+  end
+
   // wait until every queued copy is done and every fifo has drained
   task automatic drain(input int limit = 100000);
     int start;
@@ -1007,6 +1050,7 @@ module tb_egress;
     for (int p = 0; p < NL; p++) all_line.push_back(p);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    scrub_on = 1'b1;
     repeat (5) @(negedge clk);
 
     // edits: unedited, insert, remove, r-tag removal, both removed with padding
@@ -1241,6 +1285,22 @@ module tb_egress;
       end
     end
     if (mem_data.size() != 0) fail($sformatf("%0d cells never released", mem_data.size()));
+    scrub_on = 1'b0;
+    repeat (10) @(negedge clk);
+    if (scrub_reads < 100 || scrub_free < 100)
+      fail($sformatf("editor scrubs read %0d waiting beats and %0d free entries", scrub_reads,
+                     scrub_free));
+
+    // a free entry is not read, so a double error left in it is not reported
+    u_editor.u_in.g_bank[1].u_bank.flip_stored_bit(2, 0);
+    u_editor.u_in.g_bank[1].u_bank.flip_stored_bit(2, 1);
+    scrub_free = 0;
+    @(negedge clk);
+    edit_scrub_req.valid = 1'b1;
+    edit_scrub_req.table_sel = 4'd0;
+    edit_scrub_req.index = 16'(2 * 4 + 1);
+    repeat (8) @(negedge clk);
+    if (scrub_free != 1) fail("scrub of a free editor entry read it");
     if (faults_other != 0) fail("unexpected fault events");
     for (int c = 0; c < NC; c++) begin
       foreach (ctx_expect[c][i]) begin
