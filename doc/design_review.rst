@@ -393,9 +393,11 @@ C-6 to C-17 are findings from reading the design and its tests.
      - major
      - Every one of these owners has a scrub port that reads, corrects and writes back in its
        own pipeline under its hazard checks and cancels the write-back when the entry was written
-       in between. The ports are not connected at the top level yet, and the editor input RAM has
-       no port.
+       in between. The editor input RAM scrubs only entries that hold a waiting cell. The
+       ports are not connected at the top level yet.
      - ``unit-gate``, ``unit-frer``, ``unit-psfp``, ``unit-csr``, ``unit-ingress`` (stream CAM
        and arbiter records) and ``unit-fwd``: a clean pass reports nothing, a planted single
        error is written back and reported once, a double error is reported, and a table write
-       or frame in the window cancels the write-back.
+       or frame in the window cancels the write-back. ``unit-egress`` scrubs the editor input
+       RAM under traffic and checks that a free entry is not read. Planted errors in waiting
+       editor cells are not tested.

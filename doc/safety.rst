@@ -273,6 +273,11 @@ clears it. The owners report what a scrub finds with the fault indexes of their 
      - 0
      - 50 records (source × 2 + parity)
      - 3
+   * - ``ScrubEditor``
+     - editor input RAM, waiting cells
+     - 0
+     - 32 beats (entry × 4 + beat)
+     - 3
    * - ``ScrubGate``
      - port gate lists, both banks
      - 0
@@ -331,7 +336,10 @@ RAM and written back two cycles later. Meters, policing counters and FRER instan
 as an operation of their own pipeline that adds nothing and writes back what it read. These
 pipelines already forward the newest result to a later operation on the same index, so such a
 write-back never restores an older value and is cancelled only when a corrected configuration
-word of a meter or instance cannot be written back. The overflow CAM and the configuration
+word of a meter or instance cannot be written back. The editor input RAM holds each cell for a
+few cycles only, and its free entries are never written after reset, so a request for a free
+entry is answered after two cycles without a read, and a double error that a scrub finds is
+reported as uncorrectable with index 0x0400. The overflow CAM and the configuration
 registers correct themselves. The CAM checks one entry a cycle, and a CAM request is answered
 when that check has read the entry after the request was taken. A register request rewrites the
 stored codeword from the decoded value in the next cycle, unless the register was written or
