@@ -63,11 +63,13 @@ rtl/core/tsn_host_tx.sv
 rtl/core/tsn_fwd.sv
 rtl/core/tsn_fwd_fault.sv
 rtl/core/tsn_fwd_fdb.sv
+rtl/core/tsn_fwd_scrub.sv
 rtl/core/tsn_gate.sv
 rtl/core/tsn_gate_add.sv
 rtl/core/tsn_gate_core.sv
 rtl/core/tsn_gate_left.sv
 rtl/core/tsn_gate_list.sv
+rtl/core/tsn_gate_scrub.sv
 rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv
@@ -75,6 +77,7 @@ rtl/core/tsn_parser.sv
 rtl/core/tsn_port_fault.sv
 rtl/core/tsn_psfp.sv
 rtl/core/tsn_psfp_count.sv
+rtl/core/tsn_psfp_blocked.sv
 rtl/core/tsn_psfp_isolate.sv
 rtl/core/tsn_psfp_meter.sv
 rtl/core/tsn_safety.sv

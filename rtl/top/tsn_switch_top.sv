@@ -391,7 +391,9 @@ module tsn_switch_top
       .tbl_rsp       (tbl_rsp),
       .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
                       frer_init_done && gate_init_done),
-      .fault         (fault[UnitCsr])
+      .fault         (fault[UnitCsr]),
+      .scrub_req     ('0),
+      .scrub_rsp     ()
   );
 
   // time
@@ -439,7 +441,9 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblGate]),
       .tbl_rsp         (tbl_rsp[TblGate]),
       .fault           (fault[UnitGate]),
-      .init_done       (gate_init_done)
+      .init_done       (gate_init_done),
+      .scrub_req       ('0),
+      .scrub_rsp       ()
   );
 
   // ingress
@@ -479,7 +483,9 @@ module tsn_switch_top
       .out_desc          (arb_desc),
       .tbl_req           (tbl_req[TblArb]),
       .tbl_rsp           (tbl_rsp[TblArb]),
-      .fault             (fault[UnitArb])
+      .fault             (fault[UnitArb]),
+      .scrub_req         ('0),
+      .scrub_rsp         ()
   );
 
   tsn_stream_id #(
@@ -520,7 +526,9 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblPsfp]),
       .tbl_rsp         (tbl_rsp[TblPsfp]),
       .fault           (fault[UnitPsfp]),
-      .init_done       (psfp_init_done)
+      .init_done       (psfp_init_done),
+      .scrub_req       ('0),
+      .scrub_rsp       ()
   );
 
   tsn_fwd #(
@@ -613,7 +621,9 @@ module tsn_switch_top
       .tbl_req    (tbl_req[TblFrer]),
       .tbl_rsp    (tbl_rsp[TblFrer]),
       .fault      (fault[UnitFrer]),
-      .init_done  (frer_init_done)
+      .init_done  (frer_init_done),
+      .scrub_req  ('0),
+      .scrub_rsp  ()
   );
 
   // egress
@@ -708,7 +718,9 @@ module tsn_switch_top
       .tx_valid      (editor_tx_valid),
       .tx_context    (editor_tx_context),
       .tx_beat       (editor_tx_beat),
-      .fault         (fault[UnitEditor])
+      .fault         (fault[UnitEditor]),
+      .scrub_req     ('0),
+      .scrub_rsp     ()
   );
 
   // editor beats to the TX FIFO of their context

@@ -89,6 +89,10 @@ module tb_ingress;
   tbl_req_t sid_tbl_req;
   tbl_rsp_t sid_tbl_rsp;
   fault_t sid_fault;
+  scrub_req_t sid_scrub_req;
+  scrub_rsp_t sid_scrub_rsp;
+  scrub_req_t arb_scrub_req;
+  scrub_rsp_t arb_scrub_rsp;
   logic init_done;
   logic buf_init_done;
 
@@ -128,7 +132,9 @@ module tb_ingress;
       .out_desc          (arb_desc),
       .tbl_req           (arb_tbl_req),
       .tbl_rsp           (arb_tbl_rsp),
-      .fault             (arb_fault)
+      .fault             (arb_fault),
+      .scrub_req         (arb_scrub_req),
+      .scrub_rsp         (arb_scrub_rsp)
   );
 
   tsn_stream_id #(
@@ -146,8 +152,8 @@ module tb_ingress;
       .tbl_rsp  (sid_tbl_rsp),
       .fault    (sid_fault),
       .init_done(init_done),
-      .scrub_req('0),
-      .scrub_rsp()
+      .scrub_req(sid_scrub_req),
+      .scrub_rsp(sid_scrub_rsp)
   );
 
   // stream table model
@@ -507,6 +513,8 @@ module tb_ingress;
   // fault monitors
   int sid_fault_seen[string];
   bit sid_fault_allowed[string];
+  int arb_fault_seen[string];
+  bit arb_fault_allowed[string];
 
   always @(posedge clk) begin
     if (rst_n && sid_fault.valid) begin
@@ -517,7 +525,14 @@ module tb_ingress;
       if (!sid_fault_allowed.exists(key)) fail($sformatf("unexpected stream fault %s", key));
       if (sid_fault.unit != UnitStreamId) fail("stream fault with wrong unit");
     end
-    if (rst_n && arb_fault.valid) fail("unexpected arbiter fault");
+    if (rst_n && arb_fault.valid) begin
+      string key;
+      key = $sformatf("%0d:%0d", arb_fault.fault_class, arb_fault.index);
+      if (!arb_fault_seen.exists(key)) arb_fault_seen[key] = 0;
+      arb_fault_seen[key]++;
+      if (!arb_fault_allowed.exists(key) || arb_fault.unit != UnitArb)
+        fail($sformatf("unexpected arbiter fault %s", key));
+    end
     if (rst_n && !buf_init_done && (rx_cell_ready != '0 || host_cell_ready)) begin
       fail("cell taken before the buffer walk ended");
     end
@@ -1345,6 +1360,161 @@ module tb_ingress;
                        int'(sid_fault_seen.exists(second_key))));
     endtask
 
+    // overflow CAM scrubs, driven at the falling edge against the CAM's own check index
+    task automatic cam_wait_check(input int index);
+      while (int'(u_sid.u_cam.check_index_q) != index % CamEntries) @(negedge clk);
+    endtask
+
+    task automatic cam_scrub(input int entry, input bit flip_one, input bit flip_two,
+                             input bit write_between, input entry_c rewrite, output bit cancelled,
+                             output int latency);
+      latency = 0;
+      cam_wait_check(entry + 1);
+      if (flip_one) u_sid.u_cam.code_q[entry][7] = ~u_sid.u_cam.code_q[entry][7];
+      if (flip_two) u_sid.u_cam.code_q[entry][8] = ~u_sid.u_cam.code_q[entry][8];
+      sid_scrub_req.valid = 1'b1;
+      sid_scrub_req.table_sel = 4'd1;
+      sid_scrub_req.index = 16'(entry);
+      while (!sid_scrub_rsp.ready) @(negedge clk);
+      @(negedge clk);
+      sid_scrub_req = '0;
+      latency = 1;
+      if (write_between) begin
+        while (int'(u_sid.u_cam.check_index_q) != (entry + CamEntries - 1) % CamEntries) begin
+          @(negedge clk);
+          latency++;
+        end
+        sid_tbl_req.valid = 1'b1;
+        sid_tbl_req.write = 1'b1;
+        sid_tbl_req.table_sel = 4'd2;
+        sid_tbl_req.index = 16'(HashEntries + entry);
+        sid_tbl_req.wdata = (rewrite.kind == KindIp) ? rewrite.dip : '0;
+        @(negedge clk);
+        sid_tbl_req.valid = 1'b0;
+        latency++;
+      end
+      while (!sid_scrub_rsp.done) begin
+        @(negedge clk);
+        latency++;
+      end
+      cancelled = sid_scrub_rsp.cancelled;
+    endtask
+
+    task automatic cam_scrubs();
+      entry_c e;
+      entry_c rewrite;
+      bit cancelled;
+      int latency;
+      int entry;
+      logic [$bits(u_sid.u_cam.code_q[0])-1:0] clean;
+      tbl_rsp_t rsp;
+      // a pass over the CAM finds nothing
+      for (int n = 0; n < CamEntries; n++) begin
+        cam_scrub(n, 1'b0, 1'b0, 1'b0, null, cancelled, latency);
+        if (cancelled) fail($sformatf("clean scrub of CAM entry %0d cancelled", n));
+        if (latency < 4 || latency > 19)
+          fail($sformatf("CAM scrub answered %0d cycles after it was taken", latency));
+      end
+      // a single error is corrected, written back and reported
+      entry = cam_used;
+      cam_used++;
+      e = new_entry(KindSource);
+      e.index = HashEntries + entry;
+      program_entry(e, 0);
+      @(negedge clk);
+      clean = u_sid.u_cam.code_q[entry];
+      sid_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, e.index)] = 1'b1;
+      sid_fault_seen.delete();
+      cam_scrub(entry, 1'b1, 1'b0, 1'b0, null, cancelled, latency);
+      if (cancelled) fail("scrub of a single CAM error cancelled");
+      if (u_sid.u_cam.code_q[entry] != clean) fail("CAM entry not written back intact");
+      repeat (20) @(negedge clk);
+      if (!sid_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, e.index)))
+        fail("single CAM error not reported");
+      // a table write between the check read and the write-back cancels it
+      rewrite = new_entry(KindSource);
+      rewrite.index = e.index;
+      table_access(1'b1, 1'b1, 0, e.index, word0(rewrite, 0), rsp);
+      table_access(1'b1, 1'b1, 1, e.index, '0, rsp);
+      @(negedge clk);
+      sid_fault_seen.delete();
+      cam_scrub(entry, 1'b1, 1'b0, 1'b1, rewrite, cancelled, latency);
+      if (!cancelled) fail("CAM scrub with a table write in its window not cancelled");
+      repeat (20) @(negedge clk);
+      if (u_sid.u_cam.code_q[entry][13:4] != rewrite.handle)
+        fail("CAM entry does not hold the table write after the cancelled scrub");
+      // a double error is reported
+      sid_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, e.index)] = 1'b1;
+      cam_scrub(entry, 1'b1, 1'b1, 1'b0, null, cancelled, latency);
+      repeat (20) @(negedge clk);
+      if (!sid_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, e.index)))
+        fail("double CAM error not reported");
+    endtask
+
+    // record RAM scrubs, answered three cycles after they are taken
+    task automatic arb_scrub(input int index, output bit cancelled, output int latency);
+      arb_scrub_req.valid = 1'b1;
+      arb_scrub_req.table_sel = 4'd0;
+      arb_scrub_req.index = 16'(index);
+      while (!arb_scrub_rsp.ready) @(negedge clk);
+      @(negedge clk);
+      arb_scrub_req = '0;
+      latency = 1;
+      while (!arb_scrub_rsp.done) begin
+        @(negedge clk);
+        latency++;
+      end
+      cancelled = arb_scrub_rsp.cancelled;
+    endtask
+
+    task automatic arb_scrubs();
+      bit cancelled;
+      int latency;
+      int record_bad;
+      int table_bad;
+      logic [1023:0] raw;
+      entry_c e;
+      frame_c f;
+      // a pass finds nothing
+      @(negedge clk);
+      for (int i = 0; i < 2 * NS; i++) begin
+        arb_scrub(i, cancelled, latency);
+        if (cancelled) fail($sformatf("clean scrub of record %0d cancelled", i));
+        if (latency != 3) fail($sformatf("record scrub answered after %0d cycles", latency));
+      end
+      if (arb_fault_seen.size() != 0) fail("clean record pass reported a fault");
+      // a single error is written back and reported, a double error is only reported
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, 2)] = 1'b1;
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, 3)] = 1'b1;
+      u_arb.u_record.flip_stored_bit(5, 3);
+      u_arb.u_record.flip_stored_bit(7, 3);
+      u_arb.u_record.flip_stored_bit(7, 4);
+      @(negedge clk);
+      arb_scrub(5, cancelled, latency);
+      if (cancelled) fail("scrub of a single record error cancelled");
+      arb_scrub(7, cancelled, latency);
+      repeat (10) @(negedge clk);
+      u_arb.u_record.read_stored_word(5, raw);
+      if (!stored_ok(raw, RecordW)) fail("record 5 not written back");
+      u_arb.u_record.read_stored_word(7, raw);
+      if (stored_ok(raw, RecordW)) fail("record 7 with a double error rewritten");
+      if (!arb_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, 2)) ||
+          !arb_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, 3)))
+        fail("record errors not reported");
+      // a frame that writes the record between read and write-back cancels it
+      e = null;
+      foreach (entries[i]) begin
+        if (e == null && entries[i].usable && entries[i].kind != KindIp) e = entries[i];
+      end
+      f = mac_frame(e);
+      expect_q[0].push_back(f);
+      for (int c = 0; c < f.cell_data.size(); c++) fifo_q[0].push_back(make_cell(f, c));
+      while (!u_arb.rec_valid_q[1]) @(negedge clk);
+      arb_scrub(int'(u_arb.rec_addr_q[1]), cancelled, latency);
+      if (!cancelled) fail("record scrub with a frame write in its window not cancelled");
+      drain(3000);
+    endtask
+
     task automatic check_counters();
       tbl_rsp_t rsp;
       // receive counters against the model
@@ -1380,6 +1550,8 @@ module tb_ingress;
     present_in_reset = 1'b0;
     arb_tbl_req = '0;
     sid_tbl_req = '0;
+    sid_scrub_req = '0;
+    arb_scrub_req = '0;
     slot_skip_pct = 30;
     ready_pct = 70;
     next_handle = 1;
@@ -1398,6 +1570,8 @@ module tb_ingress;
     tests.lookup_order();
     tests.injected_errors();
     tests.same_set_errors();
+    tests.cam_scrubs();
+    tests.arb_scrubs();
     tests.check_counters();
 
     repeat (50) @(posedge clk);
