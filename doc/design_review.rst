@@ -373,3 +373,34 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-29
+     - A frame dropped after the ingress arbiter by the VLAN ingress filter, admission, recovery
+       or fail-safe showed only as received in the statistics, so the drops of a port could not
+       be read by reason (C-16).
+     - minor
+     - Statistics kinds 9 to 12 count these drops against the ingress port. Forwarding reports
+       VLAN filter and fail-safe drops by port, the buffer manager its admission drops, and the
+       recovery drop is taken from the enqueue descriptor.
+     - ``top-safety_stats`` (each kind made on two ports, the four kinds of every line port
+       compared with the model).
+   * - C-30
+     - Requests were matched to SFD events in write order per TX FIFO, and a flush marker emptied
+       the request queue (C-9). A frame ahead of the marker can still start while the flush
+       request crosses into the transmit clock. Its SFD event then took the bit of the first frame
+       written after the marker, and every later record of the FIFO went to the frame before its
+       own. Found by reasoning.
+     - major
+     - The record side numbers the frames of each TX FIFO and puts the number on the first beat.
+       The MAC returns it with the SFD event, and the request is kept under that tag.
+     - ``top-ts_flush_tagged`` (a link loss on port 2 and a transmit reset on port 9 with
+       requested frames queued, then more requests; every record is held against the frame whose
+       SFD time it carries), ``unit-mac`` (every SFD event returns the tag of its first beat).
+   * - C-31
+     - A frame whose ingress capture was lost had no timestamp, but the residence monitor took
+       the time left in the oldest capture slot of its port as the frame's own, which gave a
+       wrong residence and could raise a false timing fault (C-14).
+     - minor
+     - The frame record carries the valid flag of the ingress timestamp, and the monitor skips
+       copies without one.
+     - ``top-safety_residence`` (the SFD events are forced off the time unit while one of three
+       frames arrives, and only the other two cross the 1 ns threshold).

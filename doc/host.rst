@@ -108,10 +108,11 @@ Egress timestamp records
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A host frame with ``ts_req`` set carries the request to every egress copy. For every line TX FIFO
-the adapter keeps the request bits of the frames written into it, in write order, and takes one
-bit with every SFD event of that FIFO. Frames discarded before their first byte (an error mark on
-the first beat) are not entered, because they make no SFD event. A flush marker or a transmit
-reset of a port empties the queues of that port.
+the adapter numbers the frames written into it, modulo 16, and puts the number on the first beat
+as its frame tag. It keeps the request bit of each frame under its tag, and the SFD event of the
+FIFO takes the bit of the tag it returns. A frame that never starts (flushed, or discarded before
+its first byte) leaves its bit set until the tag is given to a new frame, which counts the request
+as unanswered (counter 13). A transmit reset of a port clears the bits of that port.
 
 An SFD event whose bit is set writes a record into a FIFO of 64 records. The time is the PTP time
 of the SFD event, corrected by the transmit latency of the port (25 ns for a 10G port, 30 ns for
@@ -136,7 +137,7 @@ response.
    * - 79:32
      - seconds of the egress time
    * - 83:80
-     - SFD tag, the count of frames started on that MAC, modulo 16
+     - frame tag, the number of the frame among those written into its TX FIFO, modulo 16
    * - 84
      - preemptable MAC
    * - 88:85
@@ -181,7 +182,7 @@ are cleared by a write to their index. An index above 13 gets an error response.
    * - 12
      - timestamp records lost, the holding register of a port busy or the FIFO full
    * - 13
-     - timestamp requests lost, a request queue full
+     - timestamp requests unanswered, the frame never started before its tag was given again
 
 Reset
 ~~~~~

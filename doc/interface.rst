@@ -622,6 +622,15 @@ has three parts, all fixed by the design:
      - none
      - 4.6875 ns
 
+Every SFD event carries a 4-bit frame tag, which ties the timestamp to its frame. On receive the
+MAC numbers the frames of each stream, and the tag rides on every cell of the frame. A frame is
+given the capture of its own tag, and a frame whose capture was lost is marked as having no
+timestamp. On transmit the record side of the host port numbers the frames written into each TX
+FIFO in write order. The tag rides on the first beat (``tx_beat_t.tag``) through the TX FIFO, and
+the MAC returns it with the SFD event of the frame when it starts. A request is kept under the
+tag of its frame until that event comes. A frame that is flushed, withdrawn or discarded before
+its first byte makes no event, and its request can never be taken by another frame.
+
 The part of the first crossing period that is not known makes the error of every timestamp lie
 between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds
 one core period, which puts the error at up to +2.8125 ns. The offsets are held in units of

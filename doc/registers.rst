@@ -425,6 +425,8 @@ the FIFO are discarded. A query without a match returns ``ts_result_found`` 0 an
 nothing. A capture that finds its FIFO full pushes out the oldest one, which is counted.
 
 Egress SFD events become records of port, stream, tag and capture time in a FIFO of 64 records.
+The tag is the frame tag of the first beat, the number of the frame among those written into its
+TX FIFO, modulo 16.
 An event of a port whose holding register is still full is lost and counted, and so is a record
 that finds the FIFO full. The records are kept in a SECDED RAM. A single-bit error is corrected
 and raises a corrected fault of the time unit. A double-bit error raises an uncorrectable fault

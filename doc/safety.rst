@@ -84,7 +84,10 @@ Residence time
 ~~~~~~~~~~~~~~
 
 The residence of a copy is the time from the ingress timestamp in its frame record to the
-dequeue response of the buffer manager, in ns, taken from ``ptp_now``. When the seconds of the
+dequeue response of the buffer manager, in ns, taken from ``ptp_now``. The frame record carries
+the valid flag of the timestamp. A frame from a line port whose SFD event left no capture with
+its tag (the capture was lost) has no timestamp, and its copies are skipped: they change no
+maximum and raise no timing fault. When the seconds of the
 timestamp are two or more behind, the residence saturates at 0xFFFFFFFF, and a timestamp ahead of
 ``ptp_now`` (after a step back) gives 0. The maximum of each of the 104 queues (index = port × 8 + class) is kept with
 one parity bit. A residence above a non-zero threshold of its queue raises a timing fault with
@@ -181,6 +184,34 @@ per table, and their errors are found only when traffic or software reads them.
    * - 11
      - residence thresholds
      - ``tsn_safety``
+
+The owners of the transmit timestamp records and of the residence thresholds take scrub
+requests, but the scrubber sends them none yet, so bits 10 and 11 stay set. Each owner takes a
+request in a cycle in which its RAM read port is free and reads the entry in that cycle. It
+writes the corrected entry back two cycles later and pulses ``done`` in the cycle after that. The
+write-back is cancelled when the entry was written after the read, or when the write port is
+taken in the write-back cycle. An entry with an uncorrectable error is not written back. A record
+that is not in the FIFO (never written, or already read) is answered without a read.
+
+.. list-table:: Scrub owners not yet connected
+   :header-rows: 1
+   :widths: 26 14 10 20 30
+
+   * - Table
+     - Owner
+     - ``table_sel``
+     - Request index
+     - ``done`` after the request is taken
+   * - transmit timestamp records
+     - ``tsn_time`` (``ScrubTime``)
+     - 0
+     - record address, 0 to 63
+     - 3 cycles
+   * - residence thresholds
+     - ``tsn_safety`` (``ScrubSafety``)
+     - 0
+     - queue, 0 to 103
+     - 3 cycles
 
 Bits 0 and 2 (the scrubbed tables) read as 0. The record FIFO is not listed because every
 record is written before it is read, and the mark words are corrected as they are decoded.
@@ -281,13 +312,35 @@ in bit 73.
 Statistics (table port 12)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each of the 13 ports has nine 48-bit counters, each with one parity bit. Receive counters are
-taken from the descriptors at the output of the ingress arbiter, transmit counters from the sent
-reports of the scheduler, and underruns from the rising edges of the port's transmit underrun
-flag. Byte counts include the FCS. A frame dropped by a later unit (the VLAN ingress filter,
-admission, recovery, fail-safe) is counted as received and not as a drop here, because the
-drop reason of a later unit is not seen at the top level. Those drops are counted by the buffer
-manager.
+Each of the 13 ports has thirteen 48-bit counters, each with one parity bit. Receive counters
+are taken from the descriptors at the output of the ingress arbiter, transmit counters from the
+sent reports of the scheduler, and underruns from the rising edges of the port's transmit
+underrun flag. Byte counts include the FCS.
+
+Kinds 9 to 12 count the frames that passed the ingress arbiter and were dropped by a later unit,
+against the port on which the frame was received. A frame dropped there is also counted as
+received (kinds 0 and 1). Each frame is counted under one kind at most.
+
+.. list-table:: Drops after the ingress arbiter
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Kind
+     - Unit
+     - Frames counted
+   * - 9
+     - forwarding
+     - dropped by the VLAN ingress filter
+   * - 10
+     - buffer manager
+     - refused by admission although they had a destination (frames without a destination
+       are not counted)
+   * - 11
+     - FRER
+     - eliminated by recovery on every egress port
+   * - 12
+     - forwarding
+     - dropped in fail-safe and not by the VLAN ingress filter
 
 .. list-table:: Counters, select 0, index = port × 16 + kind
    :header-rows: 1
@@ -313,9 +366,11 @@ manager.
      - frames abandoned
    * - 8
      - transmit underruns
+   * - 9 to 12
+     - drops after the ingress arbiter, listed above
 
 A read returns the count in bits 47:0. A write sets the counter to bits 47:0 of the data, so a
 write of zero clears it, and bits 127:126 inject an error as for the other tables. A write in
 the cycle of an event wins over the event. Parity is checked when a counter is read and when it
 is updated, and a parity error raises an uncorrectable fault with index 0x0400 + port × 16 +
-kind, and a read gets an error response. Kinds 9 to 15 and ports above 12 get an error response.
+kind, and a read gets an error response. Kinds 13 to 15 and ports above 12 get an error response.

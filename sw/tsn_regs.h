@@ -142,6 +142,24 @@
 #define TSN_SAFETY_LEVEL_MASK       0x0000007Fu
 #define TSN_SAFETY_LINES_MASK       0x0000001Fu
 
+/* statistics, table port 12, select 0; the count is in entry bits 47:0 */
+#define TSN_STATS_INDEX(port, kind) ((port) * 16u + (kind))
+#define TSN_STATS_FRAMES_IN         0u
+#define TSN_STATS_BYTES_IN          1u
+#define TSN_STATS_FRAMES_OUT        2u
+#define TSN_STATS_BYTES_OUT         3u
+#define TSN_STATS_DROP_RX_ERROR     4u
+#define TSN_STATS_DROP_LENGTH       5u
+#define TSN_STATS_DROP_DISABLED     6u
+#define TSN_STATS_ABANDONED         7u
+#define TSN_STATS_UNDERRUN          8u
+/* drops after the ingress arbiter, counted against the ingress port */
+#define TSN_STATS_DROP_VLAN         9u
+#define TSN_STATS_DROP_ADMISSION    10u
+#define TSN_STATS_DROP_RECOVERY     11u
+#define TSN_STATS_DROP_FAIL_SAFE    12u
+#define TSN_STATS_KINDS             13u
+
 /* fault classes and units */
 #define TSN_FAULT_CORRECTED         0u
 #define TSN_FAULT_UNCORRECTABLE     1u

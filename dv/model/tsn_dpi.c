@@ -86,6 +86,14 @@ DPI_EXPORT void tsn_dpi_release_ingress(int port, double t0, double t1) {
 
 DPI_EXPORT void tsn_dpi_core_reset(void) { tsn_model_core_reset(); }
 DPI_EXPORT long long tsn_dpi_counter(int port, int which) { return tsn_model_counter(port, which); }
+
+DPI_EXPORT void tsn_dpi_set_admission_closed(int closed) { tsn_model_set_admission_closed(closed); }
+DPI_EXPORT void tsn_dpi_stream_recovery(int handle, int instance) {
+  tsn_model_stream_recovery(handle, instance);
+}
+DPI_EXPORT long long tsn_dpi_late_drops(int port, int kind) {
+  return tsn_model_late_drops(port, kind);
+}
 DPI_EXPORT int tsn_dpi_ambiguous(void) { return tsn_model_ambiguous(); }
 DPI_EXPORT int tsn_dpi_fdb_count(void) { return tsn_model_fdb_count(); }
 DPI_EXPORT int tsn_dpi_learn_full(void) { return tsn_model_learn_full(); }

@@ -181,6 +181,18 @@ static struct {
   int rtag_rule[TSN_NUM_PORTS];
 } m;
 
+/* late drops, reset with the tables */
+static struct {
+  int64_t count[TSN_NUM_PORTS][TSN_LATE_KINDS];
+  int admission_closed;
+  int recovery[TSN_STREAM_HANDLES];
+} late;
+
+static void late_reset(void) {
+  memset(&late, 0, sizeof(late));
+  for (int h = 0; h < TSN_STREAM_HANDLES; h++) late.recovery[h] = -1;
+}
+
 static void fifo_free_all(void) {
   for (int o = 0; o < TSN_NUM_PORTS; o++)
     for (int i = 0; i < TSN_NUM_PORTS; i++)
@@ -219,6 +231,7 @@ static void tables_reset(void) {
   m.source_streams = 0;
   memset(m.generate, 0, sizeof(m.generate));
   memset(m.rtag_rule, 0, sizeof(m.rtag_rule));
+  late_reset();
 }
 
 void tsn_model_reset(void) {
@@ -292,6 +305,39 @@ static int stream_handle(const tsn_parse_t *p) {
     if (m.source_stream[i].mac == p->sa && m.source_stream[i].vid == vid)
       return m.source_stream[i].handle;
   return -1;
+}
+
+void tsn_model_set_admission_closed(int closed) { late.admission_closed = closed != 0; }
+
+void tsn_model_stream_recovery(int handle, int instance) {
+  late.recovery[handle % TSN_STREAM_HANDLES] = instance;
+}
+
+int64_t tsn_model_late_drops(int port, int kind) { return late.count[port][kind]; }
+
+/* Forwarding drops a frame of a non-member port first, and a frame of an unmarked stream in
+   fail-safe even when it has no destination. Admission and recovery see only frames that
+   forwarding passed with a destination. Returns the egress mask that is left. */
+static uint32_t late_drop(int port, const tsn_parse_t *p, int received, int vlan_filtered,
+                          int *drop, uint32_t egress) {
+  int handle = stream_handle(p);
+  int kind = -1;
+  if (!received) return egress;
+  if (vlan_filtered) {
+    kind = TSN_LATE_VLAN;
+  } else if (m.fail_safe && (handle < 0 || !m.fail_safe_mark[handle])) {
+    kind = TSN_LATE_FAIL_SAFE;
+  } else if (*drop == TSN_DROP_NONE && egress != 0 && late.admission_closed) {
+    kind = TSN_LATE_ADMISSION;
+    *drop = TSN_DROP_ADMISSION;
+    egress = 0;
+  } else if (*drop == TSN_DROP_NONE && egress != 0 && handle >= 0 && late.recovery[handle] >= 0 &&
+             !tsn_frer_recover(late.recovery[handle], p->rtag ? p->rtag_seq : -1)) {
+    kind = TSN_LATE_RECOVERY;
+    egress = 0;
+  }
+  if (kind >= 0) late.count[port][kind]++;
+  return egress;
 }
 
 void tsn_model_set_aging(int enable, uint32_t age_period) {
@@ -472,6 +518,7 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
     drop = TSN_DROP_FCS;
   else if (!m.port[port].enable)
     drop = TSN_DROP_FILTER;
+  int received = drop == TSN_DROP_NONE;
 
   int tagged = p.tags > 0;
   int pcp = tagged ? p.pcp[0] : m.port[port].default_pcp;
@@ -485,9 +532,9 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
   }
   int tclass = m.pcp_class[pcp];
 
-  if (drop == TSN_DROP_NONE && m.vlan_aware && m.port[port].ingress_filter &&
-      !(member & (1u << port)))
-    drop = TSN_DROP_FILTER;
+  int vlan_filtered = drop == TSN_DROP_NONE && m.vlan_aware && m.port[port].ingress_filter &&
+                      !(member & (1u << port));
+  if (vlan_filtered) drop = TSN_DROP_FILTER;
 
   if (drop == TSN_DROP_NONE) {
     int multicast = (p.da >> 40) & 1;
@@ -538,6 +585,8 @@ int tsn_model_rx(int port, const uint8_t *f, int len, int flags, double t, int *
       egress = 0;
     }
   }
+
+  if (!forbidden) egress = late_drop(port, &p, received, vlan_filtered, &drop, egress);
 
   if (!forbidden) {
     if (learnable && m.port[port].learn) learn(p.sa, vid, port, t);

@@ -115,6 +115,21 @@ void tsn_model_stream_source(uint64_t mac, int vid, int handle);
 void tsn_model_frer_generate(int handle, int on);
 void tsn_model_set_rtag_rule(int port, int rule);
 
+/* drops after the ingress arbiter, counted by ingress port (statistics kinds 9 to 12) */
+enum tsn_late_drop {
+  TSN_LATE_VLAN = 0,
+  TSN_LATE_ADMISSION = 1,
+  TSN_LATE_RECOVERY = 2,
+  TSN_LATE_FAIL_SAFE = 3,
+  TSN_LATE_KINDS = 4
+};
+/* admission refuses every frame that has a destination (a total cell limit of 0) */
+void tsn_model_set_admission_closed(int closed);
+/* frames of a stream handle are offered to a recovery instance of the FRER model, which covers
+   every egress port of the stream; an eliminated frame leaves no copy */
+void tsn_model_stream_recovery(int handle, int instance);
+int64_t tsn_model_late_drops(int port, int kind);
+
 /* lookups on the learning table at time t_ns: returns port mask, 0 when absent,
    -1 when the outcome is not predictable (aging window or a change within 100 ns) */
 int tsn_model_fdb_lookup(uint64_t mac, int vid, double t_ns);

@@ -9,6 +9,7 @@ task automatic run_feature_test(string name);
   if (!handled) run_frer_test(name, handled);
   if (!handled) run_safety_test(name, handled);
   if (!handled) run_host_test(name, handled);
+  if (!handled) run_ts_test(name, handled);
   if (!handled) run_faults_test(name, handled);
   if (!handled) run_rate_test(name);
 endtask

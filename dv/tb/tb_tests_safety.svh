@@ -7,6 +7,8 @@ localparam int SafetyScrub = 5;
 localparam int SafetyInject = 6;
 localparam bit [15:0] UnscrubbedTables = 16'h0FFA;
 localparam int StatsKinds = 16;
+localparam int StatsLateKind = 9;
+localparam int StatsUsedKinds = 13;
 
 // watchdog entry: window in core cycles, enable, leave and enter fail-safe
 task automatic wdg_write(int open, int close, bit enable, bit leave = 0, bit enter = 0);
@@ -321,6 +323,7 @@ task automatic test_safety_residence();
     tbl_read(TblSafety, SafetyResidence, dest * NumClasses + c, e);
     if (e[63:0] != 0) sb.fail($sformatf("queue %0d after clear %h", dest * NumClasses + c, e));
   end
+  residence_lost_capture(dest);
   ack_all();
   if (count_class(FaultCorrected) != 0 || count_class(FaultUncorrectable) != 0)
     sb.fail("corrected or uncorrectable record during the residence test");
@@ -328,6 +331,54 @@ task automatic test_safety_residence();
   final_checks();
   core_finish($sformatf(", residence maximum %0d ns, end-to-end latency up to %0.1f ns", max_seen,
                         latency_max));
+endtask
+
+// The SFD events of every port are forced off the time unit while the second of three frames
+// arrives, so that frame finds no capture with its tag. Its copy must leave the maximum and the
+// threshold alone, while the other two cross the 1 ns threshold.
+task automatic residence_lost_capture(int dest);
+  entry_t e;
+  bytes_t f[$];
+  int first = fault_seen.size();
+  int timing = 0;
+  longint max_seen = 0;
+  real latency_max = 0;
+  for (int c = 0; c < NumClasses; c++) residence_write(dest * NumClasses + c, 1);
+  taps_keep(1);
+  for (int k = 0; k < 3; k++) f.push_back(make_frame(0, 0, dest, 300 + 100 * k));
+  send_frame(0, f[0]);
+  wait_ns(3_000);
+  force dut.rx_ts_valid = '0;
+  send_frame(0, f[1]);
+  wait_ns(3_000);
+  release dut.rx_ts_valid;
+  send_frame(0, f[2]);
+  drain(40_000);
+  foreach (f[i]) expect_ports($sformatf("frame %0d around the lost capture", i), f[i], 1 << dest);
+
+  foreach (tx_tap[dest].frames[i]) begin
+    longint serial = frame_serial(tx_tap[dest].frames[i].data);
+    if (serial == frame_serial(f[1])) continue;
+    foreach (rx_tap[0].frames[j])
+      if (frame_serial(rx_tap[0].frames[j].data) == serial) begin
+        real l = (tx_tap[dest].frames[i].t_end - rx_tap[0].frames[j].t_start) / 1000.0;
+        if (l > latency_max) latency_max = l;
+      end
+  end
+  for (int c = 0; c < NumClasses; c++) begin
+    tbl_read(TblSafety, SafetyResidence, dest * NumClasses + c, e);
+    if (e[31:0] > max_seen) max_seen = e[31:0];
+  end
+  for (int i = first; i < fault_seen.size(); i++)
+    if (fault_seen[i].fault_class == FaultTiming && fault_seen[i].unit == UnitSafety &&
+        fault_seen[i].index / NumClasses == dest)
+      timing++;
+  if (timing != 2)
+    sb.fail($sformatf("%0d timing records around the lost capture, expected 2", timing));
+  if (max_seen == 0 || max_seen > longint'(latency_max))
+    sb.fail($sformatf("residence maximum %0d ns with a lost capture, latency of the others %0.1f ns",
+                      max_seen, latency_max));
+  for (int c = 0; c < NumClasses; c++) residence_write(dest * NumClasses + c, 0);
 endtask
 
 task automatic scrub_write(bit enable, int interval, bit clear = 0);
@@ -539,12 +590,112 @@ task automatic test_safety_stats();
   tbl_write(TblStats, 0, 5 * StatsKinds + 2, '0);
   tbl_write(TblStats, 0, 5 * StatsKinds + 3, '0);
   e = '0;
-  tbl_access(TblStats, 0, 9, 0, e, status);
+  tbl_access(TblStats, 0, StatsUsedKinds, 0, e, status);
   if ((status & (TblError | TblTimeout)) != TblError)
-    sb.fail($sformatf("statistics kind 9 ended with status 0x%08h", status));
+    sb.fail($sformatf("statistics kind %0d ended with status 0x%08h", StatsUsedKinds, status));
   ack_all();
+
+  stats_late_drops();
   final_checks();
-  core_finish($sformatf(", %0d counters compared", NumLine * 9));
+  core_finish($sformatf(", %0d counters compared", NumLine * StatsUsedKinds));
+endtask
+
+// Each drop after the arbiter is made on two ports of its own, so a count on the wrong port or
+// under the wrong kind shows.
+task automatic stats_late_drops();
+  longint value;
+  bit err;
+  bit ok, written;
+  bit [31:0] queue_limit;
+  bit [31:0] total_limit;
+  int bad = 0;
+  int recovery = 12;
+  int egress = 3;
+  longint da = longint'(FrerDestBase) | 3;
+  int vlan_members = all_line_ports() & ~((1 << 4) | (1 << (NumXg + 1)));
+
+  // VLAN ingress filter on ports 4 and 9, which are not members of VLAN 1
+  vlan_write(1, 1, vlan_members, all_line_ports());
+  tsn_dpi_set_vlan(1, 1, vlan_members, all_line_ports());
+  core_port(4, 1, 1, 1);
+  core_port(NumXg + 1, 1, 1, 1);
+  core_write(CoreRegSwitchCtrl, SwitchVlanAware | SwitchAgeEnable);
+  tsn_dpi_set_vlan_aware(1);
+  for (int k = 0; k < 3; k++) send_frame(4, make_frame(4, 0, 0, 70 + 90 * k));
+  for (int k = 0; k < 2; k++) send_frame(NumXg + 1, make_frame(NumXg + 1, 0, 1, 120 + 40 * k));
+  send_frame(5, make_frame(5, 0, 6, 100));
+  drain(40_000);
+  core_write(CoreRegSwitchCtrl, SwitchAgeEnable);
+  tsn_dpi_set_vlan_aware(0);
+  core_port(4, 1);
+  core_port(NumXg + 1, 1);
+
+  // fail-safe entered by software, frames of ports 6 and 10 without a marked stream
+  wdg_write(10, 200, 0, 0, 1);
+  tsn_dpi_set_fail_safe(1);
+  for (int k = 0; k < 2; k++) send_frame(6, make_frame(6, 0, 0, 64 + 100 * k));
+  for (int k = 0; k < 3; k++) send_frame(NumXg + 2, make_frame(NumXg + 2, 0, 2, 90 + 30 * k));
+  drain(40_000);
+  wdg_write(10, 200, 0, 1);
+  tsn_dpi_set_fail_safe(0);
+
+  // admission with queue and total limits of zero cells, frames of ports 1 and 11
+  core_read(CoreRegQueueCellLimit, queue_limit);
+  core_read(CoreRegTotalCellLimit, total_limit);
+  core_write(CoreRegQueueCellLimit, 0);
+  core_write(CoreRegTotalCellLimit, 0);
+  tsn_dpi_set_admission_closed(1);
+  for (int k = 0; k < 2; k++) send_frame(1, make_frame(1, 0, 0, 200 + 300 * k));
+  for (int k = 0; k < 2; k++) send_frame(NumXg + 3, make_frame(NumXg + 3, 0, 5, 80));
+  drain(40_000);
+  core_write(CoreRegQueueCellLimit, queue_limit);
+  core_write(CoreRegTotalCellLimit, total_limit);
+  tsn_dpi_set_admission_closed(0);
+
+  // recovery: members A on port 2 and B on port 7 share one instance toward port 3; the second
+  // copy of a number is eliminated, on port 7 three times and on port 2 once
+  regs_frer_instance(recovery, frer_default(0, 4), ok);
+  regs_frer_stream(40, 1 << egress, recovery, written);
+  ok &= written;
+  regs_frer_stream(41, 1 << egress, recovery, written);
+  ok &= written;
+  regs_stream_entry(1024, frer_source(7, FrerMemberA), 0, 40, written);
+  ok &= written;
+  regs_stream_entry(1025, frer_source(7, FrerMemberB), 0, 41, written);
+  ok &= written;
+  if (!ok) sb.fail("the recovery configuration was refused");
+  tsn_dpi_stream_source(frer_source(7, FrerMemberA), 0, 40);
+  tsn_dpi_stream_source(frer_source(7, FrerMemberB), 0, 41);
+  tsn_dpi_stream_recovery(40, recovery);
+  tsn_dpi_stream_recovery(41, recovery);
+  frer_destination(da, 1 << egress);
+  for (int seq = 200; seq < 204; seq++) begin
+    int first = seq == 203 ? 7 : 2;
+    int second = seq == 203 ? 2 : 7;
+    send_frame(first, frer_frame(7, first == 2 ? FrerMemberA : FrerMemberB, seq, 96, da));
+    wait_ns(1_500);
+    send_frame(second, frer_frame(7, second == 2 ? FrerMemberA : FrerMemberB, seq, 96, da));
+    wait_ns(1_500);
+  end
+  drain(40_000);
+  wait_ns(1_000);
+
+  for (int p = 0; p < NumLine; p++)
+    for (int late = 0; late < 4; late++) begin
+      longint want = tsn_dpi_late_drops(p, late);
+      stats_read(p, StatsLateKind + late, value, err);
+      if (err || value != want) begin
+        bad++;
+        if (bad <= 6)
+          sb.fail($sformatf("port %0d drop kind %0d reads %0d (error %0d), model %0d", p,
+                            StatsLateKind + late, value, err, want));
+      end
+    end
+  if (tsn_dpi_late_drops(4, 0) != 3 || tsn_dpi_late_drops(NumXg + 1, 0) != 2 ||
+      tsn_dpi_late_drops(6, 3) != 2 || tsn_dpi_late_drops(NumXg + 2, 3) != 3 ||
+      tsn_dpi_late_drops(1, 1) != 2 || tsn_dpi_late_drops(NumXg + 3, 1) != 2 ||
+      tsn_dpi_late_drops(7, 2) != 3 || tsn_dpi_late_drops(2, 2) != 1)
+    sb.fail("the model did not drop the frames this test made for each kind");
 endtask
 
 task automatic test_safety_inject();

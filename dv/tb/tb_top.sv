@@ -607,6 +607,7 @@ module tb_top;
     `include "tb_tests_frer.svh"
     `include "tb_tests_safety.svh"
     `include "tb_tests_host.svh"
+    `include "tb_tests_ts.svh"
     `include "tb_tests_features.svh"
   endclass
 

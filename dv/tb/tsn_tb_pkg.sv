@@ -91,6 +91,20 @@ package tsn_tb_pkg;
     input int port,
     input int which
   );
+  import "DPI-C" function void tsn_dpi_set_admission_closed(input int closed);
+  import "DPI-C" function void tsn_dpi_stream_source(
+    input longint mac,
+    input int     vid,
+    input int     handle
+  );
+  import "DPI-C" function void tsn_dpi_stream_recovery(
+    input int handle,
+    input int recovery
+  );
+  import "DPI-C" function longint tsn_dpi_late_drops(
+    input int port,
+    input int kind
+  );
   import "DPI-C" function int tsn_dpi_ambiguous();
   import "DPI-C" function int tsn_dpi_fdb_count();
   import "DPI-C" function int tsn_dpi_learn_full();

@@ -50,7 +50,9 @@ module tsn_bufmgr #(
     input  req_t                                          tbl_req,
     output rsp_t                                          tbl_rsp,
     output tsn_pkg::fault_t                               fault,
-    output logic                                          init_done
+    output logic                                          init_done,
+    // frames dropped by admission, by ingress port
+    output logic                  [tsn_pkg::MaxPorts-1:0] admission_drop
 );
 
   import tsn_pkg::*;
@@ -207,6 +209,22 @@ module tsn_bufmgr #(
       .err_single     (err_single[AdmRamBase+:2]),
       .err_double     (err_double[AdmRamBase+:2])
   );
+
+  // The reason is not on the drop descriptor, so an admission drop is told from a frame dropped
+  // earlier or without a destination as tsn_bufmgr_adm tells them apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_drop <= '0;
+    end else begin
+      admission_drop <= '0;
+      if (adm_drop_valid && adm_drop_ready && adm_drop_desc.drop == DropNone &&
+          adm_drop_desc.port_mask[num_ports(
+              Cfg
+          )-1:0] != '0) begin
+        admission_drop[adm_drop_desc.in_port] <= 1'b1;
+      end
+    end
+  end
 
   // enqueue, queues and dequeue
   logic enq_drop_valid;

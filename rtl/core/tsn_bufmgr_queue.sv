@@ -215,6 +215,7 @@ module tsn_bufmgr_queue #(
     rec.num_cells = enq_desc.num_cells;
     rec.in_port = enq_desc.in_port;
     rec.ts = enq_desc.ts;
+    rec.ts_valid = enq_desc.ts_valid;
     rec.stream_valid = enq_desc.stream_valid;
     rec.stream = enq_desc.stream;
     rec.seq = enq_desc.parse.seq;

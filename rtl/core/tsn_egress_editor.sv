@@ -460,6 +460,7 @@ module tsn_egress_editor #(
   assign tx_beat.eof = tx_eof_q;
   assign tx_beat.err = tx_err_q;
   assign tx_beat.ts_req = tx_ts_q;
+  assign tx_beat.tag = '0;
 
   // output check: the bytes that left against the fcs they carry
   logic mon_mismatch;

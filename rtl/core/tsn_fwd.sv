@@ -39,7 +39,11 @@ module tsn_fwd #(
     input  logic                [NumStreams-1:0] fail_safe_mark,
     output logic                                 fail_safe_drop,
     input  tsn_pkg::scrub_req_t                  scrub_req,
-    output tsn_pkg::scrub_rsp_t                  scrub_rsp
+    output tsn_pkg::scrub_rsp_t                  scrub_rsp,
+
+    // drops of this unit by ingress port, for the statistics
+    output logic [tsn_pkg::MaxPorts-1:0] vlan_drop,
+    output logic [tsn_pkg::MaxPorts-1:0] fail_safe_port_drop
 );
 
   import tsn_pkg::num_ports;
@@ -380,8 +384,14 @@ module tsn_fwd #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_safe_drop <= 1'b0;
+      vlan_drop <= '0;
+      fail_safe_port_drop <= '0;
     end else begin
       fail_safe_drop <= stage_valid[LastStage] && s9.blocked;
+      vlan_drop <= stage_valid[LastStage] && s9.filtered ? port_bit(8'(s9.port)) : '0;
+      fail_safe_port_drop <= stage_valid[LastStage] && s9.blocked && !s9.filtered ? port_bit(
+          8'(s9.port)
+      ) : '0;
     end
   end
 

@@ -18,6 +18,7 @@ module tsn_host_ts #(
     input  logic                                       beat_eof,
     input  logic                                       beat_err,
     input  logic                                       beat_ts_req,
+    output logic               [    tsn_pkg::TagW-1:0] beat_tag,
     input  logic               [               NL-1:0] tx_in_reset,
     input  logic               [               NL-1:0] tx_sfd_valid,
     input  tsn_pkg::ts_event_t [               NL-1:0] tx_sfd_event,
@@ -33,8 +34,7 @@ module tsn_host_ts #(
 
   import tsn_pkg::*;
 
-  localparam int unsigned QueueDepth = 16;
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned NumTags = 1 << TagW;
   localparam int unsigned RecordDepth = 64;
   localparam int unsigned LevelW = $clog2(RecordDepth) + 1;
   localparam int unsigned RecordW = PortW + 1 + TagW + PtpW;
@@ -43,63 +43,55 @@ module tsn_host_ts #(
   localparam logic [3:0] SelRecord = 4'd0;
   localparam logic [3:0] SelCounter = 4'd1;
 
-  // Every frame that starts in a line FIFO leaves one SFD event unless it is discarded before
-  // its first byte, so the request bits are queued per FIFO in write order and taken by the
-  // SFD events; a flush marker or a transmit reset empties the queue of its FIFO.
-  logic [NL-1:0][1:0][QueueDepth-1:0] queue_q;
-  logic [NL-1:0][1:0][QueueCountW-1:0] level_q;
+  // Every frame written into a line TX FIFO takes the next tag of that FIFO. The tag rides on its
+  // first beat and comes back with its SFD event, which takes the request bit kept under the tag.
+  // A frame that never starts leaves its bit set until the tag comes round again, except across
+  // a transmit reset, which clears the bits of its port.
+  logic [NL-1:0][1:0][TagW-1:0] tag_q;
+  logic [NL-1:0][1:0][NumTags-1:0] request_q;
   logic [NL-1:0] sfd_request;
-  logic queue_lost;
+  logic request_unanswered;
 
   logic beat_marker;
   logic beat_line;
   logic [PortW-1:0] beat_port;
   logic beat_mac;
+  logic beat_start;
 
   assign beat_marker = beat_sof && beat_eof && beat_err;
   assign beat_line = beat_valid && 32'(beat_context) < 2 * NL;
   assign beat_port = beat_context[ContextW-1:1];
   assign beat_mac = beat_context[0];
+  assign beat_start = beat_line && beat_sof && !beat_marker;
+  assign beat_tag = beat_line ? tag_q[beat_port][beat_mac] : '0;
 
   always_comb begin
     for (int unsigned p = 0; p < NL; p++) begin
-      sfd_request[p] = tx_sfd_valid[p] && level_q[p][tx_sfd_event[p].preempt] != '0 &&
-          queue_q[p][tx_sfd_event[p].preempt][0];
+      sfd_request[p] = tx_sfd_valid[p] &&
+          request_q[p][tx_sfd_event[p].preempt][tx_sfd_event[p].tag];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_q <= '0;
-      level_q <= '0;
-      queue_lost <= 1'b0;
+      tag_q <= '0;
+      request_q <= '0;
+      request_unanswered <= 1'b0;
     end else begin
-      queue_lost <= 1'b0;
+      request_unanswered <= 1'b0;
       for (int unsigned p = 0; p < NL; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          logic [ QueueDepth-1:0] bits;
-          logic [QueueCountW-1:0] level;
-          bits  = queue_q[p][m];
-          level = level_q[p][m];
-          if (tx_sfd_valid[p] && tx_sfd_event[p].preempt == m[0] && level != '0) begin
-            bits  = bits >> 1;
-            level = level - 1'b1;
+          if (tx_sfd_valid[p] && tx_sfd_event[p].preempt == m[0]) begin
+            request_q[p][m][tx_sfd_event[p].tag] <= 1'b0;
           end
-          if (beat_line && beat_port == PortW'(p) && beat_mac == m[0] && beat_sof && !beat_err) begin
-            if (level != QueueCountW'(QueueDepth)) begin
-              bits[level[QueueCountW-2:0]] = beat_ts_req;
-              level = level + 1'b1;
-            end else begin
-              queue_lost <= 1'b1;
-            end
+          if (beat_start && beat_port == PortW'(p) && beat_mac == m[0]) begin
+            request_q[p][m][tag_q[p][m]] <= beat_ts_req && !beat_err;
+            request_unanswered <= request_q[p][m][tag_q[p][m]];
+            tag_q[p][m] <= tag_q[p][m] + 1'b1;
           end
-          if (tx_in_reset[p] ||
-              (beat_line && beat_port == PortW'(p) && beat_mac == m[0] && beat_marker)) begin
-            bits  = '0;
-            level = '0;
+          if (tx_in_reset[p]) begin
+            request_q[p][m] <= '0;
           end
-          queue_q[p][m] <= bits;
-          level_q[p][m] <= level;
         end
       end
     end
@@ -119,20 +111,28 @@ module tsn_host_ts #(
   tsn_time_tx_record #(
       .Cfg(Cfg)
   ) u_record (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ptp_now        (ptp_now),
-      .ptp_frac       (16'd0),
-      .tx_sfd_valid   (sfd_request),
-      .tx_sfd_event   (tx_sfd_event),
-      .read_req       (record_read),
-      .read_valid     (record_valid),
-      .read_record    (record),
-      .read_single_err(record_single),
-      .read_double_err(record_double),
-      .level          (record_level),
-      .hold_dropped   (hold_dropped),
-      .fifo_dropped   (fifo_dropped)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ptp_now         (ptp_now),
+      .ptp_frac        (16'd0),
+      .tx_sfd_valid    (sfd_request),
+      .tx_sfd_event    (tx_sfd_event),
+      .read_req        (record_read),
+      .read_valid      (record_valid),
+      .read_record     (record),
+      .read_single_err (record_single),
+      .read_double_err (record_double),
+      .level           (record_level),
+      .hold_dropped    (hold_dropped),
+      .fifo_dropped    (fifo_dropped),
+      .scrub_req       ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // the scrubber serves the record RAM of the time unit only
+      .scrub_rsp       (),
+      .scrub_single_err(),
+      .scrub_double_err(),
+      .scrub_addr      ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // a record enters the fifo when its level rises or stays level across a read
@@ -200,7 +200,7 @@ module tsn_host_ts #(
     end
     counter_add[NumEvents]   = (LineW + 2)'(record_written_q);
     counter_add[NumEvents+1] = (LineW + 2)'(hold_dropped_q) + (LineW + 2)'(fifo_dropped_q);
-    counter_add[NumEvents+2] = (LineW + 2)'(queue_lost);
+    counter_add[NumEvents+2] = (LineW + 2)'(request_unanswered);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -295,9 +295,5 @@ module tsn_host_ts #(
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |=> !tbl_req.valid);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |-> !record_wait_q);
   assert property (@(posedge clk) disable iff (!rst_n) record_read |-> ##2 record_valid);
-  for (genvar p = 0; p < NL; p++) begin : g_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     level_q[p][0] <= QueueCountW'(QueueDepth) && level_q[p][1] <= QueueCountW'(QueueDepth));
-  end
 
 endmodule

@@ -39,18 +39,20 @@ module tsn_safety #(
     input logic [tsn_pkg::QueueW-1:0] deq_queue,
     input logic                       deq_rsp_valid,
     input logic [  tsn_pkg::PtpW-1:0] deq_ts,
+    input logic                       deq_ts_valid,
 
     // statistics
-    input  logic                                    rx_valid,
-    input  logic           [    tsn_pkg::PortW-1:0] rx_port,
-    input  logic           [tsn_pkg::FrameLenW-1:0] rx_length,
-    input  tsn_pkg::drop_e                          rx_drop,
-    input  logic                                    tx_valid,
-    input  logic           [    tsn_pkg::PortW-1:0] tx_port,
-    input  logic           [tsn_pkg::FrameLenW-1:0] tx_length,
-    input  logic           [          NumPorts-1:0] tx_underrun,
-    input  req_t                                    stats_tbl_req,
-    output rsp_t                                    stats_tbl_rsp,
+    input  logic                                                  rx_valid,
+    input  logic           [    tsn_pkg::PortW-1:0]               rx_port,
+    input  logic           [tsn_pkg::FrameLenW-1:0]               rx_length,
+    input  tsn_pkg::drop_e                                        rx_drop,
+    input  logic                                                  tx_valid,
+    input  logic           [    tsn_pkg::PortW-1:0]               tx_port,
+    input  logic           [tsn_pkg::FrameLenW-1:0]               tx_length,
+    input  logic           [          NumPorts-1:0]               tx_underrun,
+    input  logic           [                   3:0][NumPorts-1:0] late_drop,
+    input  req_t                                                  stats_tbl_req,
+    output rsp_t                                                  stats_tbl_rsp,
 
     // scrubbing, owner 0 is stream identification and owner 1 forwarding
     output tsn_pkg::scrub_req_t [NumOwners-1:0] scrub_req,
@@ -356,6 +358,7 @@ module tsn_safety #(
       .deq_queue    (deq_queue),
       .deq_rsp_valid(deq_rsp_valid),
       .deq_ts       (deq_ts),
+      .deq_ts_valid (deq_ts_valid),
       .tbl_valid    (residence_valid),
       .tbl_write    (tbl_req.write),
       .tbl_queue    (tsn_pkg::QueueW'(tbl_req.index)),
@@ -364,7 +367,12 @@ module tsn_safety #(
       .tbl_done     (residence_done),
       .tbl_error    (residence_error),
       .tbl_rdata    (residence_rdata),
-      .fault        (residence_fault)
+      .fault        (residence_fault),
+      .scrub_req    ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // not yet served by the scrubber
+      .scrub_rsp    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // scrubber
@@ -428,6 +436,7 @@ module tsn_safety #(
       .tx_port    (tx_port),
       .tx_length  (tx_length),
       .tx_underrun(tx_underrun),
+      .late_drop  (late_drop),
       .tbl_req    (stats_tbl_req),
       .tbl_rsp    (stats_tbl_rsp),
       .fault      (stats_fault)

@@ -3,26 +3,30 @@ module tsn_safety_residence #(
     localparam int unsigned QueueW    = tsn_pkg::QueueW,
     localparam int unsigned ValueW    = 32
 ) (
-    input  logic                                clk,
+    input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                rst_n,
+    input  logic                                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic            [tsn_pkg::PtpW-1:0] ptp_now,
-    input  logic                                deq_fire,
-    input  logic            [       QueueW-1:0] deq_queue,
-    input  logic                                deq_rsp_valid,
-    input  logic            [tsn_pkg::PtpW-1:0] deq_ts,
+    input  logic                [tsn_pkg::PtpW-1:0] ptp_now,
+    input  logic                                    deq_fire,
+    input  logic                [       QueueW-1:0] deq_queue,
+    input  logic                                    deq_rsp_valid,
+    input  logic                [tsn_pkg::PtpW-1:0] deq_ts,
+    input  logic                                    deq_ts_valid,
     // table access, index is the queue
-    input  logic                                tbl_valid,
-    input  logic                                tbl_write,
-    input  logic            [       QueueW-1:0] tbl_queue,
-    input  logic            [       ValueW-1:0] tbl_threshold,
-    input  logic            [              1:0] tbl_inject,
-    output logic                                tbl_done,
-    output logic                                tbl_error,
-    output logic            [     2*ValueW-1:0] tbl_rdata,
-    output tsn_pkg::fault_t                     fault
+    input  logic                                    tbl_valid,
+    input  logic                                    tbl_write,
+    input  logic                [       QueueW-1:0] tbl_queue,
+    input  logic                [       ValueW-1:0] tbl_threshold,
+    input  logic                [              1:0] tbl_inject,
+    output logic                                    tbl_done,
+    output logic                                    tbl_error,
+    output logic                [     2*ValueW-1:0] tbl_rdata,
+    output tsn_pkg::fault_t                         fault,
+    // scrubbing of the threshold RAM, index = queue
+    input  tsn_pkg::scrub_req_t                     scrub_req,
+    output tsn_pkg::scrub_rsp_t                     scrub_rsp
 );
 
   localparam int unsigned AddrW = $clog2(NumQueues);
@@ -83,11 +87,48 @@ module tsn_safety_residence #(
   logic ram_single;
   logic ram_double;
   logic [1:0][QueueW-1:0] ram_addr_q;
+  logic scrub_issue;
+  logic [QueueW-1:0] scrub_queue;
 
   assign tbl_read_issue = tbl_pending_q && !tbl_write_q && !walk_q && !deq_rsp_valid &&
       tbl_read_q == '0;
-  assign ram_re = (deq_rsp_valid && !walk_q) || tbl_read_issue;
-  assign ram_raddr = deq_rsp_valid ? head_queue : tbl_queue_q;
+  assign ram_re = (deq_rsp_valid && !walk_q) || tbl_read_issue || scrub_issue;
+  assign ram_raddr = deq_rsp_valid ? head_queue : (tbl_read_issue ? tbl_queue_q : scrub_queue);
+
+  // Scrub of one threshold: read in a cycle free of dequeues and table reads and written back
+  // two cycles later, unless a table write took the queue meanwhile or takes the write port then.
+  logic [1:0] scrub_q;
+  logic [QueueW-1:0] scrub_queue_q;
+  logic scrub_written_q;
+  logic table_write;
+  logic scrub_we;
+
+  assign scrub_queue = QueueW'(scrub_req.index);
+  assign scrub_rsp.ready = !walk_q && !deq_rsp_valid && !tbl_read_issue && scrub_q == '0 &&
+      scrub_req.table_sel == '0;
+  assign scrub_issue = scrub_req.valid && scrub_rsp.ready;
+  assign table_write = tbl_pending_q && tbl_write_q && !walk_q;
+  assign scrub_we = scrub_q[1] && !table_write && !scrub_written_q && !ram_double;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_q <= '0;
+      scrub_queue_q <= '0;
+      scrub_written_q <= 1'b0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      scrub_q <= {scrub_q[0], scrub_issue};
+      scrub_rsp.done <= scrub_q[1];
+      scrub_rsp.cancelled <= scrub_q[1] && !ram_double && (table_write || scrub_written_q);
+      if (scrub_issue) begin
+        scrub_queue_q   <= scrub_queue;
+        scrub_written_q <= table_write && tbl_queue_q == scrub_queue;
+      end else if (table_write && tbl_queue_q == scrub_queue_q) begin
+        scrub_written_q <= 1'b1;
+      end
+    end
+  end
 
   tsn_ram_1r1w #(
       .Depth(NumQueues),
@@ -96,10 +137,10 @@ module tsn_safety_residence #(
   ) u_threshold (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (walk_q || (tbl_pending_q && tbl_write_q)),
-      .waddr     (walk_q ? walk_index_q : AddrW'(tbl_queue_q)),
-      .wdata     (walk_q ? '0 : tbl_threshold_q),
-      .inject    (walk_q ? 2'b00 : tbl_inject_q),
+      .we        (walk_q || (tbl_pending_q && tbl_write_q) || scrub_we),
+      .waddr     (walk_q ? walk_index_q : AddrW'(scrub_we ? scrub_queue_q : tbl_queue_q)),
+      .wdata     (walk_q ? '0 : (scrub_we ? threshold : tbl_threshold_q)),
+      .inject    ((walk_q || scrub_we) ? 2'b00 : tbl_inject_q),
       .re        (ram_re),
       .raddr     (AddrW'(ram_raddr)),
       .rd_valid  (ram_valid),
@@ -111,6 +152,7 @@ module tsn_safety_residence #(
   // residence in ns, saturated, from the dequeue response through three stages
   logic [2:1] stage_valid_q;
   logic [3:3] check_valid_q;
+  logic [3:1] stage_ts_valid_q;
   logic [2:1][QueueW-1:0] stage_queue_q;
   logic [SecW-1:0] now_sec_q;
   logic [SecW-1:0] ts_sec_q;
@@ -137,6 +179,7 @@ module tsn_safety_residence #(
 
   always_ff @(posedge clk) begin
     stage_queue_q <= {stage_queue_q[1], head_queue};
+    stage_ts_valid_q <= {stage_ts_valid_q[2:1], deq_ts_valid};
     now_sec_q <= ptp_now[tsn_pkg::PtpW-1:32];
     now_ns_q <= ptp_now[31:0];
     ts_sec_q <= deq_ts[tsn_pkg::PtpW-1:32];
@@ -179,9 +222,10 @@ module tsn_safety_residence #(
 
   assign check_max = max_q[AddrW'(check_queue_q)];
   assign check_max_bad = ^{check_max, max_parity_q[AddrW'(check_queue_q)]};
-  assign raise = check_valid_q[3] && residence_q > check_max;
-  assign crossed = check_valid_q[3] && !threshold_bad_q && threshold_q != '0 &&
-      residence_q > threshold_q;
+  // a copy whose frame has no ingress timestamp updates nothing and raises nothing
+  assign raise = check_valid_q[3] && stage_ts_valid_q[3] && residence_q > check_max;
+  assign crossed = check_valid_q[3] && stage_ts_valid_q[3] && !threshold_bad_q &&
+      threshold_q != '0 && residence_q > threshold_q;
   assign clear = tbl_pending_q && tbl_write_q && !walk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,5 +312,6 @@ module tsn_safety_residence #(
   assert property (@(posedge clk) disable iff (!rst_n) deq_rsp_valid |-> fifo_wr_q != fifo_rd_q);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_valid |-> !tbl_pending_q);
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q[2] |-> ram_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_q[1] |-> ram_valid);
 
 endmodule

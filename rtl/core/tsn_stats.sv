@@ -3,27 +3,30 @@ module tsn_stats #(
     parameter type req_t = tsn_pkg::tbl_req_t,
     parameter type rsp_t = tsn_pkg::tbl_rsp_t,
     localparam int unsigned PortW = tsn_pkg::PortW,
-    localparam int unsigned LenW = tsn_pkg::FrameLenW
+    localparam int unsigned LenW = tsn_pkg::FrameLenW,
+    localparam int unsigned LateKinds = 4
 ) (
-    input  logic                           clk,
+    input  logic                                          clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                           rst_n,
+    input  logic                                          rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                           rx_valid,
-    input  logic            [   PortW-1:0] rx_port,
-    input  logic            [    LenW-1:0] rx_length,
-    input  tsn_pkg::drop_e                 rx_drop,
-    input  logic                           tx_valid,
-    input  logic            [   PortW-1:0] tx_port,
-    input  logic            [    LenW-1:0] tx_length,
-    input  logic            [NumPorts-1:0] tx_underrun,
+    input  logic                                          rx_valid,
+    input  logic            [    PortW-1:0]               rx_port,
+    input  logic            [     LenW-1:0]               rx_length,
+    input  tsn_pkg::drop_e                                rx_drop,
+    input  logic                                          tx_valid,
+    input  logic            [    PortW-1:0]               tx_port,
+    input  logic            [     LenW-1:0]               tx_length,
+    input  logic            [ NumPorts-1:0]               tx_underrun,
+    // drops after the ingress arbiter by ingress port: VLAN filter, admission, recovery, fail-safe
+    input  logic            [LateKinds-1:0][NumPorts-1:0] late_drop,
     // verilator lint_off UNUSEDSIGNAL
     // write data above the counter and below the inject field is ignored
-    input  req_t                           tbl_req,
+    input  req_t                                          tbl_req,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t                           tbl_rsp,
-    output tsn_pkg::fault_t                fault
+    output rsp_t                                          tbl_rsp,
+    output tsn_pkg::fault_t                               fault
 );
 
   import tsn_pkg::*;
@@ -42,7 +45,8 @@ module tsn_stats #(
   localparam logic [KindW-1:0] KindDropFilter = 4'd6;
   localparam logic [KindW-1:0] KindDropAbort = 4'd7;
   localparam logic [KindW-1:0] KindUnderrun = 4'd8;
-  localparam int unsigned UsedKinds = 9;
+  localparam int unsigned KindLateDrop = 9;
+  localparam int unsigned UsedKinds = KindLateDrop + LateKinds;
 
   // events, registered once before the counters
   logic rx_valid_q;
@@ -54,6 +58,7 @@ module tsn_stats #(
   logic [LenW-1:0] tx_length_q;
   logic [NumPorts-1:0] underrun_q;
   logic [NumPorts-1:0] underrun_edge_q;
+  logic [LateKinds-1:0][NumPorts-1:0] late_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,11 +66,13 @@ module tsn_stats #(
       tx_valid_q <= 1'b0;
       underrun_q <= '0;
       underrun_edge_q <= '0;
+      late_drop_q <= '0;
     end else begin
       rx_valid_q <= rx_valid;
       tx_valid_q <= tx_valid;
       underrun_q <= tx_underrun;
       underrun_edge_q <= tx_underrun & ~underrun_q;
+      late_drop_q <= late_drop;
     end
   end
 
@@ -129,6 +136,10 @@ module tsn_stats #(
       end
       bump[port][KindUnderrun]   = underrun_edge_q[port];
       amount[port][KindUnderrun] = LenW'(1);
+      for (int late = 0; late < LateKinds; late++) begin
+        bump[port][KindLateDrop+late]   = late_drop_q[late][port];
+        amount[port][KindLateDrop+late] = LenW'(1);
+      end
       for (int kind = 0; kind < UsedKinds; kind++) begin
         bad[port][kind] = ^{count_q[port][kind], parity_q[port][kind]};
       end

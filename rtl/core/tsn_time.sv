@@ -4,36 +4,39 @@ module tsn_time #(
     parameter type rsp_t = tsn_pkg::tbl_rsp_t,
     localparam int unsigned NumLines = tsn_pkg::line_ports(Cfg)
 ) (
-    input  logic                                    clk,
+    input  logic                                     clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                    rst_n,
+    input  logic                                     rst_n,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
     // only the increment fields of the configuration are used here
-    input  tsn_pkg::csr_cfg_t                       csr_cfg,
+    input  tsn_pkg::csr_cfg_t                        csr_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    output logic               [ tsn_pkg::PtpW-1:0] ptp_now,
+    output logic                [ tsn_pkg::PtpW-1:0] ptp_now,
     // a clock set or step has been applied
-    output logic                                    step_announce,
+    output logic                                     step_announce,
     // ingress SFD events
-    input  logic               [      NumLines-1:0] rx_ts_valid,
-    output logic               [      NumLines-1:0] rx_ts_ready,
-    input  tsn_pkg::ts_event_t [      NumLines-1:0] rx_ts_event,
+    input  logic                [      NumLines-1:0] rx_ts_valid,
+    output logic                [      NumLines-1:0] rx_ts_ready,
+    input  tsn_pkg::ts_event_t  [      NumLines-1:0] rx_ts_event,
     // capture lookup from the ingress arbiter
-    input  logic                                    ts_query_valid,
-    input  logic               [tsn_pkg::PortW-1:0] ts_query_port,
-    input  logic                                    ts_query_preempt,
-    input  logic               [ tsn_pkg::TagW-1:0] ts_query_tag,
-    output logic                                    ts_result_valid,
-    output logic                                    ts_result_found,
-    output logic               [ tsn_pkg::PtpW-1:0] ts_result,
+    input  logic                                     ts_query_valid,
+    input  logic                [tsn_pkg::PortW-1:0] ts_query_port,
+    input  logic                                     ts_query_preempt,
+    input  logic                [ tsn_pkg::TagW-1:0] ts_query_tag,
+    output logic                                     ts_result_valid,
+    output logic                                     ts_result_found,
+    output logic                [ tsn_pkg::PtpW-1:0] ts_result,
     // egress SFD events
-    input  logic               [      NumLines-1:0] tx_sfd_valid,
-    input  tsn_pkg::ts_event_t [      NumLines-1:0] tx_sfd_event,
-    input  req_t                                    tbl_req,
-    output rsp_t                                    tbl_rsp,
-    output tsn_pkg::fault_t                         fault
+    input  logic                [      NumLines-1:0] tx_sfd_valid,
+    input  tsn_pkg::ts_event_t  [      NumLines-1:0] tx_sfd_event,
+    input  req_t                                     tbl_req,
+    output rsp_t                                     tbl_rsp,
+    output tsn_pkg::fault_t                          fault,
+    // scrubbing of the egress record RAM
+    input  tsn_pkg::scrub_req_t                      scrub_req,
+    output tsn_pkg::scrub_rsp_t                      scrub_rsp
 );
 
   localparam int unsigned PtpW = tsn_pkg::PtpW;
@@ -126,23 +129,32 @@ module tsn_time #(
   );
 
   // egress records
+  logic scrub_single;
+  logic scrub_double;
+  logic [5:0] scrub_addr;
+
   tsn_time_tx_record #(
       .Cfg(Cfg)
   ) u_tx_record (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ptp_now        (ptp_now),
-      .ptp_frac       (ptp_frac[31:16]),
-      .tx_sfd_valid   (tx_sfd_valid),
-      .tx_sfd_event   (tx_sfd_event),
-      .read_req       (record_read),
-      .read_valid     (record_valid),
-      .read_record    (record),
-      .read_single_err(record_single),
-      .read_double_err(record_double),
-      .level          (record_level),
-      .hold_dropped   (hold_dropped),
-      .fifo_dropped   (fifo_dropped)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ptp_now         (ptp_now),
+      .ptp_frac        (ptp_frac[31:16]),
+      .tx_sfd_valid    (tx_sfd_valid),
+      .tx_sfd_event    (tx_sfd_event),
+      .read_req        (record_read),
+      .read_valid      (record_valid),
+      .read_record     (record),
+      .read_single_err (record_single),
+      .read_double_err (record_double),
+      .level           (record_level),
+      .hold_dropped    (hold_dropped),
+      .fifo_dropped    (fifo_dropped),
+      .scrub_req       (scrub_req),
+      .scrub_rsp       (scrub_rsp),
+      .scrub_single_err(scrub_single),
+      .scrub_double_err(scrub_double),
+      .scrub_addr      (scrub_addr)
   );
 
   // table requests
@@ -280,15 +292,18 @@ module tsn_time #(
     tbl_rsp.rdata = rsp_rdata_q;
   end
 
-  // faults: record ram read errors, the index is the record address
+  // faults: record ram read errors, the index is the record address; record and scrub reads
+  // return in different cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault <= '0;
     end else begin
-      fault.valid <= record_valid && (record_single || record_double);
-      fault.fault_class <= record_double ? tsn_pkg::FaultUncorrectable : tsn_pkg::FaultCorrected;
+      fault.valid <= (record_valid && (record_single || record_double)) || scrub_single ||
+          scrub_double;
+      fault.fault_class <= (record_valid ? record_double : scrub_double) ?
+          tsn_pkg::FaultUncorrectable : tsn_pkg::FaultCorrected;
       fault.unit <= tsn_pkg::UnitTime;
-      fault.index <= 16'(record_addr_q - 1'b1);
+      fault.index <= record_valid ? 16'(record_addr_q - 1'b1) : 16'(scrub_addr);
     end
   end
 

@@ -10,24 +10,30 @@ module tsn_time_tx_record #(
     localparam int unsigned RecordW = tsn_pkg::PortW + 1 + tsn_pkg::TagW + tsn_pkg::PtpW,
     localparam int unsigned LineW = $clog2(NumLines)
 ) (
-    input  logic                                   clk,
+    input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                   rst_n,
+    input  logic                                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic               [tsn_pkg::PtpW-1:0] ptp_now,
-    input  logic               [             15:0] ptp_frac,
-    input  logic               [     NumLines-1:0] tx_sfd_valid,
-    input  tsn_pkg::ts_event_t [     NumLines-1:0] tx_sfd_event,
+    input  logic                [tsn_pkg::PtpW-1:0] ptp_now,
+    input  logic                [             15:0] ptp_frac,
+    input  logic                [     NumLines-1:0] tx_sfd_valid,
+    input  tsn_pkg::ts_event_t  [     NumLines-1:0] tx_sfd_event,
     // record read, data two cycles after the request
-    input  logic                                   read_req,
-    output logic                                   read_valid,
-    output logic               [      RecordW-1:0] read_record,
-    output logic                                   read_single_err,
-    output logic                                   read_double_err,
-    output logic               [       LevelW-1:0] level,
-    output logic               [          LineW:0] hold_dropped,
-    output logic                                   fifo_dropped
+    input  logic                                    read_req,
+    output logic                                    read_valid,
+    output logic                [      RecordW-1:0] read_record,
+    output logic                                    read_single_err,
+    output logic                                    read_double_err,
+    output logic                [       LevelW-1:0] level,
+    output logic                [          LineW:0] hold_dropped,
+    output logic                                    fifo_dropped,
+    // scrubbing, index = record address; errors of scrub reads with their address
+    input  tsn_pkg::scrub_req_t                     scrub_req,
+    output tsn_pkg::scrub_rsp_t                     scrub_rsp,
+    output logic                                    scrub_single_err,
+    output logic                                    scrub_double_err,
+    output logic                [$clog2(Depth)-1:0] scrub_addr
 );
 
   localparam int unsigned PtpW = tsn_pkg::PtpW;
@@ -131,6 +137,60 @@ module tsn_time_tx_record #(
   assign write = adjust_valid && level != LevelW'(Depth);
   assign read  = read_req && level != '0;
 
+  // Scrub of one record: read in a cycle without a record read and written back two cycles
+  // later, unless an event wrote the record meanwhile or takes the write port then. A record
+  // outside the FIFO may never have been written, so it is answered without a read.
+  logic scrub_issue;
+  logic scrub_held;
+  logic [AddrW-1:0] scrub_index;
+  logic [1:0] scrub_q;
+  logic [1:0] scrub_read_q;
+  logic [AddrW-1:0] scrub_addr_q;
+  logic scrub_written_q;
+  logic scrub_hit;
+  logic scrub_we;
+  logic ram_valid;
+  logic ram_single;
+  logic ram_double;
+  logic [RecordW-1:0] ram_rdata;
+
+  assign scrub_index = AddrW'(scrub_req.index);
+  assign scrub_rsp.ready = !read && scrub_q == '0 && scrub_req.table_sel == '0;
+  assign scrub_issue = scrub_req.valid && scrub_rsp.ready;
+  assign scrub_held = LevelW'(scrub_index - rd_ptr_q[AddrW-1:0]) < level;
+  assign scrub_hit = write && wr_ptr_q[AddrW-1:0] == scrub_addr_q;
+  assign scrub_we = scrub_read_q[1] && !write && !scrub_written_q && !ram_double;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_q <= '0;
+      scrub_read_q <= '0;
+      scrub_addr_q <= '0;
+      scrub_written_q <= 1'b0;
+      scrub_rsp.done <= 1'b0;
+      scrub_rsp.cancelled <= 1'b0;
+    end else begin
+      scrub_q <= {scrub_q[0], scrub_issue};
+      scrub_read_q <= {scrub_read_q[0], scrub_issue && scrub_held};
+      scrub_rsp.done <= scrub_q[1];
+      scrub_rsp.cancelled <= scrub_read_q[1] && !ram_double && (write || scrub_written_q);
+      if (scrub_issue) begin
+        scrub_addr_q <= scrub_index;
+        scrub_written_q <= write && wr_ptr_q[AddrW-1:0] == scrub_index;
+      end else if (scrub_hit) begin
+        scrub_written_q <= 1'b1;
+      end
+    end
+  end
+
+  assign read_valid = ram_valid && !scrub_read_q[1];
+  assign read_record = ram_rdata;
+  assign read_single_err = ram_single;
+  assign read_double_err = ram_double;
+  assign scrub_single_err = scrub_read_q[1] && ram_single;
+  assign scrub_double_err = scrub_read_q[1] && ram_double;
+  assign scrub_addr = scrub_addr_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
@@ -152,16 +212,16 @@ module tsn_time_tx_record #(
   ) u_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (write),
-      .waddr     (wr_ptr_q[AddrW-1:0]),
-      .wdata     ({adjust_payload, adjust_time}),
+      .we        (write || scrub_we),
+      .waddr     (write ? wr_ptr_q[AddrW-1:0] : scrub_addr_q),
+      .wdata     (write ? {adjust_payload, adjust_time} : ram_rdata),
       .inject    (2'b00),
-      .re        (read),
-      .raddr     (rd_ptr_q[AddrW-1:0]),
-      .rd_valid  (read_valid),
-      .rdata     (read_record),
-      .err_single(read_single_err),
-      .err_double(read_double_err)
+      .re        (read || (scrub_issue && scrub_held)),
+      .raddr     (read ? rd_ptr_q[AddrW-1:0] : scrub_index),
+      .rd_valid  (ram_valid),
+      .rdata     (ram_rdata),
+      .err_single(ram_single),
+      .err_double(ram_double)
   );
 
   always_comb begin
@@ -175,6 +235,9 @@ module tsn_time_tx_record #(
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) level <= LevelW'(Depth));
   assert property (@(posedge clk) disable iff (!rst_n) read |-> ##2 read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_read_q[1] |-> ram_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_req.valid && !scrub_rsp.ready |=> scrub_req.valid);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tx_sfd_valid));
 
 endmodule

@@ -146,6 +146,7 @@ package tsn_pkg;
     logic eof;
     logic err;
     logic ts_req;
+    logic [TagW-1:0] tag;
   } tx_beat_t;
 
   // parser result
@@ -237,6 +238,7 @@ package tsn_pkg;
     logic [3:0] num_cells;
     logic [PortW-1:0] in_port;
     logic [PtpW-1:0] ts;
+    logic ts_valid;
     logic stream_valid;
     logic [StreamW-1:0] stream;
     logic [SeqW-1:0] seq;

@@ -75,6 +75,7 @@ module tsn_tx_mac #(
 
   logic [NumFifos-1:0] started_tx;
   logic [NumFifos-1:0] underrun_tx;
+  logic [NumFifos-1:0][tsn_pkg::TagW-1:0] start_tag_tx;
 
   for (genvar f = 0; f < NumFifos; f++) begin : g_fifo
     // core side: beats, plus the length of every frame whose end is written
@@ -142,7 +143,7 @@ module tsn_tx_mac #(
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    // ts_req is served by the egress sfd event of every frame
+    // ts_req is served by the egress sfd event of every frame, which returns the tag
     tsn_pkg::tx_beat_t head;
     // verilator lint_on UNUSEDSIGNAL
     logic head_valid;
@@ -451,6 +452,16 @@ module tsn_tx_mac #(
     assign beat_wr_blocked[f] = beat_blocked_core;
 
     assign started_tx[f] = take;
+
+    // The encoder raises the SFD event after it has taken the first word, so the tag of the
+    // first beat is held from that word on.
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        start_tag_tx[f] <= '0;
+      end else if (state_q == StIdle && transfer) begin
+        start_tag_tx[f] <= head.tag;
+      end
+    end
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
 
     tsn_pulse_sync u_started_sync (
@@ -490,22 +501,13 @@ module tsn_tx_mac #(
       .pulse_dst(tx_underrun)
   );
 
-  // egress sfd events, tagged per FIFO in start order
-  logic [NumFifos-1:0][tsn_pkg::TagW-1:0] sfd_tag_q;
+  // egress sfd events, with the tag of the frame they belong to
   tsn_pkg::ts_event_t sfd_event;
   logic sfd_ready;
 
-  always_ff @(posedge clk_tx or negedge rst_tx_n) begin
-    if (!rst_tx_n) begin
-      sfd_tag_q <= '0;
-    end else if (sfd_valid) begin
-      sfd_tag_q[sfd_preempt] <= sfd_tag_q[sfd_preempt] + 1'b1;
-    end
-  end
-
   assign sfd_event.preempt = sfd_preempt;
   assign sfd_event.lane = sfd_lane;
-  assign sfd_event.tag = sfd_tag_q[sfd_preempt];
+  assign sfd_event.tag = start_tag_tx[sfd_preempt];
 
   tsn_cdc_fifo #(
       .T(tsn_pkg::ts_event_t),

@@ -265,6 +265,10 @@ module tsn_switch_top
   logic                       [ (1 << StreamW)-1:0]           fail_safe_mark;
   logic                                                       fail_safe_drop;
   logic                       [       NumPorts-1:0]           stats_underrun;
+  logic                       [                3:0][NumPorts-1:0] stats_late_drop;
+  logic                       [       MaxPorts-1:0]           vlan_drop;
+  logic                       [       MaxPorts-1:0]           fail_safe_port_drop;
+  logic                       [       MaxPorts-1:0]           admission_drop;
 
   // timestamp lookup
   logic                                                       ts_query_valid;
@@ -359,6 +363,7 @@ module tsn_switch_top
   logic                                                       host_info_valid;
   host_tx_user_t                                              host_info;
   logic                       [   NumHostEvents-1:0]           host_events;
+  logic                       [           TagW-1:0]           beat_tag;
 
   // registers
   tsn_csr #(
@@ -414,7 +419,12 @@ module tsn_switch_top
       .tx_sfd_event    (tx_sfd_event),
       .tbl_req         (tbl_req[TblTime]),
       .tbl_rsp         (tbl_rsp[TblTime]),
-      .fault           (fault[UnitTime])
+      .fault           (fault[UnitTime]),
+      .scrub_req       ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // not yet served by the scrubber
+      .scrub_rsp       ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // gate control lists
@@ -523,28 +533,30 @@ module tsn_switch_top
   tsn_fwd #(
       .Cfg(Cfg)
   ) u_fwd (
-      .clk           (clk_core),
-      .rst_n         (rst_n),
-      .in_valid      (psfp_valid),
-      .in_ready      (psfp_ready),
-      .in_desc       (psfp_desc),
-      .out_valid     (fwd_valid),
-      .out_ready     (fwd_ready),
-      .out_desc      (fwd_desc),
-      .csr_cfg       (csr_cfg),
-      .port_up       (port_ready),
-      .repl_re       (repl_re),
-      .repl_stream   (repl_stream),
-      .repl_ports    (repl_ports),
-      .tbl_req       (tbl_req[TblFwd]),
-      .tbl_rsp       (tbl_rsp[TblFwd]),
-      .fault         (fault[UnitFwd]),
-      .init_done     (fwd_init_done),
-      .fail_safe     (fail_safe),
-      .fail_safe_mark(fail_safe_mark),
-      .fail_safe_drop(fail_safe_drop),
-      .scrub_req     (scrub_req[1]),
-      .scrub_rsp     (scrub_rsp[1])
+      .clk                (clk_core),
+      .rst_n              (rst_n),
+      .in_valid           (psfp_valid),
+      .in_ready           (psfp_ready),
+      .in_desc            (psfp_desc),
+      .out_valid          (fwd_valid),
+      .out_ready          (fwd_ready),
+      .out_desc           (fwd_desc),
+      .csr_cfg            (csr_cfg),
+      .port_up            (port_ready),
+      .repl_re            (repl_re),
+      .repl_stream        (repl_stream),
+      .repl_ports         (repl_ports),
+      .tbl_req            (tbl_req[TblFwd]),
+      .tbl_rsp            (tbl_rsp[TblFwd]),
+      .fault              (fault[UnitFwd]),
+      .init_done          (fwd_init_done),
+      .fail_safe          (fail_safe),
+      .fail_safe_mark     (fail_safe_mark),
+      .fail_safe_drop     (fail_safe_drop),
+      .scrub_req          (scrub_req[1]),
+      .scrub_rsp          (scrub_rsp[1]),
+      .vlan_drop          (vlan_drop),
+      .fail_safe_port_drop(fail_safe_port_drop)
   );
 
   // buffer, with recovery between admission and enqueue
@@ -589,7 +601,8 @@ module tsn_switch_top
       .tbl_req           (tbl_req[TblBufmgr]),
       .tbl_rsp           (tbl_rsp[TblBufmgr]),
       .fault             (fault[UnitBufmgr]),
-      .init_done         (bufmgr_init_done)
+      .init_done         (bufmgr_init_done),
+      .admission_drop    (admission_drop)
   );
 
   tsn_frer #(
@@ -711,9 +724,10 @@ module tsn_switch_top
   // editor beats to the TX FIFO of their context
   always_comb begin
     for (int port = 0; port < NumLine; port++) begin
-      tx_beat[port]   = editor_tx_beat;
-      tx_valid[port]  = '0;
-      tx_permit[port] = sched_tx_permit[port];
+      tx_beat[port]     = editor_tx_beat;
+      tx_beat[port].tag = beat_tag;
+      tx_valid[port]    = '0;
+      tx_permit[port]   = sched_tx_permit[port];
       if (editor_tx_valid && editor_tx_context[ContextW-1:1] == PortW'(port)) begin
         tx_valid[port][editor_tx_context[0]] = 1'b1;
       end
@@ -800,6 +814,7 @@ module tsn_switch_top
       .beat_eof    (editor_tx_beat.eof),
       .beat_err    (editor_tx_beat.err),
       .beat_ts_req (editor_tx_beat.ts_req),
+      .beat_tag    (beat_tag),
       .tx_in_reset (tx_in_reset),
       .tx_sfd_valid(tx_sfd_valid),
       .tx_sfd_event(tx_sfd_event),
@@ -815,6 +830,17 @@ module tsn_switch_top
   always_comb begin
     stats_underrun = '0;
     stats_underrun[NumLine-1:0] = tx_underrun;
+  end
+
+  // drops after the arbiter, counted against the ingress port
+  always_comb begin
+    stats_late_drop = '0;
+    stats_late_drop[0] = vlan_drop[NumPorts-1:0];
+    stats_late_drop[1] = admission_drop[NumPorts-1:0];
+    if (enq_valid && enq_ready && enq_desc.drop == DropFrer) begin
+      stats_late_drop[2][enq_desc.in_port] = 1'b1;
+    end
+    stats_late_drop[3] = fail_safe_port_drop[NumPorts-1:0];
   end
 
   tsn_safety #(
@@ -840,6 +866,7 @@ module tsn_switch_top
       .deq_queue     (deq_req.queue),
       .deq_rsp_valid (deq_rsp_valid),
       .deq_ts        (deq_rsp.frame.ts),
+      .deq_ts_valid  (deq_rsp.frame.ts_valid),
       .rx_valid      (arb_valid && arb_ready),
       .rx_port       (arb_desc.in_port),
       .rx_length     (arb_desc.length),
@@ -848,6 +875,7 @@ module tsn_switch_top
       .tx_port       (sent_port),
       .tx_length     (sent_length),
       .tx_underrun   (stats_underrun),
+      .late_drop     (stats_late_drop),
       .stats_tbl_req (tbl_req[TblStats]),
       .stats_tbl_rsp (tbl_rsp[TblStats]),
       .scrub_req     (scrub_req),

@@ -321,6 +321,7 @@ module tb_bufmgr_env #(
     r.num_cells = f.desc.num_cells;
     r.in_port = f.desc.in_port;
     r.ts = f.desc.ts;
+    r.ts_valid = f.desc.ts_valid;
     r.stream_valid = f.desc.stream_valid;
     r.stream = f.desc.stream;
     r.seq = f.desc.parse.seq;

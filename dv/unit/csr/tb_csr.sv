@@ -80,6 +80,9 @@ module tb_csr;
   logic [PtpW-1:0] ts_result;
   logic [NL-1:0] tx_sfd_valid = '0;
   ts_event_t [NL-1:0] tx_sfd_event = '0;
+  scrub_req_t time_scrub_req = '0;
+  scrub_rsp_t time_scrub_rsp;
+  fault_t time_events[$];
 
   fault_t [NumFaultSources-1:0] fault_in;
   fault_t [NumFaultSources-1:0] tb_fault = '0;
@@ -143,7 +146,9 @@ module tb_csr;
       .tx_sfd_event    (tx_sfd_event),
       .tbl_req         (tbl_req[TblTime]),
       .tbl_rsp         (tbl_rsp[TblTime]),
-      .fault           (time_fault)
+      .fault           (time_fault),
+      .scrub_req       (time_scrub_req),
+      .scrub_rsp       (time_scrub_rsp)
   );
 
   tsn_safety #(
@@ -169,6 +174,7 @@ module tb_csr;
       .deq_queue     ('0),
       .deq_rsp_valid (1'b0),
       .deq_ts        ('0),
+      .deq_ts_valid  (1'b0),
       .rx_valid      (1'b0),
       .rx_port       ('0),
       .rx_length     ('0),
@@ -177,6 +183,7 @@ module tb_csr;
       .tx_port       ('0),
       .tx_length     ('0),
       .tx_underrun   ('0),
+      .late_drop     ('0),
       .stats_tbl_req ('0),
       .stats_tbl_rsp (),
       .scrub_req     (),
@@ -1610,6 +1617,118 @@ module tb_csr;
     check(!fail_safe, "flipped copy outvoted");
   endtask
 
+  // ------------------------------------------------------------------ scrub owners
+  always @(posedge clk) if (time_fault.valid) time_events.push_back(time_fault);
+
+  // one request held until it is taken; latency counts from the taking edge to done
+  task automatic time_scrub(input int index, output int latency, output bit cancelled);
+    int taken_cyc;
+    @(negedge clk);
+    time_scrub_req = '{valid: 1'b1, table_sel: 4'd0, index: 16'(index)};
+    do @(posedge clk); while (!time_scrub_rsp.ready);
+    taken_cyc = cyc;
+    @(negedge clk);
+    time_scrub_req = '0;
+    while (!time_scrub_rsp.done) @(negedge clk);
+    latency = cyc - taken_cyc;
+    cancelled = time_scrub_rsp.cancelled;
+  endtask
+
+  task automatic residence_scrub(input int index, output int latency, output bit cancelled);
+    int taken_cyc;
+    @(negedge clk);
+    force u_safety.u_residence.scrub_req = '{valid: 1'b1, table_sel: 4'd0, index: 16'(index)};
+    do @(posedge clk); while (!u_safety.u_residence.scrub_rsp.ready);
+    taken_cyc = cyc;
+    @(negedge clk);
+    release u_safety.u_residence.scrub_req;
+    while (!u_safety.u_residence.scrub_rsp.done) @(negedge clk);
+    latency = cyc - taken_cyc;
+    cancelled = u_safety.u_residence.scrub_rsp.cancelled;
+  endtask
+
+  task automatic test_scrub_owners();
+    int base;
+    int latency;
+    bit cancelled;
+    int events;
+    bit valid;
+    int port;
+    bit preempt;
+    int tag;
+    int level;
+    logic [79:0] stamp;
+    logic [31:0] status;
+    logic [127:0] data;
+
+    // egress records: a flipped bit in the second of three records is corrected and written back
+    base = int'(u_time.u_tx_record.wr_ptr_q[5:0]);
+    for (int n = 0; n < 3; n++) begin
+      tx_sfd_valid[7] = 1'b1;
+      tx_sfd_event[7] = '{preempt: 1'b0, lane: 3'd0, tag: 4'(n)};
+      @(negedge clk);
+      tx_sfd_valid[7] = 1'b0;
+      @(negedge clk);
+    end
+    cycles(20);
+    u_time.u_tx_record.u_ram.flip_stored_bit((base + 1) % 64, 7);
+    time_events.delete();
+    time_scrub((base + 1) % 64, latency, cancelled);
+    cycles(4);
+    check(latency == 3 && !cancelled, $sformatf("record scrub done after %0d cycles, cancelled %0d",
+                                                latency, cancelled));
+    check(time_events.size() == 1 && time_events[0].fault_class == FaultCorrected &&
+          time_events[0].index == 16'((base + 1) % 64), "record scrub reports the corrected bit");
+    time_scrub((base + 1) % 64, latency, cancelled);
+    cycles(4);
+    check(time_events.size() == 1, "record written back corrected");
+    time_scrub((base + 10) % 64, latency, cancelled);
+    cycles(4);
+    check(latency == 3 && !cancelled && time_events.size() == 1,
+          "record outside the fifo answered without a read");
+    for (int n = 0; n < 3; n++) begin
+      read_record(valid, port, preempt, tag, stamp, level);
+      check(valid && port == 7 && tag == n, $sformatf("record %0d after the scrub", n));
+    end
+    cycles(4);
+    check(time_events.size() == 1, "no error on the records read after the scrub");
+
+    // residence thresholds: a single error injected by the table write is scrubbed away
+    data = '0;
+    data[63:32] = 32'd123;
+    data[127:126] = 2'b01;
+    tbl_op(TblSafety, 4, 17, 1, data, status, data);
+    cycles(4);
+    events = safety_events.size();
+    residence_scrub(17, latency, cancelled);
+    cycles(4);
+    check(latency == 3 && !cancelled, $sformatf("threshold scrub done after %0d cycles, cancelled %0d",
+                                                latency, cancelled));
+    check(safety_events.size() == events + 1 && safety_events[events].fault_class == FaultCorrected &&
+          safety_events[events].index == 16'h0211, "threshold scrub reports the corrected bit");
+    residence_scrub(17, latency, cancelled);
+    tbl_op(TblSafety, 4, 17, 0, '0, status, data);
+    cycles(4);
+    check(safety_events.size() == events + 1 && data[63:32] == 32'd123 && status[2:1] == 2'b01,
+          "threshold written back corrected");
+
+    // a table write of the queue between the scrub read and its write-back cancels it
+    data = '0;
+    data[63:32] = 32'd55;
+    fork
+      tbl_op(TblSafety, 4, 18, 1, data, status, data);
+      begin
+        @(posedge clk iff u_safety.u_residence.tbl_valid);
+        residence_scrub(18, latency, cancelled);
+      end
+    join
+    check(cancelled, "threshold scrub cancelled by a table write of its queue");
+    tbl_op(TblSafety, 4, 18, 0, '0, status, data);
+    check(data[63:32] == 32'd55, "the table write survives the cancelled scrub");
+    tbl_op(TblSafety, 4, 17, 1, '0, status, data);
+    tbl_op(TblSafety, 4, 18, 1, '0, status, data);
+  endtask
+
   // ------------------------------------------------------------------ main
   initial begin
     cycles(2);
@@ -1626,6 +1745,7 @@ module tb_csr;
     test_egress();
     test_safety();
     test_safety_monitors();
+    test_scrub_owners();
     cycles(10);
     if (errors == 0 && checks > 500) begin
       $display("PASS tb_csr: %0d checks", checks);

@@ -580,6 +580,7 @@ module tb_mac;
     longint permit_due;
     time permit_time;
     bit stale;
+    bit [3:0] tag;
   endclass
 
   tx_frame tx_todo[NumPorts][$];
@@ -598,8 +599,6 @@ module tb_mac;
   int tx_underruns[NumPorts] = '{default: 0};
   ts_event_t tx_events[NumPorts][$];
   time tx_event_time[NumPorts][$];
-  int tx_tag_next[NumPorts][2] = '{default: 0};
-  bit tx_tag_known[NumPorts][2] = '{default: 0};
   bit tx_window[NumPorts] = '{default: 0};
   bit tx_hold_valid[NumPorts] = '{default: 0};
   int tx_markers[NumPorts] = '{default: 0};
@@ -637,6 +636,7 @@ module tb_mac;
     f.permit_hold = 0;
     f.permit_time = 0;
     f.stale = 0;
+    f.tag = 4'($urandom);
     for (int i = 0; i < length - 4; i++) f.data.push_back(8'($urandom));
     append_fcs(f.data);
     if (kind == TxErrFirst) f.err_beat = 0;
@@ -663,6 +663,7 @@ module tb_mac;
     beat.last_byte = beat.eof ? 5'(remaining - 1) : 5'd31;
     beat.err = b == f.err_beat;
     beat.ts_req = 1'($urandom_range(1));
+    beat.tag = f.tag;
     if (f.kind == TxMarker) begin
       beat = '0;
       beat.sof = 1'b1;
@@ -790,6 +791,7 @@ module tb_mac;
   function automatic void tx_check(int port, bytes_t got, bit aborted, int sfd_lane);
     int cls = -1;
     bit stale = 0;
+    bit [3:0] tag;
     for (int c = 0; c < 2; c++) begin
       while (tx_exp[port][c].size() != 0 && (tx_exp[port][c][0].kind == TxErrFirst ||
                                               (!aborted && tx_exp[port][c][0].stale))) begin
@@ -838,6 +840,7 @@ module tb_mac;
       fail($sformatf("port %0d: frame started before its permit", port));
     if (tx_exp[port][cls][0].permit_hold > 0) tx_held_starts[port]++;
     if (stale) tx_stale_seen[port]++;
+    tag = tx_exp[port][cls][0].tag;
     void'(tx_exp[port][cls].pop_front());
     if (aborted) tx_aborts[port]++;
     else tx_frames[port]++;
@@ -848,12 +851,8 @@ module tb_mac;
     end else begin
       ts_event_t ev = tx_events[port].pop_front();
       time at = tx_event_time[port].pop_front();
-      if (!tx_tag_known[port][cls]) begin
-        tx_tag_next[port][cls]  = int'(ev.tag);
-        tx_tag_known[port][cls] = 1;
-      end
       if (!stale) begin
-        if (ev.preempt != 1'(cls) || ev.lane != 3'(sfd_lane) || int'(ev.tag) != tx_tag_next[port][cls])
+        if (ev.preempt != 1'(cls) || ev.lane != 3'(sfd_lane) || ev.tag != tag)
           fail($sformatf(
                "port %0d: egress event preempt %0d lane %0d tag %0d, expected %0d %0d %0d",
                port,
@@ -862,7 +861,7 @@ module tb_mac;
                ev.tag,
                cls,
                sfd_lane,
-               tx_tag_next[port][cls]
+               tag
                ));
         if (tx_ts_checked[port] == 0 || at - tx_sfd_time[port] < tx_ts_min[port])
           tx_ts_min[port] = at - tx_sfd_time[port];
@@ -870,7 +869,6 @@ module tb_mac;
           tx_ts_max[port] = at - tx_sfd_time[port];
         tx_ts_checked[port]++;
       end
-      tx_tag_next[port][cls] = (int'(ev.tag) + 1) % 16;
     end
   endfunction
 
@@ -1034,10 +1032,6 @@ module tb_mac;
       tx_exp[port][c].delete();
     end
   endtask
-
-  function automatic void clear_tx_tags(int port);
-    tx_tag_known[port] = '{0, 0};
-  endfunction
 
   function automatic void mark_tx_stale(int port);
     for (int c = 0; c < 2; c++) foreach (tx_exp[port][c][i]) tx_exp[port][c][i].stale = 1;
@@ -1209,7 +1203,6 @@ module tb_mac;
     wait_core(40);
     if (keep_writing && tx_cur[port] == null) fail("transmit reset not placed while writing");
     drop_tx_stale(port, keep_writing);
-    clear_tx_tags(port);
     tx_traffic(port, 10, 0);
     rst_tx_n[port] = 1'b1;
     wait_core(40);
@@ -1292,7 +1285,6 @@ module tb_mac;
     wait_core(100);
     for (int p = 0; p < NumPorts; p++) begin
       drop_tx_stale(p);
-      clear_tx_tags(p);
       // tokens from before the reset must not start these
       for (int c = 0; c < 2; c++) begin
         automatic tx_frame f = make_tx(c, TxNormal, 300);

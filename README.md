@@ -116,10 +116,10 @@ print `KNOWN` and do not fail the suite.
 | Item | Reason |
 |---|---|
 | Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
-| Host port adapters | `top-host_directed` (a frame the testbench never sent leaves port 2), `top-host_backpressure` (more line frames delivered than expected while the host holds `tready`) and `top-host_reset` (a frame expected after a core reset never leaves) fail, causes not found (see `dv/known_issues.txt`); a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush can shift them; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
+| Host port adapters | `top-host_directed` (a frame the testbench never sent leaves port 2), `top-host_backpressure` (more line frames delivered than expected while the host holds `tready`) and `top-host_reset` (a frame expected after a core reset never leaves) fail, causes not found (see `dv/known_issues.txt`); a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
-| Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; residence times are taken from the frame's ingress timestamp, which has no valid flag; drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) count only as received frames in the statistics; a double-bit error in a statistics counter is not detected with one parity bit |
+| Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; the transmit timestamp records and the residence thresholds take scrub requests, but the scrubber does not send them any yet; a double-bit error in a statistics counter is not detected with one parity bit |
 | Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make measure-upsets`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
 | Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
