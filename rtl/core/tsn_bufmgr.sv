@@ -2,7 +2,8 @@ module tsn_bufmgr #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     parameter type req_t = tsn_pkg::tbl_req_t,
     parameter type rsp_t = tsn_pkg::tbl_rsp_t,
-    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg)
+    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
+    localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
 ) (
     input  logic                                          clk,
     // verilator lint_off SYNCASYNCNET
@@ -52,7 +53,7 @@ module tsn_bufmgr #(
     output tsn_pkg::fault_t                               fault,
     output logic                                          init_done,
     // frames dropped by admission, by ingress port
-    output logic                  [tsn_pkg::MaxPorts-1:0] admission_drop
+    output logic                  [         NumPorts-1:0] admission_drop
 );
 
   import tsn_pkg::*;
@@ -216,12 +217,10 @@ module tsn_bufmgr #(
     if (!rst_n) begin
       admission_drop <= '0;
     end else begin
-      admission_drop <= '0;
-      if (adm_drop_valid && adm_drop_ready && adm_drop_desc.drop == DropNone &&
-          adm_drop_desc.port_mask[num_ports(
-              Cfg
-          )-1:0] != '0) begin
-        admission_drop[adm_drop_desc.in_port] <= 1'b1;
+      for (int port = 0; port < NumPorts; port++) begin
+        admission_drop[port] <= adm_drop_valid && adm_drop_ready &&
+            adm_drop_desc.drop == DropNone && adm_drop_desc.port_mask[NumPorts-1:0] != '0 &&
+            adm_drop_desc.in_port == PortW'(port);
       end
     end
   end

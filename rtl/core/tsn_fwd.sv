@@ -42,8 +42,8 @@ module tsn_fwd #(
     output tsn_pkg::scrub_rsp_t                  scrub_rsp,
 
     // drops of this unit by ingress port, for the statistics
-    output logic [tsn_pkg::MaxPorts-1:0] vlan_drop,
-    output logic [tsn_pkg::MaxPorts-1:0] fail_safe_port_drop
+    output logic [tsn_pkg::num_ports(Cfg)-1:0] vlan_drop,
+    output logic [tsn_pkg::num_ports(Cfg)-1:0] fail_safe_port_drop
 );
 
   import tsn_pkg::num_ports;
@@ -388,10 +388,11 @@ module tsn_fwd #(
       fail_safe_port_drop <= '0;
     end else begin
       fail_safe_drop <= stage_valid[LastStage] && s9.blocked;
-      vlan_drop <= stage_valid[LastStage] && s9.filtered ? port_bit(8'(s9.port)) : '0;
-      fail_safe_port_drop <= stage_valid[LastStage] && s9.blocked && !s9.filtered ? port_bit(
-          8'(s9.port)
-      ) : '0;
+      for (int port = 0; port < NumPorts; port++) begin
+        vlan_drop[port] <= stage_valid[LastStage] && s9.filtered && s9.port == PortW'(port);
+        fail_safe_port_drop[port] <= stage_valid[LastStage] && s9.blocked && !s9.filtered &&
+            s9.port == PortW'(port);
+      end
     end
   end
 

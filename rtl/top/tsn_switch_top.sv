@@ -266,9 +266,9 @@ module tsn_switch_top
   logic                                                       fail_safe_drop;
   logic                       [       NumPorts-1:0]           stats_underrun;
   logic                       [                3:0][NumPorts-1:0] stats_late_drop;
-  logic                       [       MaxPorts-1:0]           vlan_drop;
-  logic                       [       MaxPorts-1:0]           fail_safe_port_drop;
-  logic                       [       MaxPorts-1:0]           admission_drop;
+  logic                       [       NumPorts-1:0]           vlan_drop;
+  logic                       [       NumPorts-1:0]           fail_safe_port_drop;
+  logic                       [       NumPorts-1:0]           admission_drop;
 
   // timestamp lookup
   logic                                                       ts_query_valid;
@@ -834,13 +834,13 @@ module tsn_switch_top
 
   // drops after the arbiter, counted against the ingress port
   always_comb begin
-    stats_late_drop = '0;
-    stats_late_drop[0] = vlan_drop[NumPorts-1:0];
-    stats_late_drop[1] = admission_drop[NumPorts-1:0];
-    if (enq_valid && enq_ready && enq_desc.drop == DropFrer) begin
-      stats_late_drop[2][enq_desc.in_port] = 1'b1;
+    stats_late_drop[0] = vlan_drop;
+    stats_late_drop[1] = admission_drop;
+    for (int port = 0; port < NumPorts; port++) begin
+      stats_late_drop[2][port] = enq_valid && enq_ready && enq_desc.drop == DropFrer &&
+          enq_desc.in_port == PortW'(port);
     end
-    stats_late_drop[3] = fail_safe_port_drop[NumPorts-1:0];
+    stats_late_drop[3] = fail_safe_port_drop;
   end
 
   tsn_safety #(
