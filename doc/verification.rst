@@ -38,7 +38,8 @@ Unit testbenches
        and lane 4 starts, deficit idle count, bad FCS, receive errors, runts, oversize and endless
        frames, full receive FIFO, underrun and error-mark aborts, start permits, a reset of each
        domain alone in mid-frame with a transfer in the first cycle after it, the discard counts
-       of a receive reset with the core stalled
+       of a receive reset with the core stalled, every egress SFD event with the random tag of its
+       frame's first beat
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
@@ -77,7 +78,9 @@ Unit testbenches
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command
        time-out, TMR and configuration upsets, the PTP clock from reset and against exact
        arithmetic, timestamp matching by tag with a dropped frame's event left over (DR-6), fault
-       line latency, acknowledge and record overflow
+       line latency, acknowledge and record overflow, scrub requests to the egress record RAM and
+       the threshold RAM (a flipped bit reported and written back, an answer after 3 cycles, a
+       record outside the FIFO not read, a threshold scrub cancelled by a table write)
 
 Top-level tests
 ---------------
@@ -164,7 +167,9 @@ on the full build.
        software leaves it
    * - ``top-safety_residence``
      - per-queue maxima below the end-to-end latency seen by the testbench, a timing fault per
-       copy above a threshold and none below, maxima cleared by a write
+       copy above a threshold and none below, maxima cleared by a write, and no maximum and no
+       timing fault from a frame whose ingress capture was lost (the SFD events are forced low at
+       the input of the time unit while it arrives)
    * - ``top-safety_scrub_race``
      - scrub requests held on one FDB set and one stream set while software rewrites entries of
        both under traffic: every read returns the last value written and write-backs are
@@ -173,7 +178,9 @@ on the full build.
      - from random initial state, two full scrub passes under traffic within 2^20 cycles with no
        corrected, uncorrectable or timing fault (R-10)
    * - ``top-safety_stats``
-     - statistics counters against the frames the monitors saw, a parity error reported
+     - statistics counters against the frames the monitors saw, a parity error reported, the
+       drops after the ingress arbiter (VLAN filter, admission, recovery, fail-safe) made on two
+       ports each and every port's four drop counters against the model
    * - ``top-safety_inject``
      - single and double errors injected into the record RAM, the watchdog state copies, the
        mark words and the threshold RAM, each reaching its fault class
@@ -182,6 +189,11 @@ on the full build.
        frames with a timestamp request to every line port and half line frames to the host port:
        each egress record and each ingress time on the host sideband within 4 ns of the SFD time
        seen by the monitors, every miss printed
+   * - ``top-ts_flush_tagged``
+     - host frames with and without a timestamp request queued for port 2 and port 9, a link loss
+       of port 2 and a transmit reset of port 9 while they wait, then more requests: every
+       egress record on table port 11 within 8 ns of the SFD time of a frame that asked for one,
+       no frame with two records, every requested frame that left whole with its record
    * - ``make measure-timestamps``
      - the same with 10,000 frames and a new phase of every port clock for each group of 100
        frames (outside CI)
