@@ -87,9 +87,9 @@ The residence of a copy is the time from the ingress timestamp in its frame reco
 dequeue response of the buffer manager, in ns, taken from ``ptp_now``. The frame record carries
 the valid flag of the timestamp. A frame from a line port whose SFD event left no capture with
 its tag (the capture was lost) has no timestamp, and its copies are skipped: they change no
-maximum and raise no timing fault. When the seconds of the
-timestamp are two or more behind, the residence saturates at 0xFFFFFFFF, and a timestamp ahead of
-``ptp_now`` (after a step back) gives 0. The maximum of each of the 104 queues (index = port × 8 + class) is kept with
+maximum and raise no timing fault. When the seconds of the timestamp are two or more behind,
+the residence saturates at 0xFFFFFFFF, and a timestamp ahead of ``ptp_now`` (after a step back)
+gives 0. The maximum of each of the 104 queues (index = port × 8 + class) is kept with
 one parity bit. A residence above a non-zero threshold of its queue raises a timing fault with
 the queue as index, once per copy. Thresholds are kept in a SECDED RAM.
 
