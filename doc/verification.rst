@@ -326,8 +326,9 @@ bytes. Both models are checked on their own:
    gcc -O1 -Wall -I dv/model -o model_test dv/model/tsn_model_test.c dv/model/tsn_model.c \
        dv/model/tsn_frer.c dv/model/tsn_pcap.c -lm && ./model_test
 
-The switch model has no recovery stage, so a FRER test marks the copies to its recovery ports
-optional in the switch model and checks those ports itself. Every copy offered to an instance goes
+The switch model recovers a stream only when the test gives it a recovery instance, which
+``top-safety_stats`` does to count recovery drops. The FRER tests mark the copies to their
+recovery ports optional in the switch model and check those ports themselves. Every copy offered to an instance goes
 through the FRER model in the order of arrival, and each port must deliver each number of each
 stream exactly as often as the model passes it, from the member that the model names where the
 order of arrival is certain.
