@@ -384,17 +384,18 @@ C-6 to C-17 are findings from reading the design and its tests.
      - ``top-safety_stats`` (each kind made on two ports, the four kinds of every line port
        compared with the model).
    * - C-30
-     - Requests were matched to SFD events in write order per TX FIFO, and a flush marker emptied
-       the request queue (C-9). A frame ahead of the marker can still start while the flush
-       request crosses into the transmit clock. Its SFD event then took the bit of the first frame
-       written after the marker, and every later record of the FIFO went to the frame before its
-       own. Found by reasoning.
+     - Requests were matched to SFD events in write order per TX FIFO, and a flush marker or a
+       transmit reset emptied the queue (C-9). A frame that leaves its FIFO without an SFD event
+       while its request stays queued (a withdrawal, an abandoned preempted remainder), or a frame
+       ahead of a marker that starts after the marker has emptied the queue, moves every later
+       record of the FIFO onto another frame. Found by reasoning, not seen in a test.
      - major
      - The record side numbers the frames of each TX FIFO and puts the number on the first beat.
        The MAC returns it with the SFD event, and the request is kept under that tag.
      - ``top-ts_flush_tagged`` (a link loss on port 2 and a transmit reset on port 9 with
        requested frames queued, then more requests; every record is held against the frame whose
        SFD time it carries), ``unit-mac`` (every SFD event returns the tag of its first beat).
+       ``top-ts_flush_tagged`` was not run on the old matching.
    * - C-31
      - A frame whose ingress capture was lost had no timestamp, but the residence monitor took
        the time left in the oldest capture slot of its port as the frame's own, which gave a
