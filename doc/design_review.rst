@@ -435,3 +435,35 @@ C-6 to C-17 are findings from reading the design and its tests.
        or frame in the window cancels the write-back. ``unit-egress`` scrubs the editor input
        RAM under traffic and checks that a free entry is not read. Planted errors in waiting
        editor cells are not tested.
+   * - C-29
+     - A frame dropped after the ingress arbiter by the VLAN ingress filter, admission, recovery
+       or fail-safe showed only as received in the statistics, so the drops of a port could not
+       be read by reason (C-16).
+     - minor
+     - Statistics kinds 9 to 12 count these drops against the ingress port. Forwarding reports
+       VLAN filter and fail-safe drops by port, the buffer manager its admission drops, and the
+       recovery drop is taken from the enqueue descriptor.
+     - ``top-safety_stats`` (each kind made on two ports, the four kinds of every line port
+       compared with the model).
+   * - C-30
+     - Requests were matched to SFD events in write order per TX FIFO, and a flush marker or a
+       transmit reset emptied the queue (C-9). A frame that leaves its FIFO without an SFD event
+       while its request stays queued (a withdrawal, an abandoned preempted remainder), or a frame
+       ahead of a marker that starts after the marker has emptied the queue, moves every later
+       record of the FIFO onto another frame. Found by reasoning, not seen in a test.
+     - major
+     - The record side numbers the frames of each TX FIFO and puts the number on the first beat.
+       The MAC returns it with the SFD event, and the request is kept under that tag.
+     - ``top-ts_flush_tagged`` (a link loss on port 2 and a transmit reset on port 9 with
+       requested frames queued, then more requests; every record is held against the frame whose
+       SFD time it carries), ``unit-mac`` (every SFD event returns the tag of its first beat).
+       ``top-ts_flush_tagged`` was not run on the old matching.
+   * - C-31
+     - A frame whose ingress capture was lost had no timestamp, but the residence monitor took
+       the time left in the oldest capture slot of its port as the frame's own, which gave a
+       wrong residence and could raise a false timing fault (C-14).
+     - minor
+     - The frame record carries the valid flag of the ingress timestamp, and the monitor skips
+       copies without one.
+     - ``top-safety_residence`` (the SFD events are forced off the time unit while one of three
+       frames arrives, and only the other two cross the 1 ns threshold).

@@ -2,7 +2,8 @@ module tsn_bufmgr #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     parameter type req_t = tsn_pkg::tbl_req_t,
     parameter type rsp_t = tsn_pkg::tbl_rsp_t,
-    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg)
+    localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
+    localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
 ) (
     input  logic                                          clk,
     // verilator lint_off SYNCASYNCNET
@@ -50,7 +51,9 @@ module tsn_bufmgr #(
     input  req_t                                          tbl_req,
     output rsp_t                                          tbl_rsp,
     output tsn_pkg::fault_t                               fault,
-    output logic                                          init_done
+    output logic                                          init_done,
+    // frames dropped by admission, by ingress port
+    output logic                  [         NumPorts-1:0] admission_drop
 );
 
   import tsn_pkg::*;
@@ -207,6 +210,20 @@ module tsn_bufmgr #(
       .err_single     (err_single[AdmRamBase+:2]),
       .err_double     (err_double[AdmRamBase+:2])
   );
+
+  // The reason is not on the drop descriptor, so an admission drop is told from a frame dropped
+  // earlier or without a destination as tsn_bufmgr_adm tells them apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_drop <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        admission_drop[port] <= adm_drop_valid && adm_drop_ready &&
+            adm_drop_desc.drop == DropNone && adm_drop_desc.port_mask[NumPorts-1:0] != '0 &&
+            adm_drop_desc.in_port == PortW'(port);
+      end
+    end
+  end
 
   // enqueue, queues and dequeue
   logic enq_drop_valid;

@@ -39,7 +39,11 @@ module tsn_fwd #(
     input  logic                [NumStreams-1:0] fail_safe_mark,
     output logic                                 fail_safe_drop,
     input  tsn_pkg::scrub_req_t                  scrub_req,
-    output tsn_pkg::scrub_rsp_t                  scrub_rsp
+    output tsn_pkg::scrub_rsp_t                  scrub_rsp,
+
+    // drops of this unit by ingress port, for the statistics
+    output logic [tsn_pkg::num_ports(Cfg)-1:0] vlan_drop,
+    output logic [tsn_pkg::num_ports(Cfg)-1:0] fail_safe_port_drop
 );
 
   import tsn_pkg::num_ports;
@@ -380,8 +384,15 @@ module tsn_fwd #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_safe_drop <= 1'b0;
+      vlan_drop <= '0;
+      fail_safe_port_drop <= '0;
     end else begin
       fail_safe_drop <= stage_valid[LastStage] && s9.blocked;
+      for (int port = 0; port < NumPorts; port++) begin
+        vlan_drop[port] <= stage_valid[LastStage] && s9.filtered && s9.port == PortW'(port);
+        fail_safe_port_drop[port] <= stage_valid[LastStage] && s9.blocked && !s9.filtered &&
+            s9.port == PortW'(port);
+      end
     end
   end
 
