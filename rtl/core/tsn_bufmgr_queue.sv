@@ -3,51 +3,54 @@ module tsn_bufmgr_queue #(
     localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
 ) (
-    input  logic                                         clk,
+    input  logic                                          clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                         rst_n,
+    input  logic                                          rst_n,
     // verilator lint_on SYNCASYNCNET
     // post-reset walk
-    input  logic                                         walk,
-    input  logic                                         walk_cell_we,
-    input  logic                 [ tsn_pkg::CellIdW-1:0] walk_cell,
-    input  logic                                         walk_copy_we,
-    input  logic                 [ tsn_pkg::CopyIdW-1:0] walk_copy,
+    input  logic                                          walk,
+    input  logic                                          walk_cell_we,
+    input  logic                  [ tsn_pkg::CellIdW-1:0] walk_cell,
+    input  logic                                          walk_copy_we,
+    input  logic                  [ tsn_pkg::CopyIdW-1:0] walk_copy,
     // enqueue stage
-    input  logic                                         enq_valid,
-    output logic                                         enq_ready,
-    input  tsn_pkg::frame_desc_t                         enq_desc,
-    input  logic                                         admitted_valid,
-    input  logic                 [tsn_pkg::MaxPorts-1:0] admitted_mask,
-    input  logic                 [ tsn_pkg::CellIdW-1:0] admitted_head,
-    output logic                                         admitted_pop,
-    output logic                                         ret_valid,
-    input  logic                                         ret_ready,
-    output logic                 [  tsn_pkg::QueueW-1:0] ret_queue,
-    output logic                 [                  3:0] ret_cells,
-    output logic                                         link_done,
-    output logic                                         drop_valid,
-    input  logic                                         drop_ready,
-    output logic                                         enq_drop,
+    input  logic                                          enq_valid,
+    output logic                                          enq_ready,
+    input  tsn_pkg::frame_desc_t                          enq_desc,
+    input  logic                                          admitted_valid,
+    input  logic                  [tsn_pkg::MaxPorts-1:0] admitted_mask,
+    input  logic                  [ tsn_pkg::CellIdW-1:0] admitted_head,
+    output logic                                          admitted_pop,
+    output logic                                          ret_valid,
+    input  logic                                          ret_ready,
+    output logic                  [  tsn_pkg::QueueW-1:0] ret_queue,
+    output logic                  [                  3:0] ret_cells,
+    output logic                                          link_done,
+    output logic                                          drop_valid,
+    input  logic                                          drop_ready,
+    output logic                                          enq_drop,
     // dequeue
-    output logic                 [        NumQueues-1:0] queue_nonempty,
-    input  logic                                         deq_valid,
-    output logic                                         deq_ready,
-    input  tsn_pkg::deq_req_t                            deq_req,
-    output logic                                         deq_rsp_valid,
-    output tsn_pkg::deq_rsp_t                            deq_rsp,
-    input  logic                                         copy_done_valid,
-    input  tsn_pkg::copy_done_t                          copy_done,
-    output logic                 [   tsn_pkg::CopyIdW:0] free_copies,
+    output logic                  [        NumQueues-1:0] queue_nonempty,
+    input  logic                                          deq_valid,
+    output logic                                          deq_ready,
+    input  tsn_pkg::deq_req_t                             deq_req,
+    output logic                                          deq_rsp_valid,
+    output tsn_pkg::deq_rsp_t                             deq_rsp,
+    input  logic                                          copy_done_valid,
+    input  tsn_pkg::copy_done_t                           copy_done,
+    input  logic                                          requeue_valid,
+    output logic                                          requeue_ready,
+    input  tsn_pkg::release_req_t                         requeue_req,
+    output logic                  [   tsn_pkg::CopyIdW:0] free_copies,
     // table reads
-    input  logic                 [                 15:0] tbl_index,
-    output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_head,
-    output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_tail,
-    output logic                 [   tsn_pkg::CopyIdW:0] tbl_count,
+    input  logic                  [                 15:0] tbl_index,
+    output logic                  [ tsn_pkg::CopyIdW-1:0] tbl_head,
+    output logic                  [ tsn_pkg::CopyIdW-1:0] tbl_tail,
+    output logic                  [   tsn_pkg::CopyIdW:0] tbl_count,
     // errors: frame record, copy head, copy next, free copy FIFO, queue head, tail, count
-    output logic                 [                  6:0] err_single,
-    output logic                 [                  6:0] err_double
+    output logic                  [                  6:0] err_single,
+    output logic                  [                  6:0] err_double
 );
 
   import tsn_pkg::*;
@@ -265,6 +268,36 @@ module tsn_bufmgr_queue #(
 
   assign deq_queue = deq_req.queue;
 
+  // return of a copy to the head of its queue
+  logic [QueueW-1:0] rq_queue;
+  logic [CopyW-1:0] rq_copy;
+  logic [CopyW-1:0] rq_head;
+  logic [CountW-1:0] rq_count;
+  logic [1:0] rq_single;
+  logic [1:0] rq_double;
+  logic requeue_fire;
+
+  assign rq_queue = requeue_req.queue;
+  assign rq_copy  = requeue_req.copy[CopyW-1:0];
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_rq_head_dec (
+      .code      (head_code_q[rq_queue]),
+      .data      (rq_head),
+      .single_err(rq_single[0]),
+      .double_err(rq_double[0])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_rq_count_dec (
+      .code      (count_code_q[rq_queue]),
+      .data      (rq_count),
+      .single_err(rq_single[1]),
+      .double_err(rq_double[1])
+  );
+
   tsn_secded_dec #(
       .DataW(CopyW)
   ) u_tail_dec (
@@ -325,8 +358,15 @@ module tsn_bufmgr_queue #(
   assign deq_blocks = (d1_valid_q && (d1_queue_q == step_queue)) ||
       (d2_valid_q && (d2_queue_q == step_queue));
   assign deq_ready = !walk && !(enq_busy_q && step_link && (step_queue == deq_queue)) &&
-      !(d1_valid_q && (d1_queue_q == deq_queue)) && !(d2_valid_q && (d2_queue_q == deq_queue));
+      !(d1_valid_q && (d1_queue_q == deq_queue)) && !(d2_valid_q && (d2_queue_q == deq_queue)) &&
+      !(requeue_fire && (rq_queue == deq_queue));
   assign deq_fire = deq_valid && deq_ready;
+
+  // a return shares the next pointer RAM write port with the enqueue link, and waits out a
+  // dequeue of its queue whose head read is still in flight
+  assign requeue_ready = !walk && !copy_take && !(d1_valid_q && (d1_queue_q == rq_queue)) &&
+      !(d2_valid_q && (d2_queue_q == rq_queue));
+  assign requeue_fire = requeue_valid && requeue_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,16 +414,16 @@ module tsn_bufmgr_queue #(
       .Width(CopyW),
       .Ecc  (1'b1)
   ) u_copy_next (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        ((enq_link && (enq_count != '0)) || walk_copy_we),
-      .waddr     (walk_copy_we ? walk_copy[CopyW-1:0] : enq_tail),
-      .wdata     (walk_copy_we ? '0 : copy_id),
-      .inject    (2'b00),
-      .re        (deq_fire),
-      .raddr     (deq_head),
-      .rd_valid  (copy_next_rd_valid),
-      .rdata     (copy_next),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we((enq_link && (enq_count != '0)) || walk_copy_we || (requeue_fire && (rq_count != '0))),
+      .waddr(walk_copy_we ? walk_copy[CopyW-1:0] : (requeue_fire ? rq_copy : enq_tail)),
+      .wdata(walk_copy_we ? '0 : (requeue_fire ? rq_head : copy_id)),
+      .inject(2'b00),
+      .re(deq_fire),
+      .raddr(deq_head),
+      .rd_valid(copy_next_rd_valid),
+      .rdata(copy_next),
       .err_single(copy_next_single),
       .err_double(copy_next_double)
   );
@@ -421,6 +461,22 @@ module tsn_bufmgr_queue #(
   logic [  PtrCodeW-1:0] deq_head_code;
   logic [CountCodeW-1:0] enq_count_code;
   logic [CountCodeW-1:0] deq_count_code;
+  logic [  PtrCodeW-1:0] rq_head_code;
+  logic [CountCodeW-1:0] rq_count_code;
+
+  tsn_secded_enc #(
+      .DataW(CopyW)
+  ) u_rq_head_enc (
+      .data(rq_copy),
+      .code(rq_head_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_rq_count_enc (
+      .data(rq_count + CountW'(1)),
+      .code(rq_count_code)
+  );
 
   tsn_secded_enc #(
       .DataW(CopyW)
@@ -474,6 +530,14 @@ module tsn_bufmgr_queue #(
           head_code_q[step_queue] <= enq_head_code;
         end
       end
+      if (requeue_fire) begin
+        head_code_q[rq_queue] <= rq_head_code;
+        count_code_q[rq_queue] <= rq_count_code;
+        nonempty_q[rq_queue[QueueIdxW-1:0]] <= 1'b1;
+        if (rq_count == '0) begin
+          tail_code_q[rq_queue] <= rq_head_code;
+        end
+      end
     end
   end
 
@@ -482,10 +546,13 @@ module tsn_bufmgr_queue #(
   // errors of the words actually used
   assign err_single[ErrTail] = enq_link && state_single[0];
   assign err_double[ErrTail] = enq_link && state_double[0] && (enq_count != '0);
-  assign err_single[ErrHead] = deq_fire && state_single[2];
-  assign err_double[ErrHead] = deq_fire && state_double[2];
-  assign err_single[ErrCount] = (enq_link && state_single[1]) || (deq_fire && state_single[3]);
-  assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]);
+  assign err_single[ErrHead] = (deq_fire && state_single[2]) || (requeue_fire && rq_single[0]);
+  assign err_double[ErrHead] = (deq_fire && state_double[2]) ||
+      (requeue_fire && rq_double[0] && (rq_count != '0));
+  assign err_single[ErrCount] = (enq_link && state_single[1]) || (deq_fire && state_single[3]) ||
+      (requeue_fire && rq_single[1]);
+  assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]) ||
+      (requeue_fire && rq_double[1]);
 
   // table reads
   logic [2:0] tbl_single;
@@ -529,7 +596,8 @@ module tsn_bufmgr_queue #(
   logic unused;
   assign unused = ^{tbl_single, tbl_double, tbl_index, copy_head_rd_valid, copy_next_rd_valid,
                     rec_rd_valid, copy_done.queue, copy_done.num_cells, copy_done.copy,
-                    admitted_head, enq_desc, walk_cell, walk_copy};
+                    admitted_head, enq_desc, walk_cell, walk_copy, requeue_req.head_cell,
+                    requeue_req.num_cells, requeue_req.copy_count};
 
   initial begin
     assert ((1 << CopyW) == NumCopies && (1 << CellW) == NumCells);
@@ -549,6 +617,14 @@ module tsn_bufmgr_queue #(
                    deq_fire && !state_double[3] |-> deq_count != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    enq_link && !state_double[1] |-> (enq_count == '0) == !nonempty_q[step_queue[QueueIdxW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   requeue_valid |-> rq_queue < QueueW'(NumQueues));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   requeue_fire && !rq_double[1] |-> (rq_count == '0) == !nonempty_q[rq_queue[QueueIdxW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   requeue_valid && !requeue_ready |=> requeue_valid && $stable(
+      requeue_req
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) d2_valid_q |-> copy_head_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) d4_valid_q |-> rec_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) copy_take |-> copy_avail);
@@ -584,6 +660,7 @@ module tsn_bufmgr_queue #(
   assert property (@(posedge clk) disable iff (!rst_n) copy_take |-> shadow_free_q[copy_id]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid_q |-> !shadow_free_q[done_copy_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) requeue_fire |-> !shadow_free_q[rq_copy]);
 `endif
 
 endmodule

@@ -584,6 +584,12 @@ module tsn_switch_top
       .release_valid     (release_valid),
       .release_ready     (release_ready),
       .release_req       (release_req),
+      .requeue_valid     (1'b0),
+      // verilator lint_off PINCONNECTEMPTY
+      // nothing returns copies to their queues yet
+      .requeue_ready     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .requeue_req       ('0),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req[TblBufmgr]),

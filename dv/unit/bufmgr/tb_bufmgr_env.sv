@@ -56,6 +56,9 @@ module tb_bufmgr_env #(
   logic release_valid;
   logic release_ready;
   release_req_t release_req;
+  logic requeue_valid;
+  logic requeue_ready;
+  release_req_t requeue_req;
   logic [CellIdW:0] free_cells;
   logic [CopyIdW:0] free_copies;
   tbl_req_t tbl_req;
@@ -99,6 +102,9 @@ module tb_bufmgr_env #(
       .release_valid     (release_valid),
       .release_ready     (release_ready),
       .release_req       (release_req),
+      .requeue_valid     (requeue_valid),
+      .requeue_ready     (requeue_ready),
+      .requeue_req       (requeue_req),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req),
@@ -223,6 +229,13 @@ module tb_bufmgr_env #(
   int last_release_cell;
   int walk_cells[int];
   bit release_taken;
+  bit requeue_taken;
+  int requeue_pct;
+  int cov_requeue;
+  int cov_requeue_busy;
+  int cov_requeue_empty;
+  // copy descriptor a returned copy must come back with, by queue and frame
+  int returned_copy[string];
   int adm_fires;
   int adm_last_cycle;
   int adm_paired;
@@ -603,6 +616,13 @@ module tb_bufmgr_env #(
                "queue %0d order: head cell %0d, expected %0d", q, deq_rsp.head_cell, f.cells[0]));
         end
         if (deq_rsp.frame != expect_rec(f)) fail($sformatf("frame record of frame %0d", fid));
+        if (returned_copy.exists($sformatf("%0d/%0d", q, fid))) begin
+          if (int'(deq_rsp.copy) != returned_copy[$sformatf("%0d/%0d", q, fid)]) begin
+            fail($sformatf("queue %0d frame %0d came back with copy %0d, returned as %0d", q, fid,
+                           deq_rsp.copy, returned_copy[$sformatf("%0d/%0d", q, fid)]));
+          end
+          returned_copy.delete($sformatf("%0d/%0d", q, fid));
+        end
         if (copy_busy.exists(int'(deq_rsp.copy))) fail("copy descriptor handed out twice");
         copy_busy[int'(deq_rsp.copy)] = 1'b1;
         surely_copies++;
@@ -673,6 +693,7 @@ module tb_bufmgr_env #(
         for (int c = NumClasses - 1; c >= 0; c--) begin
           int q = p * NumClasses + c;
           if (!deq_busy && queue_nonempty[q] && queue_model[q].size() > pending_deq[q] &&
+              !(requeue_valid && int'(requeue_req.queue) == q) &&
               (deq_any_class || $urandom % 2 == 0)) begin
             deq_busy   = 1'b1;
             deq_port_q = q;
@@ -715,13 +736,30 @@ module tb_bufmgr_env #(
       rd_req.last = c.pos + 1 == frames[c.frame].ncells;
     end
 
-    // release requests, held until taken
+    // release requests, held until taken; a copy whose queue has no dequeue under way may be
+    // returned to the head of its queue instead, as the scheduler does for a withdrawn frame
     if (release_taken) begin
       release_valid = 1'b0;
       release_taken = 1'b0;
     end
-    if (!release_valid && release_wait.size() != 0 && release_due[0] <= cycle &&
-        ($urandom % 100) >= release_stall_pct) begin
+    if (requeue_taken) begin
+      requeue_valid = 1'b0;
+      requeue_taken = 1'b0;
+    end
+    if (!release_valid && !requeue_valid && release_wait.size() != 0 &&
+        release_due[0] <= cycle && ($urandom % 100) >= release_stall_pct &&
+        ($urandom % 100) < requeue_pct && pending_deq[release_wait[0].queue] == 0 &&
+        !(deq_busy && deq_port_q == release_wait[0].queue)) begin
+      copy_t c = release_wait[0];
+      requeue_valid = 1'b1;
+      requeue_req.copy = CopyIdW'(c.copy_id);
+      requeue_req.queue = QueueW'(c.queue);
+      requeue_req.head_cell = CellIdW'(frames[c.frame].cells[0]);
+      requeue_req.num_cells = 4'(c.ncells);
+      requeue_req.copy_count = 4'(frames[c.frame].copy_count);
+    end
+    if (!release_valid && !requeue_valid && release_wait.size() != 0 &&
+        release_due[0] <= cycle && ($urandom % 100) >= release_stall_pct) begin
       copy_t c = release_wait[0];
       release_valid = 1'b1;
       release_req.copy = CopyIdW'(c.copy_id);
@@ -811,6 +849,20 @@ module tb_bufmgr_env #(
       enq_cycle[enq_frame.id] = cycle;
       on_enq(enq_frame);
       enq_busy = 1'b0;
+    end
+
+    if (requeue_valid && requeue_ready) begin
+      copy_t c = release_wait.pop_front();
+      void'(release_due.pop_front());
+      requeue_taken = 1'b1;
+      if (queue_model[c.queue].size() == 0) cov_requeue_empty++;
+      queue_model[c.queue].push_front(c.frame);
+      returned_copy[$sformatf("%0d/%0d", c.queue, c.frame)] = c.copy_id;
+      copy_busy.delete(c.copy_id);
+      surely_copies--;
+      cov_requeue++;
+    end else if (requeue_valid) begin
+      cov_requeue_busy++;
     end
 
     if (release_valid && release_ready) begin
@@ -986,7 +1038,8 @@ module tb_bufmgr_env #(
     function automatic bit idle();
       bit busy = ingress_busy || adm_wait.size() != 0 || adm_pipe.size() != 0 ||
           mid_queue.size() != 0 || enq_busy || deq_busy || rd_busy || deq_fifo.size() != 0 ||
-          rd_expect.size() != 0 || release_wait.size() != 0 || (release_valid && !release_taken) || spec_queue.size() != 0 ||
+          rd_expect.size() != 0 || release_wait.size() != 0 || (release_valid && !release_taken) ||
+          (requeue_valid && !requeue_taken) || spec_queue.size() != 0 ||
           random_left > 0;
       for (int p = 0; p < NumPorts; p++) busy |= ctx_copies[p].size() != 0;
       if (egress_on) begin
@@ -1066,6 +1119,7 @@ module tb_bufmgr_env #(
       serial_ingress = 1'b0;
       release_delay = 24;
       release_stall_pct = 10;
+      requeue_pct = 0;
       set_limits(NumCells, NumCells, NumCells, 0);
     endtask
 
@@ -1432,6 +1486,19 @@ module tb_bufmgr_env #(
       drain(1'b1);
     endtask
 
+    // random traffic in which a third of the copies go back to the head of their queue once
+    // read, then come back with their own copy descriptor in their place; the free counts and
+    // the queue and port cell counts must still return to their idle values
+    task automatic requeue();
+      int returned_before = cov_requeue;
+      phase_name  = "requeue";
+      requeue_pct = 35;
+      random_left = RandomFrames / 2;
+      drain(1'b1);
+      requeue_pct = 0;
+      if (cov_requeue - returned_before < 20) fail("too few copies returned to their queue");
+    endtask
+
     task automatic tight();
       // random traffic against tight limits and a slow egress
       phase_name = "tight";
@@ -1543,6 +1610,12 @@ module tb_bufmgr_env #(
     rd_req = '0;
     release_valid = 1'b0;
     release_taken = 1'b0;
+    requeue_valid = 1'b0;
+    requeue_taken = 1'b0;
+    requeue_req = '0;
+    cov_requeue = 0;
+    cov_requeue_busy = 0;
+    cov_requeue_empty = 0;
     release_req = '0;
     cov_same_cell_release = 0;
     cov_realloc_in_walk = 0;
@@ -1618,6 +1691,7 @@ module tb_bufmgr_env #(
 
     tests.rate();
     tests.random_traffic();
+    tests.requeue();
     tests.tight();
 
     $display("%s: cycles %0d frames %0d multicast %0d bypass %0d early reads %0d flushed %0d",
@@ -1629,8 +1703,10 @@ module tb_bufmgr_env #(
              cov_same_queue_block);
     $display("%s: releases %0d same-frame releases %0d freed cells taken again in a walk %0d drop pushes held %0d",
              Name, cov_releases, cov_same_cell_release, cov_realloc_in_walk, cov_drop_held);
+    $display("%s: returned to the queue head %0d, into an empty queue %0d, held back %0d", Name,
+             cov_requeue, cov_requeue_empty, cov_requeue_busy);
     if (cov_adm_drop == 0 || cov_flush == 0 || cov_multicast == 0 || cov_realloc_in_walk == 0 ||
-        cov_drop_held == 0) begin
+        cov_drop_held == 0 || cov_requeue_empty == 0 || cov_requeue_busy == 0) begin
       fail("coverage hole");
     end
     running = 1'b0;
