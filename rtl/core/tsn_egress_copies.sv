@@ -33,10 +33,18 @@ module tsn_egress_copies #(
     input  logic                  [              NP-1:0][1:0] report_valid,
     input  tsn_pkg::tx_report_e   [              NP-1:0][1:0] report,
     input  logic                  [              NP-1:0][1:0] lost,
+    // contexts whose MAC abandoned a frame and withdraws every frame behind it, and contexts
+    // with no copy being dequeued or read
+    input  logic                  [              NC-1:0]      recover,
+    input  logic                  [              NC-1:0]      idle,
     // release requests to the buffer manager
     output logic                                              release_valid,
     input  logic                                              release_ready,
     output tsn_pkg::release_req_t                             release_req,
+    // withdrawn or abandoned copies back to the head of their queue
+    output logic                                              requeue_valid,
+    input  logic                                              requeue_ready,
+    output tsn_pkg::release_req_t                             requeue_req,
     output logic                  [              NC-1:0]      room,
     output logic                  [              NC-1:0]      holding
 );
@@ -67,6 +75,8 @@ module tsn_egress_copies #(
   logic [NC-1:0][IdxW-1:0] head_q, head_d;
   logic [NC-1:0][CountW-1:0] count_q, count_d;
   logic [NC-1:0][CountW-1:0] owed_q, owed_d;
+  // kind of each report owed, oldest in bit 0: set for a withdrawn frame
+  logic [NC-1:0][Depth-1:0] back_q, back_d;
 
   // context view of the MAC signals; the host context has no MAC and never gets a report
   logic [NC-1:0] ctx_report;
@@ -87,20 +97,53 @@ module tsn_egress_copies #(
     end
   end
 
-  // heads that can be released
+  // Heads that can be released. A context in recovery returns its copies from the tail once
+  // every frame it wrote has been reported, because copies of one queue must reach the head of
+  // that queue newest first to keep their order there.
   logic [NC-1:0] ready;
+  logic [NC-1:0] settled;
+  logic [NC-1:0] from_tail;
+  logic [NC-1:0] head_back;
+  logic [NC-1:0] sel_back;
   logic pick_valid;
   logic [CtxIdxW-1:0] pick;
+  logic pick_back;
   logic take;
 
   entry_t [NC-1:0] head_entry;
+  entry_t [NC-1:0] tail_entry;
+  entry_t [NC-1:0] sel_entry;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
+      logic [CountW-1:0] written;
+      written = '0;
+      settled[c] = 1'b1;
+      for (int unsigned k = 0; k < Depth; k++) begin
+        logic [IdxW-1:0] i;
+        i = head_q[c] + IdxW'(k);
+        if (CountW'(k) < count_q[c]) begin
+          if (entry_q[c][i].reading || (entry_q[c][i].data && !entry_q[c][i].fin)) begin
+            settled[c] = 1'b0;
+          end
+          if (entry_q[c][i].fin_sof && !entry_q[c][i].lost) begin
+            written = written + CountW'(1);
+          end
+        end
+      end
+      settled[c] = settled[c] && written == owed_q[c];
+
       head_entry[c] = entry_q[c][head_q[c]];
-      ready[c] = count_q[c] != '0 && !head_entry[c].reading &&
+      tail_entry[c] = entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))];
+      head_back[c] = head_entry[c].fin_sof && !head_entry[c].lost && owed_q[c] != '0 &&
+          back_q[c][0];
+      from_tail[c] = recover[c] && idle[c] && settled[c] && count_q[c] != '0 && !ctx_lost[c];
+      sel_entry[c] = from_tail[c] ? tail_entry[c] : head_entry[c];
+      sel_back[c] = from_tail[c] ? back_q[c][owed_q[c][IdxW-1:0]-IdxW'(1)] : back_q[c][0];
+      ready[c] = from_tail[c] || (count_q[c] != '0 && !head_entry[c].reading &&
           (head_entry[c].fin || !head_entry[c].data) &&
-          (!head_entry[c].fin_sof || head_entry[c].lost || ctx_lost[c] || owed_q[c] != '0);
+          (!head_entry[c].fin_sof || head_entry[c].lost || ctx_lost[c] || owed_q[c] != '0) &&
+          !(recover[c] && head_back[c] && !ctx_lost[c]));
     end
     pick_valid = 1'b0;
     pick = '0;
@@ -112,20 +155,42 @@ module tsn_egress_copies #(
     end
   end
 
-  assign take = pick_valid && (!release_valid || release_ready);
+  // a copy whose report says withdrawn goes back to its queue instead of being released
+  assign pick_back = sel_entry[pick].fin_sof && !sel_entry[pick].lost && !ctx_lost[pick] &&
+      owed_q[pick] != '0 && sel_back[pick];
+  assign take = pick_valid &&
+      (pick_back ? (!requeue_valid || requeue_ready) : (!release_valid || release_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requeue_valid <= 1'b0;
+      requeue_req   <= '0;
+    end else if (take && pick_back) begin
+      requeue_valid <= 1'b1;
+      requeue_req <= '{
+          copy: sel_entry[pick].copy,
+          queue: QueueW'({ctx_port(32'(pick)), sel_entry[pick].tclass}),
+          head_cell: sel_entry[pick].head,
+          num_cells: sel_entry[pick].cells,
+          copy_count: sel_entry[pick].copies
+      };
+    end else if (requeue_ready) begin
+      requeue_valid <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid <= 1'b0;
       release_req   <= '0;
-    end else if (take) begin
+    end else if (take && !pick_back) begin
       release_valid <= 1'b1;
       release_req <= '{
-          copy: head_entry[pick].copy,
-          queue: QueueW'({ctx_port(32'(pick)), head_entry[pick].tclass}),
-          head_cell: head_entry[pick].head,
-          num_cells: head_entry[pick].cells,
-          copy_count: head_entry[pick].copies
+          copy: sel_entry[pick].copy,
+          queue: QueueW'({ctx_port(32'(pick)), sel_entry[pick].tclass}),
+          head_cell: sel_entry[pick].head,
+          num_cells: sel_entry[pick].cells,
+          copy_count: sel_entry[pick].copies
       };
     end else if (release_ready) begin
       release_valid <= 1'b0;
@@ -140,6 +205,7 @@ module tsn_egress_copies #(
     head_d = head_q;
     count_d = count_q;
     owed_d = owed_q;
+    back_d = back_q;
     report_error = '0;
 
     for (int unsigned c = 0; c < NC; c++) begin
@@ -179,11 +245,28 @@ module tsn_egress_copies #(
         end
       end
 
+      // released head, or tail in recovery
+      if (take && pick == CtxIdxW'(c) && from_tail[c]) begin
+        if (tail_entry[c].fin_sof && !tail_entry[c].lost) begin
+          owed_d[c] = owed_d[c] - CountW'(1);
+          back_d[c][owed_d[c][IdxW-1:0]] = 1'b0;
+        end
+        count_d[c] = count_d[c] - CountW'(1);
+      end else if (take && pick == CtxIdxW'(c)) begin
+        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
+          owed_d[c] = owed_d[c] - CountW'(1);
+          back_d[c] = back_q[c] >> 1;
+        end
+        head_d[c]  = head_q[c] + IdxW'(1);
+        count_d[c] = count_d[c] - CountW'(1);
+      end
+
       // reports
       if (ctx_report[c]) begin
         if (owed_d[c] == CountW'(Depth)) begin
           report_error[c] = 1'b1;
         end else begin
+          back_d[c][owed_d[c][IdxW-1:0]] = ctx_withdrawn[c];
           owed_d[c] = owed_d[c] + CountW'(1);
         end
       end
@@ -191,20 +274,12 @@ module tsn_egress_copies #(
       // frames in the FIFO are gone without a report while its crossing is cleared
       if (ctx_lost[c]) begin
         owed_d[c] = '0;
+        back_d[c] = '0;
         for (int unsigned k = 0; k < Depth; k++) begin
           if (entry_d[c][k].sof) begin
             entry_d[c][k].lost = 1'b1;
           end
         end
-      end
-
-      // released head
-      if (take && pick == CtxIdxW'(c)) begin
-        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
-          owed_d[c] = owed_d[c] - CountW'(1);
-        end
-        head_d[c]  = head_q[c] + IdxW'(1);
-        count_d[c] = count_d[c] - CountW'(1);
       end
 
       // new copy
@@ -232,10 +307,12 @@ module tsn_egress_copies #(
       head_q  <= '0;
       count_q <= '0;
       owed_q  <= '0;
+      back_q  <= '0;
     end else begin
       head_q  <= head_d;
       count_q <= count_d;
       owed_q  <= owed_d;
+      back_q  <= back_d;
     end
   end
 
@@ -255,7 +332,6 @@ module tsn_egress_copies #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      load_valid && load_ctx == CtxIdxW'(c) |-> count_q[c] != CountW'(Depth));
     assert property (@(posedge clk) disable iff (!rst_n) !report_error[c]);
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_report[c] |-> !ctx_withdrawn[c]);
     assert property (@(posedge clk) disable iff (!rst_n)
                      data_valid && data_ctx == CtxIdxW'(c) |-> count_q[c] != '0 &&
                      entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))].reading);
@@ -265,6 +341,10 @@ module tsn_egress_copies #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    release_valid && !release_ready |=> release_valid && $stable(
       release_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   requeue_valid && !requeue_ready |=> requeue_valid && $stable(
+      requeue_req
   ));
 
   initial begin

@@ -38,6 +38,9 @@ module tsn_egress_sched #(
     output logic                           release_valid,
     input  logic                           release_ready,
     output tsn_pkg::release_req_t          release_req,
+    output logic                           requeue_valid,
+    input  logic                           requeue_ready,
+    output tsn_pkg::release_req_t          requeue_req,
 
     // ports
     input  logic                [NP-1:0][1:0][4:0] tx_space,
@@ -46,6 +49,10 @@ module tsn_egress_sched #(
     input  tsn_pkg::tx_report_e [NP-1:0][1:0]      tx_report,
     input  logic                [NP-1:0][1:0]      tx_lost,
     output logic                [NP-1:0][1:0]      tx_permit,
+    output logic                [NP-1:0][1:0]      tx_withdraw,
+    output logic                [NP-1:0][1:0]      tx_resume,
+    // transmitters that take withdrawals; the host port has none
+    input  logic                [NP-1:0]           tx_can_withdraw,
     input  logic                [NP-1:0]           tx_underrun,
     input  logic                [NP-1:0]           tx_clear,
     input  logic                [NP-1:0]           port_up,
@@ -95,6 +102,8 @@ module tsn_egress_sched #(
   localparam int unsigned SlopeW = 20;
   localparam int unsigned BoundW = 16;
   localparam int unsigned ShaperCreditW = 34;
+  localparam int unsigned AheadW = 4;
+  localparam int unsigned ResumeWaitW = 4;
 
   // beats the transmit MAC waits for before it starts a frame, as in tsn_tx_mac
   function automatic int unsigned start_beats(input int unsigned port);
@@ -123,6 +132,7 @@ module tsn_egress_sched #(
   logic [NP-1:0][7:0] gate_q;
   logic [NP-1:0][7:0] preempt_q;
   logic [NP-1:0] active_q;
+  logic [NP-1:0] can_withdraw_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +145,7 @@ module tsn_egress_sched #(
       gate_q <= '0;
       preempt_q <= '0;
       active_q <= '0;
+      can_withdraw_q <= '0;
     end else begin
       nonempty_q <= queue_nonempty;
       space_q <= tx_space;
@@ -145,6 +156,8 @@ module tsn_egress_sched #(
       gate_q <= gate_open;
       preempt_q <= class_preempt;
       active_q <= preempt_active;
+      can_withdraw_q <= tx_can_withdraw;
+      can_withdraw_q[NL] <= 1'b0;
       // the host has no preemptable MAC
       preempt_q[NL] <= '0;
       active_q[NL] <= 1'b0;
@@ -206,6 +219,20 @@ module tsn_egress_sched #(
   logic [NP-1:0][1:0] fits;
   logic [NP-1:0][1:0][1:0] tokens_q, tokens_d;
   logic [NP-1:0][1:0] permit_d;
+  logic [NP-1:0][1:0] window_q, window_d;
+  logic [NP-1:0][1:0] withdraw_d;
+  logic [NP-1:0][1:0] withdraw_out_q, withdraw_out_d;
+  logic [NP-1:0][1:0] back_q, back_d;
+  logic [NP-1:0][1:0][ClassW-1:0] back_class_q, back_class_d;
+  logic [NP-1:0][1:0][WireW-1:0] pending_wire_q, pending_wire_d;
+  logic [NP-1:0][1:0][WireW-1:0] est_sub_q, est_sub_d;
+  logic [NP-1:0][1:0][AheadW-1:0] ahead_q, ahead_d;
+  logic [NP-1:0][1:0] recover_q, recover_d;
+  logic [NP-1:0][1:0] resume_d;
+  logic [NP-1:0][1:0][ResumeWaitW-1:0] resume_wait_q, resume_wait_d;
+  logic [NP-1:0][1:0] mac_blocked;
+  logic [NC-1:0] ctx_recover;
+  logic [NC-1:0] ctx_read_idle;
   logic [NP-1:0][1:0][WireW-1:0] est_q, est_d;
   logic [NP-1:0][1:0][WireW-1:0] est_add_q, est_add_d;
   logic [NP-1:0] deq_busy_q, deq_busy_d;
@@ -220,6 +247,12 @@ module tsn_egress_sched #(
       for (int unsigned m = 0; m < 2; m++) begin
         logic [WireW:0] sum;
         sum = {1'b0, est_q[p][m]} + {1'b0, est_add_q[p][m]};
+        // a withdrawn frame gives back its wire time
+        if (sum > {1'b0, est_sub_q[p][m]}) begin
+          sum = sum - {1'b0, est_sub_q[p][m]};
+        end else begin
+          sum = '0;
+        end
         if (sum[WireW]) begin
           est_d[p][m] = '1;
         end else if (sum[WireW-1:0] != '0) begin
@@ -250,6 +283,23 @@ module tsn_egress_sched #(
     end
   end
 
+  // a queue whose withdrawn copy has not yet returned to its head is not dequeued, so that no
+  // copy behind it leaves first
+  logic [NQ-1:0] queue_back;
+  logic [NQ-1:0] select_nonempty;
+
+  always_comb begin
+    queue_back = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        if (back_q[p][m]) begin
+          queue_back[p*NumClasses+32'(back_class_q[p][m])] = 1'b1;
+        end
+      end
+    end
+    select_nonempty = nonempty_q & ~queue_back;
+  end
+
   tsn_egress_select #(
       .Cfg       (Cfg),
       .WireW     (WireW),
@@ -257,12 +307,12 @@ module tsn_egress_sched #(
   ) u_select (
       .clk          (clk),
       .rst_n        (rst_n),
-      .nonempty     (nonempty_q),
+      .nonempty     (select_nonempty),
       .gate         (gate_q | opens_soon),
       .shaper       (shaper_own),
       .preempt      (preempt_q),
       .down         (down),
-      .pending      (pending_q),
+      .pending      (pending_q | mac_blocked),
       .estimate     (est_q),
       .busy         (deq_busy_q),
       .holdoff      (holdoff_q),
@@ -449,6 +499,11 @@ module tsn_egress_sched #(
       .release_valid  (release_valid),
       .release_ready  (release_ready),
       .release_req    (release_req),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (requeue_ready),
+      .requeue_req    (requeue_req),
+      .recover        (ctx_recover),
+      .idle           (ctx_read_idle),
       .room           (copy_room),
       .holding        (copy_holding)
   );
@@ -497,6 +552,17 @@ module tsn_egress_sched #(
     written_d = written_q;
     tokens_d = tokens_q;
     permit_d = '0;
+    window_d = window_q;
+    withdraw_d = '0;
+    withdraw_out_d = withdraw_out_q;
+    back_d = back_q;
+    back_class_d = back_class_q;
+    pending_wire_d = pending_wire_q;
+    est_sub_d = '0;
+    ahead_d = ahead_q;
+    recover_d = recover_q;
+    resume_d = '0;
+    resume_wait_d = resume_wait_q;
     est_add_d = '0;
     deq_busy_d = deq_busy_q;
     holdoff_d = holdoff_q;
@@ -542,6 +608,8 @@ module tsn_egress_sched #(
         pending_class_d[d5_port][d5_mac] = class_q[d5_ctx_q];
         pending_length_d[d5_port][d5_mac] = d5_out_len_q;
         pending_beats_d[d5_port][d5_mac] = d5_desc_q.out_beats;
+        pending_wire_d[d5_port][d5_mac] = d5_wire_q;
+        window_d[d5_port][d5_mac] = 1'b0;
         est_add_d[d5_port][d5_mac] = d5_wire_q;
         if (d5_mac == 0) begin
           est_add_d[d5_port][1] = d5_wire_q;
@@ -658,20 +726,93 @@ module tsn_egress_sched #(
           tokens_d[p][m] = tokens_d[p][m] - 2'd1;
         end
         if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && !down[p] &&
-            !clear_q[p] && fits[p][m] && start_allowed(
+            !clear_q[p] && !withdraw_out_q[p][m] && !recover_q[p][m] && fits[p][m] && start_allowed(
                 gate_q[p][pending_class_q[p][m]]
             )) begin
           permit_d[p][m]  = 1'b1;
           pending_d[p][m] = 1'b0;
           tokens_d[p][m]  = tokens_d[p][m] + 2'd1;
         end
+
+        // withdrawal: the window of the frame waiting for its permit has closed. It waits for
+        // the permits already sent to be used, so the MAC applies it to this frame, and no
+        // permit follows until the MAC reports the frame withdrawn.
+        if (pending_q[p][m] && gate_q[p][pending_class_q[p][m]]) begin
+          window_d[p][m] = 1'b1;
+        end
+        if (can_withdraw_q[p] && pending_q[p][m] && pending_sof_q[p][m] && window_q[p][m] &&
+            !gate_q[p][pending_class_q[p][m]] && (tokens_q[p][m] == '0) &&
+            !withdraw_out_q[p][m] && !back_q[p][m] && !recover_q[p][m] && !down[p] &&
+            !clear_q[p]) begin
+          withdraw_d[p][m] = 1'b1;
+          pending_d[p][m] = 1'b0;
+          withdraw_out_d[p][m] = 1'b1;
+          back_d[p][m] = 1'b1;
+          back_class_d[p][m] = pending_class_q[p][m];
+          est_sub_d[p][m] = pending_wire_q[p][m];
+        end
+
+        // Reports arrive in FIFO order, so a withdrawn report while permitted frames are still
+        // unreported belongs to a started frame, which the MAC merge abandoned.
+        if (p < NL) begin
+          ahead_d[p][m] = ahead_q[p][m] + AheadW'(permit_d[p][m]);
+        end
+        if (p < NL && tx_report_valid[p][m] && ahead_q[p][m] != '0) begin
+          ahead_d[p][m] = ahead_d[p][m] - AheadW'(1);
+        end
+        if (p < NL && tx_report_valid[p][m] && tx_report[p][m] == ReportWithdrawn) begin
+          if (ahead_q[p][m] != '0) begin
+            recover_d[p][m] = 1'b1;
+            pending_d[p][m] = 1'b0;
+          end else begin
+            withdraw_out_d[p][m] = 1'b0;
+          end
+        end
+
+        // recovery ends once every copy of the context is back in its queue or released
+        if (resume_wait_q[p][m] != '0) begin
+          resume_wait_d[p][m] = resume_wait_q[p][m] - ResumeWaitW'(1);
+        end
+        if (p < NL && recover_q[p][m] && !copy_holding[2*p+m] && st_q[2*p+m] == CtxIdle &&
+            !requeue_valid) begin
+          recover_d[p][m] = 1'b0;
+          resume_d[p][m] = 1'b1;
+          resume_wait_d[p][m] = '1;
+          tokens_d[p][m] = '0;
+          ahead_d[p][m] = '0;
+          pending_d[p][m] = 1'b0;
+          withdraw_out_d[p][m] = 1'b0;
+        end
+        if (back_q[p][m] && requeue_valid && requeue_ready &&
+            requeue_req.queue == QueueW'({PortW'(p), back_class_q[p][m]})) begin
+          back_d[p][m] = 1'b0;
+        end
+
         // the flush marker discards whatever the fifo holds, permitted or not
         if (down[p]) begin
           tokens_d[p][m] = '0;
           pending_d[p][m] = 1'b0;
           pending_sof_d[p][m] = 1'b0;
+          withdraw_out_d[p][m] = 1'b0;
+          back_d[p][m] = 1'b0;
+          ahead_d[p][m] = '0;
+          recover_d[p][m] = 1'b0;
         end
       end
+    end
+  end
+
+  // New frames wait until the resume pulse has reached the MAC, which would otherwise withdraw
+  // them as well. The wait of 15 cycles exceeds the pulse crossing into the slowest port clock.
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        mac_blocked[p][m] = recover_q[p][m] || resume_wait_q[p][m] != '0;
+      end
+    end
+    for (int unsigned c = 0; c < NC; c++) begin
+      ctx_recover[c] = recover_q[ctx_port(c)][ctx_mac(c)];
+      ctx_read_idle[c] = st_q[c] == CtxIdle;
     end
   end
 
@@ -701,6 +842,17 @@ module tsn_egress_sched #(
       written_q <= '0;
       tokens_q <= '0;
       tx_permit <= '0;
+      window_q <= '0;
+      withdraw_out_q <= '0;
+      back_q <= '0;
+      back_class_q <= '0;
+      pending_wire_q <= '0;
+      est_sub_q <= '0;
+      tx_withdraw <= '0;
+      ahead_q <= '0;
+      recover_q <= '0;
+      resume_wait_q <= '0;
+      tx_resume <= '0;
       est_q <= '0;
       est_add_q <= '0;
       deq_busy_q <= '0;
@@ -731,12 +883,25 @@ module tsn_egress_sched #(
       written_q <= written_d;
       tokens_q <= tokens_d;
       tx_permit <= permit_d;
+      window_q <= window_d;
+      withdraw_out_q <= withdraw_out_d;
+      back_q <= back_d;
+      back_class_q <= back_class_d;
+      pending_wire_q <= pending_wire_d;
+      est_sub_q <= est_sub_d;
+      tx_withdraw <= withdraw_d;
+      ahead_q <= ahead_d;
+      recover_q <= recover_d;
+      resume_wait_q <= resume_wait_d;
+      tx_resume <= resume_d;
       est_q <= est_d;
       est_add_q <= est_add_d;
       deq_busy_q <= deq_busy_d;
       holdoff_q <= holdoff_d;
       credit_q <= credit_d;
       tx_permit[NL][1] <= 1'b0;
+      tx_withdraw[NL] <= '0;
+      tx_resume[NL] <= '0;
     end
   end
 
@@ -934,5 +1099,18 @@ module tsn_egress_sched #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rsp_ok);
   assert property (@(posedge clk) disable iff (!rst_n) !inflight_err);
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(EditDepth));
+
+  for (genvar p = 0; p < NP; p++) begin : g_check
+    for (genvar m = 0; m < 2; m++) begin : g_mac
+      assert property (@(posedge clk) disable iff (!rst_n) !(permit_d[p][m] && withdraw_d[p][m]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       withdraw_d[p][m] |-> tokens_q[p][m] == '0 && !withdraw_out_q[p][m]);
+      if (p < NL) begin : g_line
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         tx_report_valid[p][m] && tx_report[p][m] == ReportWithdrawn &&
+            ahead_q[p][m] == '0 |-> withdraw_out_q[p][m] || recover_q[p][m]);
+      end
+    end
+  end
 
 endmodule

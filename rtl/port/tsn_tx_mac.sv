@@ -9,6 +9,8 @@ module tsn_tx_mac #(
     input  tsn_pkg::tx_beat_t                                                    tx_beat,
     output logic                [                    1:0][                  4:0] tx_space,
     input  logic                [                    1:0]                        tx_permit,
+    input  logic                [                    1:0]                        tx_withdraw,
+    input  logic                [                    1:0]                        tx_resume,
     output logic                [                    1:0]                        tx_started,
     output logic                [                    1:0]                        tx_report_valid,
     output tsn_pkg::tx_report_e [                    1:0]                        tx_report,
@@ -23,6 +25,8 @@ module tsn_tx_mac #(
     // port transmit domain, reset already synchronized
     input  logic                                                                 clk_tx,
     input  logic                                                                 rst_tx_n,
+    // the MAC merge abandons the held remainder of the preemptable frame
+    input  logic                                                                 tx_abandon,
     output logic                [                    1:0]                        out_valid,
     input  logic                [                    1:0]                        out_ready,
     output logic                [                    1:0][tsn_pkg::WordBits-1:0] out_data,
@@ -230,6 +234,31 @@ module tsn_tx_mac #(
       end
     end
 
+    // After an abandon every frame that reaches the head is withdrawn and every permit is dropped,
+    // until the core has taken back all copies of the FIFO and resumes it.
+    logic resume_tx;
+    logic abandon_now;
+    logic recover_q;
+
+    tsn_pulse_sync u_resume_sync (
+        .clk_src  (clk_core),
+        .rst_src_n(rst_core_n),
+        .pulse_src(tx_resume[f]),
+        .clk_dst  (clk_tx),
+        .rst_dst_n(rst_tx_n),
+        .pulse_dst(resume_tx)
+    );
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        recover_q <= 1'b0;
+      end else if (crossing_reset || (flush_tx && flush_owed_q != '1) || resume_tx) begin
+        recover_q <= 1'b0;
+      end else if (abandon_now) begin
+        recover_q <= 1'b1;
+      end
+    end
+
     // start tokens
     logic permit_tx;
     logic [TokenW-1:0] tokens_q;
@@ -251,8 +280,36 @@ module tsn_tx_mac #(
         tokens_q <= '0;
       end else if (flush_tx && flush_owed_q != '1) begin
         tokens_q <= TokenW'(permit_tx);
+      end else if (recover_q || abandon_now) begin
+        tokens_q <= '0;
       end else begin
         tokens_q <= tokens_q + TokenW'(permit_tx) - TokenW'(take);
+      end
+    end
+
+    // withdrawal of the next frame to reach the head, sent only once every permit is used
+    logic withdraw_tx;
+    logic withdraw_q;
+    logic withdraw_first;
+
+    tsn_pulse_sync u_withdraw_sync (
+        .clk_src  (clk_core),
+        .rst_src_n(rst_core_n),
+        .pulse_src(tx_withdraw[f]),
+        .clk_dst  (clk_tx),
+        .rst_dst_n(rst_tx_n),
+        .pulse_dst(withdraw_tx)
+    );
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        withdraw_q <= 1'b0;
+      end else if (crossing_reset || (flush_tx && flush_owed_q != '1) || resume_tx) begin
+        withdraw_q <= 1'b0;
+      end else if (withdraw_tx) begin
+        withdraw_q <= 1'b1;
+      end else if (withdraw_first) begin
+        withdraw_q <= 1'b0;
       end
     end
 
@@ -297,12 +354,17 @@ module tsn_tx_mac #(
 
     assign whole_frame = ends_valid && owed_q == '0 && LenW'(head_count) >= ends_beats;
     assign head_marker = head.sof && head.eof && head.err;
-    assign ready_to_start = !crossing_reset && !flushing && report_ready && tokens_q != '0 && head_valid &&
+    assign ready_to_start = !crossing_reset && !flushing && !recover_q && report_ready &&
+        tokens_q != '0 && head_valid &&
         head.sof && !head_marker && (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
     assign discard_first = state_q == StIdle && ready_to_start && head.err;
+    assign withdraw_first = state_q == StIdle && (withdraw_q || recover_q) && !crossing_reset &&
+        !flushing &&
+        report_ready && head_valid && head.sof && !head_marker && tokens_q == '0;
     assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
     assign word_is_last = word_q == beat_last_word;
-    assign abort = state_q == StSend && (!head_valid || head.err || flushing);
+    assign abandon_now = (f == 1) && tx_abandon && state_q == StSend && !crossing_reset;
+    assign abort = state_q == StSend && !abandon_now && (!head_valid || head.err || flushing);
     assign word = head.data[tsn_pkg::WordBits*word_q+:tsn_pkg::WordBits];
     assign transfer = out_valid[f] && out_ready[f];
     assign take = discard_first || (state_q == StIdle && transfer);
@@ -316,7 +378,7 @@ module tsn_tx_mac #(
       out_err[f]   = 1'b0;
       unique case (state_q)
         StIdle:  out_valid[f] = ready_to_start && !head.err;
-        StSend:  out_valid[f] = 1'b1;
+        StSend:  out_valid[f] = !abandon_now;
         default: out_valid[f] = 1'b0;
       endcase
       // aborted frame: the bytes sent so far are followed by their crc uncomplemented
@@ -347,7 +409,8 @@ module tsn_tx_mac #(
         (!head.sof || head_marker || flushing) && (report_ready || !head.sof || head_marker);
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
-    assign head_pop = (transfer && !abort && word_is_last) || discard_first || discard_pop;
+    assign head_pop = (transfer && !abort && word_is_last) || discard_first || withdraw_first ||
+        discard_pop;
     assign pop_end = head_pop && head.eof;
 
     always_ff @(posedge clk_tx or negedge rst_tx_n) begin
@@ -358,7 +421,7 @@ module tsn_tx_mac #(
       end else begin
         unique case (state_q)
           StIdle: begin
-            if (discard_first) begin
+            if (discard_first || withdraw_first) begin
               state_q <= head.eof ? StIdle : StDiscard;
             end else if (transfer) begin
               state_q <= out_eof[f] ? StIdle : StSend;
@@ -367,7 +430,10 @@ module tsn_tx_mac #(
             end
           end
           StSend: begin
-            if (transfer) begin
+            if (abandon_now) begin
+              state_q <= StDiscard;
+              word_q  <= '0;
+            end else if (transfer) begin
               if (abort) begin
                 state_q <= StDiscard;
                 word_q  <= '0;
@@ -398,7 +464,10 @@ module tsn_tx_mac #(
     always_comb begin
       report_push = 1'b0;
       report_kind = tsn_pkg::ReportSent;
-      if (transfer && abort) begin
+      if (abandon_now) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportWithdrawn;
+      end else if (transfer && abort) begin
         report_push = 1'b1;
         report_kind = tsn_pkg::ReportAborted;
       end else if (transfer && out_eof[f]) begin
@@ -406,6 +475,9 @@ module tsn_tx_mac #(
       end else if (discard_first || (idle_pop && head.sof && !head_marker)) begin
         report_push = 1'b1;
         report_kind = tsn_pkg::ReportDiscarded;
+      end else if (withdraw_first) begin
+        report_push = 1'b1;
+        report_kind = tsn_pkg::ReportWithdrawn;
       end
     end
 
@@ -478,6 +550,12 @@ module tsn_tx_mac #(
                      flush_tx |-> flush_owed_q != OwedFlushW'(2));
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      report_push |-> report_ready);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     withdraw_tx |-> !withdraw_q && tokens_q == '0);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     permit_tx |-> !withdraw_q);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     abandon_now |-> report_ready);
   end
 
   // underrun counts

@@ -110,6 +110,8 @@ module tsn_switch_top
   tx_beat_t   [ NumLine-1:0]            tx_beat;
   logic       [ NumLine-1:0][ 1:0][4:0] tx_space;
   logic       [ NumLine-1:0][ 1:0]      tx_permit;
+  logic       [ NumLine-1:0][ 1:0]      tx_withdraw;
+  logic       [ NumLine-1:0][ 1:0]      tx_resume;
   logic       [ NumLine-1:0][ 1:0]      tx_started;
   logic       [ NumLine-1:0][ 1:0]      tx_report_valid;
   tx_report_e [ NumLine-1:0][ 1:0]      tx_report;
@@ -165,6 +167,8 @@ module tsn_switch_top
         .tx_beat        (tx_beat[port]),
         .tx_space       (tx_space[port]),
         .tx_permit      (tx_permit[port]),
+        .tx_withdraw    (tx_withdraw[port]),
+        .tx_resume      (tx_resume[port]),
         .tx_started     (tx_started[port]),
         .tx_report_valid(tx_report_valid[port]),
         .tx_report      (tx_report[port]),
@@ -210,6 +214,8 @@ module tsn_switch_top
         .tx_beat        (tx_beat[Port]),
         .tx_space       (tx_space[Port]),
         .tx_permit      (tx_permit[Port]),
+        .tx_withdraw    (tx_withdraw[Port]),
+        .tx_resume      (tx_resume[Port]),
         .tx_started     (tx_started[Port]),
         .tx_report_valid(tx_report_valid[Port]),
         .tx_report      (tx_report[Port]),
@@ -322,6 +328,9 @@ module tsn_switch_top
   logic                                                       release_valid;
   logic                                                       release_ready;
   release_req_t                                               release_req;
+  logic                                                       requeue_valid;
+  logic                                                       requeue_ready;
+  release_req_t                                               requeue_req;
   logic                       [          CellIdW:0]           free_cells;
   logic                       [          CopyIdW:0]           free_copies;
   logic                                                       edit_valid;
@@ -338,6 +347,8 @@ module tsn_switch_top
   logic                       [       NumPorts-1:0][1:0]      sched_tx_lost;
   tx_report_e                 [       NumPorts-1:0][1:0]      sched_tx_report;
   logic                       [       NumPorts-1:0][1:0]      sched_tx_permit;
+  logic                       [       NumPorts-1:0][1:0]      sched_tx_withdraw;
+  logic                       [       NumPorts-1:0][1:0]      sched_tx_resume;
   logic                       [       NumPorts-1:0]           sched_tx_underrun;
   logic                       [       NumPorts-1:0]           sched_tx_clear;
   logic                       [       NumPorts-1:0]           hold;
@@ -584,12 +595,9 @@ module tsn_switch_top
       .release_valid     (release_valid),
       .release_ready     (release_ready),
       .release_req       (release_req),
-      .requeue_valid     (1'b0),
-      // verilator lint_off PINCONNECTEMPTY
-      // nothing returns copies to their queues yet
-      .requeue_ready     (),
-      // verilator lint_on PINCONNECTEMPTY
-      .requeue_req       ('0),
+      .requeue_valid     (requeue_valid),
+      .requeue_ready     (requeue_ready),
+      .requeue_req       (requeue_req),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req[TblBufmgr]),
@@ -662,12 +670,18 @@ module tsn_switch_top
       .release_valid  (release_valid),
       .release_ready  (release_ready),
       .release_req    (release_req),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (requeue_ready),
+      .requeue_req    (requeue_req),
       .tx_space       (sched_tx_space),
       .tx_started     (sched_tx_started),
       .tx_report_valid(sched_tx_report_valid),
       .tx_report      (sched_tx_report),
       .tx_lost        (sched_tx_lost),
       .tx_permit      (sched_tx_permit),
+      .tx_withdraw    (sched_tx_withdraw),
+      .tx_resume      (sched_tx_resume),
+      .tx_can_withdraw(NumPorts'((1 << NumLine) - 1)),
       .tx_underrun    (sched_tx_underrun),
       .tx_clear       (sched_tx_clear),
       .port_up        (port_up[NumPorts-1:0]),
@@ -720,6 +734,8 @@ module tsn_switch_top
       tx_beat[port]   = editor_tx_beat;
       tx_valid[port]  = '0;
       tx_permit[port] = sched_tx_permit[port];
+      tx_withdraw[port] = sched_tx_withdraw[port];
+      tx_resume[port] = sched_tx_resume[port];
       if (editor_tx_valid && editor_tx_context[ContextW-1:1] == PortW'(port)) begin
         tx_valid[port][editor_tx_context[0]] = 1'b1;
       end

@@ -57,12 +57,17 @@ module tb_egress;
   logic release_valid;
   logic release_ready;
   release_req_t release_req;
+  logic requeue_valid;
+  logic requeue_ready;
+  release_req_t requeue_req;
   logic [NP-1:0][1:0][4:0] tx_space;
   logic [NP-1:0][1:0] tx_started;
   logic [NP-1:0][1:0] tx_report_valid;
   tx_report_e [NP-1:0][1:0] tx_report;
   logic [NP-1:0][1:0] tx_lost;
   logic [NP-1:0][1:0] tx_permit;
+  logic [NP-1:0][1:0] tx_withdraw;
+  logic [NP-1:0][1:0] tx_resume;
   logic [NP-1:0] tx_underrun;
   logic [NP-1:0] tx_clear;
   logic [NP-1:0] port_up;
@@ -110,12 +115,18 @@ module tb_egress;
       .release_valid  (release_valid),
       .release_ready  (release_ready),
       .release_req    (release_req),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (requeue_ready),
+      .requeue_req    (requeue_req),
       .tx_space       (tx_space),
       .tx_started     (tx_started),
       .tx_report_valid(tx_report_valid),
       .tx_report      (tx_report),
       .tx_lost        (tx_lost),
       .tx_permit      (tx_permit),
+      .tx_withdraw    (tx_withdraw),
+      .tx_resume      (tx_resume),
+      .tx_can_withdraw('0),
       .tx_underrun    (tx_underrun),
       .tx_clear       (tx_clear),
       .port_up        (port_up),
@@ -233,6 +244,8 @@ module tb_egress;
   int copies_done;
   int copies_made;
   int copies_flushed;
+  int copies_returned;
+  int sent_log[NQ][$];
 
   // egress rule of the model, written from the byte layout of the frame
   function automatic void model_edit(input frame_c f, input int port, output byte unsigned out[$]);
@@ -467,6 +480,32 @@ module tb_egress;
       rd_rsp = pend.rsp;
     end
 
+    // no MAC here takes a withdrawal at a gate close
+    if (tx_withdraw != '0) fail("withdrawal without a MAC that takes it");
+
+    // copies back to the head of their queue, newest first after an abandon
+    requeue_ready = cycle % 4 != 1;
+    if (requeue_valid && requeue_ready) begin
+      int ctx;
+      ctx = queue_ctx(requeue_req.queue);
+      if (ctx_held[ctx].size() == 0 || CopyIdW'(ctx_held[ctx][$].copy) != requeue_req.copy) begin
+        fail($sformatf("context %0d returned copy %0d, which is not the newest it holds", ctx,
+                       requeue_req.copy));
+      end else begin
+        copy_c c;
+        c = ctx_held[ctx].pop_back();
+        if (!c.mac_done) fail($sformatf("copy %0d returned before its MAC reported it", c.copy));
+        if (requeue_req.queue != QueueW'(c.queue) || requeue_req.head_cell != CellIdW'(c.frame.cells[0]))
+          fail($sformatf("copy %0d returned with the wrong queue or head cell", c.copy));
+        c.reads = 0;
+        c.discarded = 0;
+        c.in_mac = 0;
+        c.mac_done = 0;
+        queues[c.queue].push_front(c);
+        copies_returned++;
+      end
+    end
+
     // release requests, in the order each context took its copies
     release_ready = 1'($urandom_range(0, 3) != 0);
     if (release_valid && release_ready) begin
@@ -476,7 +515,12 @@ module tb_egress;
         fail("release without a copy read");
       end else begin
         copy_c c;
-        c = ctx_held[ctx].pop_front();
+        if (abandons[ctx] != 0 && CopyIdW'(ctx_held[ctx][0].copy) != release_req.copy &&
+            CopyIdW'(ctx_held[ctx][$].copy) == release_req.copy) begin
+          c = ctx_held[ctx].pop_back();
+        end else begin
+          c = ctx_held[ctx].pop_front();
+        end
         if (release_req.copy != CopyIdW'(c.copy) || release_req.queue != QueueW'(c.queue) ||
             release_req.num_cells != c.frame.rec.num_cells ||
             release_req.copy_count != c.frame.rec.copy_count ||
@@ -541,6 +585,10 @@ module tb_egress;
   bit tx_clear_q[NP];
   tx_report_e report_queue[NC][$];
   int report_count[4];
+  bit abandon_armed[NC];
+  bit recovering[NC];
+  int abandons[NC];
+  int withdrawn[NC];
 
   function automatic int port_of(input int c);
     return c / 2;
@@ -570,6 +618,7 @@ module tb_egress;
       if (ctx_held[c][i].in_mac) begin
         ctx_held[c][i].in_mac   = 0;
         ctx_held[c][i].mac_done = 1;
+        if (kind == ReportSent) sent_log[ctx_held[c][i].queue].push_back(ctx_held[c][i].copy);
         return;
       end
     end
@@ -577,6 +626,7 @@ module tb_egress;
       if (ctx_copies[c][i].in_mac) begin
         ctx_copies[c][i].in_mac   = 0;
         ctx_copies[c][i].mac_done = 1;
+        if (kind == ReportSent) sent_log[ctx_copies[c][i].queue].push_back(ctx_copies[c][i].copy);
         return;
       end
     end
@@ -781,13 +831,28 @@ module tb_egress;
     for (int c = 0; c < NC; c++) begin
       int p;
       p = port_of(c);
+      // a MAC that recovers from an abandon drops its permits
       if (tx_permit[p][c%2]) begin
         if (tokens[c] != 0) fail($sformatf("context %0d second permit outstanding", c));
         permits[c]++;
-        tokens[c]++;
+        if (!recovering[c]) tokens[c]++;
         if (permits[c] > sof_written[c]) fail($sformatf("context %0d permit ahead of frame", c));
       end
-      if (sof_written[c] - permits[c] > 1) fail($sformatf("context %0d two frames unpermitted", c));
+      if (tx_resume[p][c%2]) begin
+        bit held;
+        held = 0;
+        foreach (ctx_held[c][i]) if (!ctx_held[c][i].mac_done) held = 1;
+        if (!recovering[c]) fail($sformatf("context %0d resumed without an abandon", c));
+        if (held || ctx_copies[c].size() != 0 || fifo[c].size() != 0 || skip[c]) begin
+          fail($sformatf("context %0d resumed while it still holds frames", c));
+        end
+        recovering[c] = 0;
+        tokens[c] = 0;
+        sof_written[c] = permits[c];
+      end
+      if (!recovering[c] && sof_written[c] - permits[c] > 1) begin
+        fail($sformatf("context %0d two frames unpermitted", c));
+      end
     end
 
     // MACs
@@ -799,7 +864,25 @@ module tb_egress;
         b = fifo[c].pop_front();
         if (b.eof) skip[c] = 0;
       end
-      if (!busy[c] && !skip[c] && !mac_hold[c] && tokens[c] > 0 && fifo[c].size() > 0 &&
+
+      // abandon in mid-frame, then withdrawal of every frame that reaches the head
+      if (busy[c] && abandon_armed[c] && fifo[c].size() > 0 && !fifo[c][0].eof) begin
+        frame_ended(c, ReportWithdrawn);
+        abandon_armed[c] = 0;
+        abandons[c]++;
+        recovering[c] = 1;
+        busy[c] = 0;
+        skip[c] = 1;
+        tokens[c] = 0;
+      end else if (recovering[c] && !busy[c] && !skip[c] && fifo[c].size() > 0) begin
+        if (!fifo[c][0].sof) fail($sformatf("context %0d fifo head is not a start", c));
+        frame_ended(c, ReportWithdrawn);
+        withdrawn[c]++;
+        skip[c] = 1;
+      end
+
+      if (!busy[c] && !skip[c] && !recovering[c] && !mac_hold[c] && tokens[c] > 0 &&
+          fifo[c].size() > 0 &&
           (fifo[c].size() >= StartBeats || fifo_has_eof(
               c
           ))) begin
@@ -986,6 +1069,7 @@ module tb_egress;
     tx_lost = '0;
     release_ready = 1'b0;
     tx_underrun = '0;
+    requeue_ready = 1'b0;
     tx_clear = '0;
     port_up = '1;
     gate_open = '1;
@@ -1116,6 +1200,7 @@ module tb_egress;
     mac_hold[2*6] = 0;
     drain();
 
+
     // link down: the copy in progress is abandoned, every queued copy flushed and a flush marker
     // empties the fifo, once while the MAC sends the frame and once while the frame waits in the
     // fifo for its permit; then a transmit reset in mid-frame
@@ -1224,6 +1309,41 @@ module tb_egress;
       send(1500, 0, -1, '{NL}, 0, '0, '0);
     end
     drain(300000);
+
+    // abandon of a frame on the wire: it and every frame behind it return to their queues, and
+    // each queue sends its frames whole and in their original order
+    for (int round = 0; round < 3; round++) begin
+      int returned_before;
+      int withdrawn_before;
+      returned_before = copies_returned;
+      withdrawn_before = withdrawn[6];
+      for (int k = 0; k < 8; k++) sent_log[3*8+k] = {};
+      for (int n = 0; n < 6; n++) send(round == 0 ? 600 + 100 * n : 150 + 60 * n, 0, -1, '{3}, 2, '0, '0);
+      send(300, 0, -1, '{3}, 5, '0, '0);
+      send(200, 0, -1, '{3}, 2, '0, '0);
+      repeat (20 + 200 * round) @(negedge clk);
+      abandon_armed[6] = 1;
+      drain();
+      if (abandon_armed[6]) fail("no frame on the wire to abandon");
+      abandon_armed[6] = 0;
+      if (copies_returned - returned_before != 1 + withdrawn[6] - withdrawn_before) begin
+        fail($sformatf("abandon returned %0d copies, %0d withdrawn behind the abandoned one",
+                       copies_returned - returned_before, withdrawn[6] - withdrawn_before));
+      end
+      if (sent_log[3*8+2].size() != 7 || sent_log[3*8+5].size() != 1) begin
+        fail($sformatf("after the abandon %0d and %0d frames sent, 7 and 1 expected",
+                       sent_log[3*8+2].size(), sent_log[3*8+5].size()));
+      end
+      foreach (sent_log[3*8+2][i]) begin
+        if (i > 0 && sent_log[3*8+2][i] < sent_log[3*8+2][i-1]) begin
+          fail($sformatf("copy %0d sent after copy %0d of the same queue",
+                         sent_log[3*8+2][i], sent_log[3*8+2][i-1]));
+        end
+      end
+      $display("abandon %0d: %0d copies returned, %0d frames withdrawn behind the abandoned one",
+               round, copies_returned - returned_before, withdrawn[6] - withdrawn_before);
+    end
+    if (withdrawn[6] == 0) fail("no frame was behind an abandoned one");
 
     // counters and buffer state
     total_starts = 0;
