@@ -132,12 +132,18 @@ issues of the README.
        preemptable remainder blocks the other preemptable classes the same way, for good if a
        list swap leaves its gate closed.
      - critical
-     - Partly built. A copy keeps its cells until the MAC reports it sent, flushed or dropped
-       (R-8). Withdrawal of an unstarted frame whose window has closed, and the abandon and
-       resend of a preempted remainder, are not built, so a frame that misses its window still
-       waits at the head of its TX FIFO for the next window of its class.
-     - Not written yet. Test plan: gate closes on a waiting frame of class 6 while class 7
-       opens; list swap that keeps the class of a held remainder closed.
+     - A copy keeps its cells until the MAC reports it sent, flushed or dropped (R-8). A frame
+       that waits for its permit when its window closes is withdrawn, and its copy returns to
+       the head of its queue. An abandoned remainder returns to its queue with every frame behind
+       it in the FIFO, newest first, and is sent again whole. The MAC merge sublayer does not
+       raise the abandon yet.
+     - ``top-release_withdraw`` (a class-6 frame misses its window with class-7 frames behind it
+       on the express MAC, the class-7 frames leave in their own window, every frame once and in
+       order, free cells and copies back to capacity), ``top-release_withdraw_load``,
+       ``unit-egress`` (abandon in mid-frame with up to two frames behind it, each queue sending
+       its frames whole and in order) and ``unit-bufmgr`` (copies returned to their queue head
+       under random traffic). Not written: a list swap that keeps the class of a held remainder
+       closed, which waits for the MAC merge sublayer.
    * - R-2
      - A recovered stream goes to ports 1 and 2. Sequence number 100 is admitted only to port 1,
        recovery records 100, and the copy of member B for port 2 is discarded later as a
@@ -206,8 +212,9 @@ issues of the README.
      - ``make model`` (``bufmgr_msg`` and ``bufmgr_pipe`` for the new release point, and
        ``make -C model variants``, in which each rule left out gives a counterexample), the
        ``unit-bufmgr`` and ``unit-egress`` cases of those counterexamples, and
-       ``top-tx_reset_midframe`` (every copy of a port held in transmit reset released). The
-       top-level withdrawal test waits for withdrawal.
+       ``top-tx_reset_midframe`` (every copy of a port held in transmit reset released), and
+       ``top-release_withdraw_load`` (withdrawals on two ports while other ports reuse the freed
+       cells, every frame leaving with its own bytes, free cells and copies back to capacity).
    * - R-9
      - A clock step realigned at the next cycle boundary freezes the gates for up to a whole
        cycle. After a step of -30 µs, class 7 stays open about 900 µs past its close.

@@ -78,10 +78,11 @@ described in "Frame preemption".
 Permit timing
 ~~~~~~~~~~~~~
 
-A MAC has at most one frame in its TX FIFO without a permit and at most one unused permit. The
-next permit is sent once the MAC reports the start of the frame ahead, so it is normally issued
-while that frame is on the wire. The latest start *A* is then the remaining wire time of the
-frames in progress on the port, taken from their start events:
+A MAC has at most one frame in its TX FIFO waiting for a permit, besides a withdrawn frame that
+the MAC has not yet discarded, and at most one unused permit. The next permit is sent once the MAC
+reports the start of the frame ahead, so it is normally issued while that frame is on the wire.
+The latest start *A* is then the remaining wire time of the frames in progress on the port, taken
+from their start events:
 
 * for either MAC, the remaining time of its own frame, gap included
 * for the express MAC, also the remaining time of the preemptable frame, limited to 148 bytes
@@ -94,6 +95,45 @@ Remaining times fall by 600/256 bytes per core cycle at 10G and 60/256 at 1G, sl
 than the wire, so they are never underestimated. A start event reaches the core after the start
 itself, which errs on the same side. The check is pipelined over three cycles, and its result is
 used three cycles after the head frame changed or a start event arrived.
+
+Withdrawal
+~~~~~~~~~~
+
+The scheduler notes, for the frame that waits for its permit, whether the gate of its class has
+been open since the frame was selected. A frame whose gate was open and is now closed is withdrawn
+once the MAC holds no unused permit. The scheduler then pulses ``tx_withdraw`` for the FIFO, sends
+no permit to it until the MAC reports ``ReportWithdrawn``, and gives the frame's wire time back to
+the wire estimate. Selection skips the frame's queue until its copy has returned. The copy is
+returned by the copy list of the context in place of a release, through the return port of the
+buffer manager.
+
+An abandon is recognized by a count, per FIFO, of the permits sent and not yet matched by a
+report. A ``ReportWithdrawn`` that arrives while the count is not zero belongs to a started frame.
+The scheduler then holds the MAC in recovery: no selection, no permit and no withdrawal for it. The
+copy list keeps the released frames ahead of the abandoned one in order, and returns or releases
+the rest from its newest entry once every frame written to the FIFO has been reported and no copy
+of the context is being dequeued or read. When the list is empty and no return is waiting at the
+buffer manager, the scheduler pulses ``tx_resume``, clears the permit count and the permit tokens
+of the FIFO, and selects for the MAC again 15 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``tx_withdraw``
+     - 13 x 2
+     - withdraw pulse per TX FIFO, never for the host port
+   * - ``tx_resume``
+     - 13 x 2
+     - end of the recovery after an abandon, never for the host port
+   * - ``tx_can_withdraw``
+     - 13
+     - ports whose transmit MAC takes withdrawals (the top level sets every line port)
+   * - ``requeue_valid``, ``requeue_ready``, ``requeue_req``
+     - 1, 1, ``release_req_t``
+     - return of a copy to the head of its queue, held until ``requeue_ready``
 
 Wire estimate
 ~~~~~~~~~~~~~

@@ -321,9 +321,7 @@ one of these reasons:
 Reading a cell never releases it. A copy that is withdrawn from a TX FIFO, or abandoned in the
 middle of its frame, keeps its cells. It returns to the head of its queue together with every
 unstarted copy behind it in the same FIFO, in their original order, and is read again from its
-head cell. Withdrawal is not built (section "Rules for units not yet built"), so today no copy
-returns to its queue and every copy ends with one of the four releases above. A dropped frame
-that was never queued (bad FCS, length, filtering, admission) returns its cells from its pending
+head cell (section "Withdrawal and abandon"). A dropped frame that was never queued (bad FCS, length, filtering, admission) returns its cells from its pending
 cell list, without a release.
 
 The scheduler keeps, for each TX FIFO, the copies it has taken from the queues in the order it
@@ -361,7 +359,7 @@ first beat it saw written and has not yet matched. A copy is released as follows
    * - ``ReportDiscarded``
      - dropped unstarted (error on its first beat, or ahead of a flush marker)
    * - ``ReportWithdrawn``
-     - withdrawn unstarted, for return to its queue
+     - withdrawn unstarted or abandoned after its start, for return to its queue
 
 While the beat crossing of a FIFO is cleared by a transmit reset, the MAC asserts ``tx_lost``
 for that FIFO and drops its reports. Every held copy whose first beat was written before then
@@ -422,8 +420,8 @@ makes a model of the release path fail (verification plan, "Release path models"
        last step.
    * - RP-10
      - Copies withdrawn or abandoned together return to the head of their queues in the order in
-       which they were dequeued. Only the message model checks this rule, because withdrawal is
-       not built.
+       which they were dequeued. A withdrawn copy returns alone. The copies of an abandon return
+       newest first, so that copies of one queue reach its head in their original order.
 
 Release walk model
 ~~~~~~~~~~~~~~~~~~
@@ -508,22 +506,75 @@ after the marker. Its copy is released once, when the MAC reports it aborted or 
 without a report when a transmit reset has emptied the FIFO. A port stays down until every copy
 held for it has been released.
 
+Withdrawal and abandon
+~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that waits in its TX FIFO for its start permit when the gate of its class closes is
+withdrawn, so that it does not block the other classes of its MAC. The scheduler withdraws a frame
+only if the gate of its class was open at some point while the frame waited, and only once every
+permit sent to that FIFO has been used. It then sends a withdraw pulse to the FIFO in place of the
+permit, and no further permit until the MAC has reported the frame. The MAC discards the next
+frame that reaches the head of the FIFO, which is the withdrawn one, and reports it
+``ReportWithdrawn``. The copy returns to the head of its queue, and the queue is not dequeued while
+the copy is away. Frames of other classes can be selected for the MAC in the meantime. They wait
+behind the withdrawn frame and get their permits once it has been reported.
+
+A preempted remainder that cannot be finished before the gate of its class closes is abandoned.
+The MAC merge sublayer signals the abandon to the transmit MAC while the frame is held. The MAC
+drops the rest of the frame and reports it ``ReportWithdrawn``. From then on it withdraws every
+frame that reaches the head of that FIFO, whether or not it has a permit, and drops every permit
+it receives, until the core resumes the FIFO. Reports arrive in FIFO order and a withdrawn frame
+has no permit, so the scheduler takes a ``ReportWithdrawn`` that arrives while a permitted frame
+of the FIFO is still unreported as an abandon. It then selects no frame for that MAC and sends no
+permit to it. Once every copy held for the FIFO has returned to its queue or been released, it
+sends the resume pulse and waits 15 core cycles before it selects for that MAC again, so that the
+pulse reaches the MAC ahead of the next frame. The copies of the FIFO return newest first.
+
+A returned copy keeps its cells, its copy descriptor and its share of the queue and port cell
+counts, and is read again from its head cell in a later window of its class. It is released once,
+when the MAC reports the resent frame. A flush (link loss or transmit reset) ends a withdrawal or
+an abandon, and the frames concerned are discarded and released like every other unstarted frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``tx_withdraw``
+     - scheduler, transmit MAC
+     - 2 per line port
+     - one-cycle pulse in the core clock domain: withdraw the next frame that reaches the head of
+       the FIFO
+   * - ``tx_abandon``
+     - MAC merge, transmit MAC
+     - 1 per line port
+     - one-cycle pulse in the transmit clock domain while the preemptable frame is held between
+       mPackets: abandon the rest of it
+   * - ``tx_resume``
+     - scheduler, transmit MAC
+     - 2 per line port
+     - one-cycle pulse in the core clock domain: the FIFO leaves the state entered at an abandon
+   * - ``tx_report`` = ``ReportWithdrawn``
+     - transmit MAC, scheduler
+     - 2 bits per FIFO
+     - the frame left the FIFO unsent or abandoned, and its copy returns to its queue
+   * - ``requeue_valid``, ``requeue_ready``, ``requeue_req``
+     - scheduler, buffer manager
+     - 1, 1, ``release_req_t``
+     - the copy (``copy``) returns to the head of its queue (``queue``); ``head_cell``,
+       ``num_cells`` and ``copy_count`` are carried but not used
+
+The host port has no transmit MAC and withdraws nothing. The MAC merge sublayer does not drive
+``tx_abandon`` yet, so only ``unit-egress`` exercises an abandon.
+
 Rules for units not yet built
 -----------------------------
 
 Gate control lists, frame preemption and FRER recovery are not built. Their rules are fixed here
 and in the sections "Frame preemption" and "Frame replication and elimination" below, so that the
 units and their tests follow them.
-
-A frame copy keeps its cells until it has been sent completely. A frame that waits in a TX FIFO for
-its start permit and whose gate window closes before it can start is withdrawn, and its copy returns
-to the head of its queue, so the other classes of the MAC keep their windows. A preempted remainder
-whose gate stays closed beyond its window is abandoned, and its copy is sent again whole in a later
-window.
-
-The withdrawal itself is not built yet. The MAC has no withdraw request, the buffer manager cannot
-put a copy back at the head of its queue, and no ``ReportWithdrawn`` report is produced. The
-scheduler treats such a report as an error.
 
 
 Timestamps

@@ -57,14 +57,17 @@ Unit testbenches
        (free plus owned equal capacity, read count never above copy count, no double free), every
        cell and descriptor free at the end of each phase (DR-3), the post-reset walk from random
        RAM contents with no port open during it and then every word of every RAM and state array
-       read behind the ports and checked against the code (R-10)
+       read behind the ports and checked against the code (R-10), copies returned to the head of
+       their queue under random traffic and dequeued again with their own copy descriptor
    * - ``unit-egress``
      - scheduler and editor
      - every frame's bytes and FCS for unedited frames, tag and R-TAG insertion at 64 and 1,522
        bytes with and without a VLAN tag, tag and R-TAG removal with padding to 64 bytes (R-3),
        uncorrectable cells, a corrupted stored FCS, an upset forced into the shift register during
        a tag insertion and an R-TAG insertion (DR-11), strict priority, one permit per frame,
-       flush on link down, read-slot order after a common open
+       flush on link down, read-slot order after a common open, an abandon in mid-frame with up
+       to two frames behind it (copies returned newest first, each queue sending its frames whole
+       and in order, no permit used and no frame started before the resume)
    * - ``unit-sched``
      - scheduler permits, hold and shapers
      - the guard band at every boundary for 64 to 1,522-byte frames at 10G and 1G (one ns less
@@ -114,6 +117,14 @@ on the full build.
        transmit reset never leaves whole with a valid FCS, every queued copy is released while the
        port is down (free cells and copies back to capacity), a frame offered at the release and
        later frames are delivered once
+   * - ``top-release_withdraw``
+     - a class-6 frame that misses its window with class-7 frames behind it on the express MAC of
+       port 1: at least five withdrawals, the class-7 frames all sent before the sixth class-6
+       frame, every frame delivered once and in order, free cells and copies back to capacity
+   * - ``top-release_withdraw_load``
+     - withdrawals on ports 1 and 2 while ports 4 and 6 load port 5 and reuse the freed cells:
+       at least four withdrawals, every frame delivered once with its own bytes and in order,
+       free cells and copies back to capacity (R-8)
    * - ``top-rx_reset_count``
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
@@ -742,11 +753,9 @@ These tests wait for units that are not built. Each is listed in the known issue
    * - DR-8, DR-10
      - gates at the MII, list swaps with past base times, a long frame before the change time
    * - R-1
-     - a gate closing on a waiting frame of class 6 while class 7 opens, a list swap keeping a
-       held remainder's class closed
+     - a list swap keeping a held remainder's class closed
    * - R-8
-     - the directed ``unit-bufmgr`` cases of the release path models, and withdrawal and
-       abandonment under load at the top level with every frame leaving with its own bytes
+     - abandonment under load at the top level with every frame leaving with its own bytes
    * - MM-1 to MM-10
      - the directed MAC merge cases of the link model in ``unit-mac``, and at the top level MM-1,
        MM-8 and MM-10

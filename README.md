@@ -45,7 +45,7 @@ checked again on the way out.
 | Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
 | Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
 | Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
-| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | not built |
+| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | built; the MAC merge sublayer does not raise the abandon yet |
 
 ## Use
 
@@ -127,7 +127,7 @@ print `KNOWN` and do not fail the suite.
 | Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
 | Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
-| Withdrawal | cells are released on the MAC's sent report, a flush or a drop, but withdrawal of frames that miss their window and the abandon and resend of preempted remainders (design review row R-1) are not built, so a frame that misses its window waits at the head of its TX FIFO for the next window of its class |
+| Withdrawal | a frame whose wire time exceeds every window of its class never gets a permit and holds its queue for good, because no maximum frame size per class is enforced; the MAC merge sublayer does not raise `tx_abandon`, so the abandon path is checked only in `unit-egress`, and the recovery after an abandon relies on the resume pulse reaching the MAC before the next frame does, which the scheduler's wait of 15 core cycles ahead of its next selection covers |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
