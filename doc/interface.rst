@@ -321,8 +321,8 @@ one of these reasons:
 Reading a cell never releases it. A copy that is withdrawn from a TX FIFO, or abandoned in the
 middle of its frame, keeps its cells. It returns to the head of its queue together with every
 unstarted copy behind it in the same FIFO, in their original order, and is read again from its
-head cell (section "Withdrawal and abandon"). A dropped frame that was never queued (bad FCS, length, filtering, admission) returns its cells from its pending
-cell list, without a release.
+head cell (section "Withdrawal and abandon"). A dropped frame that was never queued (bad FCS,
+length, filtering, admission) returns its cells from its pending cell list, without a release.
 
 The scheduler keeps, for each TX FIFO, the copies it has taken from the queues in the order it
 took them, up to eight. A context with eight copies held takes no further copy. The transmit MAC
