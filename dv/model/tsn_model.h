@@ -159,7 +159,8 @@ enum tsn_pattern {
   TSN_PAT_UNIFORM = 0,  /* xg among xg, g among g, doubly stochastic */
   TSN_PAT_HOTSPOT = 1,  /* port 0 takes 1G ports and part of the 10G ports */
   TSN_PAT_GIG = 2,      /* g among g only */
-  TSN_PAT_MIX = 3       /* unicast, broadcast, multicast, unknown, low load */
+  TSN_PAT_MIX = 3,      /* unicast, broadcast, multicast, unknown, low load */
+  TSN_PAT_MIXED = 4     /* rate-matched bursts across both speeds with replication */
 };
 void tsn_gen_exclude(uint32_t port_mask); /* ports left out by the next tsn_gen_init */
 void tsn_gen_init(uint32_t seed, int pattern, int stations_per_port, int min_len, int max_len);
@@ -174,6 +175,10 @@ int tsn_gen_learn_frame(int port, int index, uint8_t *out);
 /* rate-matched bursts for the throughput tests, uniform or hot-spot permutations */
 void tsn_rate_init(uint32_t seed, int pattern, uint32_t port_mask);
 int tsn_rate_frame(int port, uint8_t *out);
+int tsn_rate_idle(int port);
+int tsn_rate_pair_id(int a, int b);
+uint32_t tsn_rate_pair_mask(int id);
+int tsn_rate_mixed_check(void);
 
 /* pcap files */
 int tsn_pcap_open_read(const char *path);
