@@ -10,9 +10,11 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 # have ended at their wall-clock limit or close to it
 TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s gate_queued \
 	host_reset frer_latent frer_members gate_idle_open gate_swap_all gate_swap_past reset_pulses \
-	bad_frames gig_ports random_init_walk admission_limits tx_reset_midframe all_ports_uniform \
-	all_ports_hotspot latency timestamp_sweep reset_core rx_reset_count first_access reset_rx \
-	reset_tx link_down_shared pcap_cases flood_multicast phase_sweep fdb_learn_forward \
+	bad_frames gig_ports random_init_walk admission_limits tx_reset_midframe all_ports_mixed \
+	all_ports_uniform all_ports_hotspot corner_swap_past latency latency_host_load \
+	corner_ue_replicated timestamp_sweep reset_core rx_reset_count first_access reset_rx \
+	reset_tx link_down_shared corner_link_down_shared corner_frer_wrap_window pcap_cases \
+	flood_multicast phase_sweep fdb_learn_forward \
 	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
 	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
 	frer_admission psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv safety_scrub_pass \
@@ -93,6 +95,7 @@ top: $(addprefix top-,$(TOP_TESTS))
 TOP_ARGS_all_ports_uniform := +run_us=30 +warm_us=10
 TOP_ARGS_all_ports_hotspot := +run_us=30 +warm_us=10
 TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
+TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
 # the FRER member test, the passing gate tests and the upset campaign run past the default limit
@@ -106,7 +109,7 @@ top-%: $(TOP_BIN)
 
 # full-length measurements, outside CI
 UPSETS ?= 10000
-MEASURE_RATE := all_ports_uniform all_ports_hotspot gig_ports
+MEASURE_RATE := all_ports_uniform all_ports_hotspot gig_ports all_ports_mixed
 
 measure: measure-throughput measure-upsets measure-timestamps
 

@@ -102,6 +102,12 @@ on the full build.
        the throughput measurement below): egress utilization of at least 99.5% on every port,
        zero drops, zero underruns in the transmit counters, every frame delivered once with its
        own bytes and in order per stream (DR-9)
+   * - ``top-all_ports_mixed``
+     - every line port at once with traffic between the 10G and 1G ports in both directions, a
+       quarter of the streams replicated to two ports by multicast groups, a quarter of the frames
+       express and MAC merge configured on every port (see the throughput measurement below):
+       egress utilization of at least 99.5% on every port, zero drops, every copy delivered once
+       with its own bytes
    * - ``top-bad_frames``
      - bad FCS, runts, oversize and endless frames on a 10G and a 1G port: none forwarded, each
        counted, no cell lost (DR-4)
@@ -136,6 +142,10 @@ on the full build.
    * - ``top-latency``
      - a 64-byte frame 10G to 10G, last byte in to first byte out, idle and with background load
        on every other line port (DR-12)
+   * - ``top-latency_host_load``
+     - the same 64-byte frames from port 0 to port 1, idle and while ports 2 to 11 carry uniform
+       traffic, the host sends to port 0 just below its line rate and port 1 sends to the host
+       back to back: at most 400 ns, every host frame delivered
    * - ``top-pcap_cases``
      - the scapy cases of ``dv/tests/cases`` through the switch, captures dissected by tshark and
        every FCS checked with zlib
@@ -185,6 +195,43 @@ on the full build.
    * - ``make measure-timestamps``
      - the same with 10,000 frames and a new phase of every port clock for each group of 100
        frames (outside CI)
+
+Corner cases
+------------
+
+Each corner case of the requirements has a top-level test of its own with its own checks. The
+gate closing during a preempted fragment is tested with the MAC merge sublayer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top-corner_frer_wrap_window``
+     - numbers 65,528 to 7 on two vector instances with histories of 8 and 32, member B trailing
+       by 3 and 12 numbers, member A losing 65,534, 65,535 and 1: each number passed exactly once,
+       the lost ones from member B, at least one number before zero recovered after a number past
+       zero inside the history, delivery and all counters against the model
+   * - ``top-corner_swap_past``
+     - first swaps of a 10G and a 1G port list with bases far behind and 700 ns behind the PTP
+       time, then a swap of the running 10G list to another cycle with a base three cycles back:
+       the change time is a boundary of the base, at least the lookahead after the request and
+       the first such boundary, the change error count rises by one, the gates show entry 0 in
+       the first core cycle whose PTP time plus lead is at the change time (within 1 ns), and no
+       frame crosses a closed gate
+   * - ``top-corner_ue_replicated``
+     - a 1,522-byte frame multicast to two 10G ports, the second of which has preemption
+       configured and takes express frames during the copy. A double-bit error is placed in the
+       word of cell 8 of the frame in one cell bank, found by the writes of the frame. Each copy
+       that started ends with an error mark and a bad FCS and none leaves whole, each port counts
+       one egress drop, an uncorrectable fault is recorded, every cell and copy is free again and
+       every other frame is delivered
+   * - ``top-corner_link_down_shared``
+     - multicast frames from two sources to four 10G ports, so that every queue of the group is
+       backed up, and one of the ports losing its link while both of its classes hold copies: the
+       port holds no cell 2 us later while the others still do, no frame starts on it afterwards,
+       every copy of the other ports is delivered once, free cells and copies return to capacity,
+       and after the link returns the port takes copies again
 
 Single-bit upset campaign
 -------------------------
@@ -326,9 +373,11 @@ Table entries
 The helpers of ``dv/tb/tb_regs.svh`` write and read the entries of table port 13 (configuration in
 select 0, receive counters in select 1, transmit counters and verify status in select 2) and of
 table port 9 (stream entries in select 0, instance configuration in select 1, counters in selects
-3 and 4) as the feature chapters give them. The FRER tests leave the replication lists empty and
-reach the ports through static entries of the learning table, and they leave the R-TAG rule of
-every port at keep, so recovered frames leave with the R-TAG they arrived with. Member streams
+3 and 4, the held number in select 5 and the R-TAG rule in select 6) as the feature chapters give
+them. The FRER tests leave the replication lists empty and reach the ports through static entries
+of the learning table. Every byte of a recovered copy, R-TAG included, is compared with the
+model's copy, and a copy that left without its R-TAG is counted under the number of the model's
+copy that it matched. Member streams
 are told apart by their source address, and their stream entries are placed by the key hash of
 ``unit-ingress`` (a key of ``{1, VID, MAC}`` in 320 bits).
 
@@ -368,21 +417,28 @@ Tests
    * - ``top-frer_streams``
      - 512 recovered streams, each received on two ports, and a quarter of them recovered on a
        second egress port, on 640 instances spread over the table (stream 0 wraps from instance
-       1,023 to 0): every number once per port, counters of sampled instances (R-11)
+       1,023 to 0): every number once per port, counters of sampled instances (R-11), the
+       received R-TAG kept by the insert rule of one port and removed by the strip rule of the
+       other
    * - ``top-frer_members``
      - two member streams with their own stream handles on a 10G and a 1G port with losses,
        swaps, jumps ahead of the history and tagless frames, recovered by a vector instance and a
-       match instance with take-no-sequence: delivery and all counters against the model
+       match instance with take-no-sequence: delivery and all counters against the model, the
+       R-TAG removed on the port of the match instance
    * - ``top-frer_wrap``
      - numbers 65,528 to 7 on histories of 1, 2, 4 and 32 with member B trailing by 0 to 3
-       numbers: delivery and all counters against the model (FR-5)
+       numbers: delivery and all counters against the model (FR-5), then a generating stream
+       from a held number of 65,530 on a port with the insert rule: every copy with its R-TAG
+       (after a priority tag for some), a frame with its own R-TAG kept, and the held number
+       read back
    * - ``top-frer_hazard``
      - copies of one number from two members 0 to 15 lane pairs apart, and the FR-1 pattern at
-       eight distances, under six phases: every number once on the port (DR-1, FR-1 to FR-3)
+       eight distances, under six phases: every number once on the port with its R-TAG removed
+       (DR-1, FR-1 to FR-3)
    * - ``top-frer_admission``
      - member A while the queue of one of two recovery ports is at its limit, member B after it
-       drained: each number once per port, from member B on the port that refused member A
-       (DR-2, R-2, FR-4)
+       drained: each number once per port, from member B on the port that refused member A, the
+       R-TAG removed on the other port (DR-2, R-2, FR-4)
    * - ``top-frer_latent``
      - both members for 1 ms, then one member alone for 2 ms with a latent-error period of 1 ms:
        no stream fault before and a stream fault of the FRER unit with the instance index after
@@ -716,8 +772,17 @@ an idle egress wire can only come from the switch. The permutation of a burst is
 for the uniform pattern. For the hot-spot pattern every output takes half the bursts from its
 neighbouring input, which is the unbalanced pattern that keeps every port at its rate. The first
 frame of every port is 1,522 bytes long, so the egress lag of store and forward settles at once.
-Traffic between 10G and 1G ports is not part of these tests, because no schedule across unequal
-rates keeps an egress exactly loaded.
+These patterns keep traffic within each port speed.
+
+The mixed pattern of ``top-all_ports_mixed`` runs bursts of 12.8 us on every port (16,000 wire
+bytes at 10G and 1,600 at 1G). For every burst each port takes one role of a fixed plan, drawn at
+random per burst. Of the 16 streams of the plan, 4 go to two ports through a multicast group, 6
+cross between the speeds and the rest stay within one speed. Every egress role receives exactly
+its line rate, and sources whose plan leaves spare time idle for it, so only the egress side is
+held to the line rate. A 10G egress that merges a 1G source with a 10G source needs a standing
+backlog to stay busy, so in the first burst the unicast streams to 10G ports are also sent to a
+second port and the streams to 1G ports are twice as long. ``make measure-throughput`` measures
+a window of 150 us after 40 us, and ``make test`` a window of 30 us after 30 us.
 
 A port is busy for the start or preamble, the SFD, the frame and the 12-byte average gap of every
 frame. Utilization is the busy time inside a steady-state window, including parts of frames at its

@@ -384,6 +384,10 @@ task automatic run_test(string name);
     "phase_sweep": test_phase_sweep();
     "latency": test_latency();
     "pcap_cases": test_pcap_cases();
-    default: run_core_test(name);
+    default: begin
+      bit handled;
+      run_corner_test(name, handled);
+      if (!handled) run_core_test(name);
+    end
   endcase
 endtask

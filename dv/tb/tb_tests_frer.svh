@@ -4,6 +4,11 @@ localparam int FrerCounterNames = 8;
 localparam bit [47:0] FrerSourceBase = 48'h02_5A_00_00_00_00;
 localparam bit [47:0] FrerDestBase = 48'h02_5D_00_00_00_00;
 localparam bit [47:0] FrerGroupDest = 48'h01_5D_00_00_00_01;
+localparam int FrerHeldNumber = 5;
+localparam int FrerRule = 6;
+localparam int RtagKeep = 0;
+localparam int RtagStrip = 1;
+localparam int RtagInsert = 2;
 
 // copies of recovered frames seen on a port, by stream and number
 class frer_tap extends frame_sink;
@@ -13,26 +18,43 @@ class frer_tap extends frame_sink;
   int member[longint];
   int frames;
   int untagged;
+  int stripped;
 
   function new(frame_sink inner, int port);
     this.inner = inner;
     this.port = port;
   endfunction
 
+  // The scoreboard compares every byte with the model's copy, R-TAG included. A copy that lost
+  // its R-TAG is counted under the number of the model's copy that it matched.
   virtual function void put(tb_frame f);
-    if (!f.err && f.data.size() >= 24 && f.data[12] == 8'hF1 && f.data[13] == 8'hC1 &&
-        f.data[18] == 8'h88 && f.data[19] == 8'hB5) begin
-      longint key = longint'({f.data[20], f.data[21]}) << 16 | longint'({f.data[16], f.data[17]});
+    int id, in_port, tclass;
+    real t_in;
+    int seq = -1;
+    int at = 12;
+    if (inner != null) inner.put(f);
+    tsn_dpi_last_match(id, in_port, tclass, t_in);
+    if (f.err || f.data.size() < 24) return;
+    if (f.data[12] == 8'hF1 && f.data[13] == 8'hC1) begin
+      seq = int'({f.data[16], f.data[17]});
+      at = 18;
+    end
+    if (f.data[at] != 8'h88 || f.data[at+1] != 8'hB5) return;
+    if (seq < 0 && {f.data[6], f.data[7]} != FrerSourceBase[47:32]) return;
+    if (seq < 0 && id >= 0) begin
+      seq = tsn_dpi_frame_seq(id, port);
+      if (seq >= 0) stripped++;
+    end
+    if (seq >= 0) begin
+      longint key = longint'({f.data[at+2], f.data[at+3]}) << 16 | longint'(seq);
       if (!seen.exists(key)) seen[key] = 0;
       seen[key]++;
-      member[key] = f.data[22];
+      member[key] = f.data[at+4];
       frames++;
-    end else if (!f.err && f.data.size() >= 24 && f.data[12] == 8'h88 && f.data[13] == 8'hB5 &&
-                 {f.data[6], f.data[7]} == FrerSourceBase[47:32]) begin
+    end else begin
       // other tests' frames carry 0x88B5 too, so the source prefix tells member frames apart
       untagged++;
     end
-    if (inner != null) inner.put(f);
   endfunction
 endclass
 
@@ -103,7 +125,39 @@ task automatic frer_identify(input int stream, input int member, input int handl
     return;
   end
   regs_stream_entry(index, sa, 0, handle, ok);
+  tsn_dpi_stream_source(sa, 0, handle);
 endtask
+
+// R-TAG rule of an egress port, in the switch and in the model
+task automatic frer_rule(input int port, input int rule, output bit ok);
+  regs_table_write(RegsTblFrer, FrerRule, port, 128'(rule), ok);
+  tsn_dpi_set_rtag_rule(port, rule);
+endtask
+
+// a stream entry with sequence generation and the number its next frame is given
+task automatic frer_generating_stream(input int handle, input int next, output bit ok);
+  bit [127:0] e = '0;
+  bit ok_next;
+  e[13] = 1;
+  regs_table_write(RegsTblFrer, FrerStream, handle, e, ok);
+  regs_table_write(RegsTblFrer, FrerHeldNumber, handle, 128'(next & 16'hFFFF), ok_next);
+  ok &= ok_next;
+  tsn_dpi_frer_generate_on(handle, 1);
+  tsn_dpi_frer_generator_set(handle, next);
+endtask
+
+// a priority tag (VID 0) after the source address, with a new FCS
+function automatic bytes_t frer_priority_tagged(bytes_t b, int pcp);
+  bytes_t t = b[0:11];
+  t.push_back(8'h81);
+  t.push_back(8'h00);
+  t.push_back(8'(pcp << 5));
+  t.push_back(8'h00);
+  for (int i = 12; i < b.size() - 4; i++) t.push_back(b[i]);
+  to_dpi(t);
+  tsn_dpi_fcs_append(dpi_buf, t.size());
+  return from_dpi(t.size() + 4);
+endfunction
 
 task automatic frer_attach(int ports);
   for (int p = 0; p < NumLine; p++) begin
@@ -245,6 +299,14 @@ task automatic test_frer_streams();
     ok &= written;
     if (!ok) break;
   end
+  // every frame arrives with an R-TAG, which the insert rule keeps and the strip rule removes
+  if (ok) begin
+    bit written;
+    frer_rule(egress, RtagInsert, written);
+    ok &= written;
+    frer_rule(second, RtagStrip, written);
+    ok &= written;
+  end
   frer_end_if_refused(ok);
   for (int s = 0; s < streams; s++) begin
     bit written;
@@ -278,9 +340,9 @@ task automatic test_frer_streams();
     frer_check_counters(frer_stream_instance(s, 1), 0);
   end
   final_checks();
-  core_finish($sformatf(", %0d instances, %0d and %0d recovered copies on ports %0d and %0d",
+  core_finish($sformatf(", %0d instances, %0d and %0d recovered copies on ports %0d and %0d, %0d R-TAGs removed",
                         instances, frer_taps[egress].frames, frer_taps[second].frames, egress,
-                        second));
+                        second, frer_taps[second].stripped));
 endtask
 
 // member A on a 10G port and member B on a 1G port with losses, gaps and swaps
@@ -304,6 +366,8 @@ task automatic test_frer_members();
   regs_frer_stream(10, (1 << egress) | (1 << second), vector, written);
   ok &= written;
   regs_frer_stream(11, (1 << egress) | (1 << second), vector, written);
+  ok &= written;
+  frer_rule(second, RtagStrip, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(1, FrerMemberA, 10, written);
@@ -367,6 +431,11 @@ task automatic test_frer_wrap();
   bit ok = 1;
   bit written;
   longint da = longint'(FrerDestBase) | 2;
+  int generated_port = 3;
+  int generator = 200;
+  int first_number = 65530;
+  longint generated_da = longint'(FrerDestBase) | 3;
+  bit [127:0] held;
   max_cycles = core_cycles + 1_500_000;
   frer_setup(1 << egress);
   for (int n = 0; n < 16; n++) begin
@@ -377,12 +446,18 @@ task automatic test_frer_wrap();
     regs_frer_stream(101 + 2 * n, 1 << egress, 20 + n, written);
     ok &= written;
   end
+  frer_generating_stream(generator, first_number, written);
+  ok &= written;
+  frer_rule(generated_port, RtagInsert, written);
+  ok &= written;
   frer_end_if_refused(ok);
   for (int n = 0; n < 16; n++) begin
     frer_identify(20 + n, FrerMemberA, 100 + 2 * n, written);
     frer_identify(20 + n, FrerMemberB, 101 + 2 * n, written);
   end
+  frer_identify(60, FrerMemberA, generator, written);
   frer_destination(da, 1 << egress);
+  frer_destination(generated_da, 1 << generated_port);
 
   // stream 20 + n has history n % 4 and lag n / 4; member B starts 128 bytes late, so that a
   // copy of A with the same number arrives first as the model assumes
@@ -403,12 +478,28 @@ task automatic test_frer_wrap();
       wait_ns(300);
     end
   end
+
+  // Generated numbers run through the wrap on a port outside recovery, where the model requires
+  // every copy. Frames with a priority tag take the R-TAG after it, and a frame with its own
+  // R-TAG keeps it and leaves the held number alone.
+  for (int k = 0; k < 12; k++) begin
+    bytes_t b = frer_frame(60, FrerMemberA, k == 7 ? 7777 : 0, random_between(64, 100),
+                           generated_da, k == 7);
+    if (k % 5 == 2) b = frer_priority_tagged(b, 0);
+    frer_send(4, b);
+    wait_ns(200);
+  end
   drain(50_000);
 
   frer_check_port(egress, 1);
   for (int n = 0; n < 16; n++) frer_check_counters(20 + n, 1);
+  regs_table_read(RegsTblFrer, FrerHeldNumber, generator, held, written);
+  if (written && int'(held[15:0]) != tsn_dpi_frer_generator_next(generator))
+    sb.fail($sformatf("stream %0d held number %0d, model %0d", generator, held[15:0],
+                      tsn_dpi_frer_generator_next(generator)));
   final_checks();
-  core_finish($sformatf(", %0d copies passed", frer_taps[egress].frames));
+  core_finish($sformatf(", %0d copies passed, held number %0d after the wrap",
+                        frer_taps[egress].frames, tsn_dpi_frer_generator_next(generator)));
 endtask
 
 // member copies of one number a few core cycles apart, and the FR-1 pattern, on one instance
@@ -424,6 +515,8 @@ task automatic test_frer_hazard();
   regs_frer_stream(30, 1 << egress, recovery, written);
   ok &= written;
   regs_frer_stream(31, 1 << egress, recovery, written);
+  ok &= written;
+  frer_rule(egress, RtagStrip, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(5, FrerMemberA, 30, written);
@@ -466,7 +559,8 @@ task automatic test_frer_hazard();
   frer_check_port(egress, 0);
   frer_check_counters(recovery, 0);
   final_checks();
-  core_finish($sformatf(", %0d copies passed", frer_taps[egress].frames));
+  core_finish($sformatf(", %0d copies passed, %0d R-TAGs removed", frer_taps[egress].frames,
+                        frer_taps[egress].stripped));
 endtask
 
 // member A while one port's queue is full, member B after it drained
@@ -488,6 +582,8 @@ task automatic test_frer_admission();
   regs_frer_stream(40, (1 << full) | (1 << other), inst_full, written);
   ok &= written;
   regs_frer_stream(41, (1 << full) | (1 << other), inst_full, written);
+  ok &= written;
+  frer_rule(other, RtagStrip, written);
   ok &= written;
   frer_end_if_refused(ok);
   frer_identify(7, FrerMemberA, 40, written);
@@ -634,3 +730,5 @@ task automatic run_frer_test(string name, output bit handled);
     default: handled = 1'b0;
   endcase
 endtask
+
+`include "tb_tests_corner.svh"

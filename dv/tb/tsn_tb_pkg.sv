@@ -198,6 +198,27 @@ package tsn_tb_pkg;
     inout byte unsigned data[],
     input int len
   );
+  import "DPI-C" function void tsn_dpi_stream_source(
+    input longint mac,
+    input int vid,
+    input int handle
+  );
+  import "DPI-C" function void tsn_dpi_frer_generate_on(
+    input int handle,
+    input int on
+  );
+  import "DPI-C" function void tsn_dpi_set_rtag_rule(
+    input int port,
+    input int rule
+  );
+  import "DPI-C" function int tsn_dpi_frame_seq(
+    input int id,
+    input int port
+  );
+  import "DPI-C" function int tsn_dpi_frer_generator_next(input int generator);
+  import "DPI-C" function int tsn_dpi_rate_idle(input int port);
+  import "DPI-C" function int tsn_dpi_rate_pair_mask(input int id);
+  import "DPI-C" function int tsn_dpi_rate_mixed_check();
 
   // model constants, same values as tsn_model.h
   localparam int RxfError = 1;
@@ -232,6 +253,7 @@ package tsn_tb_pkg;
   localparam int PatHotspot = 1;
   localparam int PatGig = 2;
   localparam int PatMix = 3;
+  localparam int PatMixed = 4;
 
   localparam int MaxBytes = 16384;
   localparam int KeepBytes = 12000;
