@@ -782,7 +782,9 @@ its line rate, and sources whose plan leaves spare time idle for it, so only the
 held to the line rate. A 10G egress that merges a 1G source with a 10G source needs a standing
 backlog to stay busy, so in the first burst the unicast streams to 10G ports are also sent to a
 second port and the streams to 1G ports are twice as long. ``make measure-throughput`` measures
-a window of 150 us after 40 us, and ``make test`` a window of 30 us after 30 us.
+a window of 150 us after 40 us, and ``make test`` a window of 30 us after 30 us. At seed 1,
+``make measure-all_ports_mixed`` measured a worst egress utilization of 99.998% (port 0) with no
+drop and every copy delivered, while the MAC merge configuration of every port was refused.
 
 A port is busy for the start or preamble, the SFD, the frame and the 12-byte average gap of every
 frame. Utilization is the busy time inside a steady-state window, including parts of frames at its
