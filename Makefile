@@ -10,10 +10,10 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 # have ended at their wall-clock limit or close to it
 TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s gate_queued \
 	host_reset frer_latent frer_members gate_idle_open gate_swap_all gate_swap_past reset_pulses \
-	bad_frames gig_ports random_init_walk admission_limits tx_reset_midframe all_ports_mixed \
-	all_ports_uniform all_ports_hotspot corner_swap_past latency latency_host_load \
-	corner_ue_replicated timestamp_sweep reset_core rx_reset_count first_access reset_rx \
-	reset_tx link_down_shared corner_link_down_shared corner_frer_wrap_window pcap_cases \
+	bad_frames latency_host_load gig_ports random_init_walk admission_limits tx_reset_midframe \
+	all_ports_mixed all_ports_uniform all_ports_hotspot corner_swap_past latency timestamp_sweep \
+	reset_core rx_reset_count first_access reset_rx reset_tx link_down_shared \
+	corner_link_down_shared corner_ue_replicated corner_frer_wrap_window pcap_cases \
 	flood_multicast phase_sweep fdb_learn_forward \
 	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
 	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
