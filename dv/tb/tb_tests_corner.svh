@@ -340,7 +340,6 @@ task automatic test_corner_ue_replicated();
   longint written_at[$];
   bytes_t frame;
   longint serial;
-  realtime t_inject;
   realtime deadline;
   int ue_errors;
   bit ok;
@@ -397,7 +396,6 @@ task automatic test_corner_ue_replicated();
   end
   if (words.size() > bad_cell) begin
     corner_records_on = 1;
-    t_inject = $realtime;
     // bits 0 and 8 fall into one code word whether the bank holds one code or lanes of 72 bits,
     // contiguous or interleaved, so the pair is never corrected as two single errors
     corner_flip(bank, words[bad_cell], 0);
