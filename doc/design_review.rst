@@ -382,7 +382,10 @@ C-6 to C-17 are findings from reading the design and its tests.
      - The receive MAC cuts whole every frame whose SFD event falls within its hold of the core
        reset, or that is open at the MAC when the hold starts. The interface specification gives
        the rule at the MII, and the scoreboard judges a frame by its SFD instead of its preamble,
-       with a window after the release in which a frame may be cut or received.
+       with a window after the release in which a frame may be cut or received. Seed 2 then
+       stopped at an assertion of the copy lists, because a 1G frame cut by the core reset left
+       its abort word only after the transmit crossing had opened again and was reported. The
+       transmit MAC no longer reports a frame that was in progress when a crossing block began.
      - ``unit-mac`` (a 3 ns core reset inside a frame on each port, fails without the change),
        ``unit-common`` (timing of the hold), ``top-reset_pulses`` at seeds 1 to 6,
        ``top-first_access``.

@@ -392,6 +392,21 @@ module tsn_tx_mac #(
       end
     end
 
+    // A frame in progress when a crossing block begins is not reported, also when its abort word
+    // leaves only after the block has ended, because the MAC merge layer still holds the words
+    // before it. The core counts it lost with the cleared FIFO.
+    logic block_cut_q;
+
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        block_cut_q <= 1'b0;
+      end else if (crossing_reset && state_q != StIdle) begin
+        block_cut_q <= 1'b1;
+      end else if (state_q == StIdle) begin
+        block_cut_q <= 1'b0;
+      end
+    end
+
     // frame end reports, one for every frame start that leaves the FIFO
     logic report_push;
     tsn_pkg::tx_report_e report_kind;
@@ -419,7 +434,7 @@ module tsn_tx_mac #(
     ) u_report_fifo (
         .wr_clk    (clk_tx),
         .wr_rst_n  (rst_tx_n),
-        .wr_valid  (report_push && report_ready && !crossing_reset),
+        .wr_valid  (report_push && report_ready && !crossing_reset && !block_cut_q),
         .wr_ready  (report_ready),
         .wr_data   (report_kind),
         // verilator lint_off PINCONNECTEMPTY
