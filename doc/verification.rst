@@ -31,7 +31,8 @@ Unit testbenches
        phases of the other clock in mid-traffic, pulses shorter than the far clock period, the far
        clock stopped during the reset, a second reset during the release of the first, outputs
        changing only at their own side's clock edges, no stale, repeated or lost entry, the
-       discard count, and a transfer offered in the first cycle after each release
+       exact discard count, the read side's reset seen on the write side from its second or
+       third edge, and a transfer offered in the first cycle after each release
    * - ``unit-mac``
      - port side
      - XGMII and GMII receive and transmit against the testbench's own frame list and CRC: lane 0
@@ -118,7 +119,11 @@ on the full build.
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
        delivered whole at most once and none is counted twice, a frame starting in the first
-       cycle after the reset ends is delivered, every cell is returned
+       cycle after the reset ends is delivered, every cell is returned; then 12 resets on the
+       10G port and 6 on the 1G port after bursts of one-cell frames, at phases swept over a core
+       clock period and up to three (10G) or two (1G) receive cycles after the last terminate,
+       where every burst frame is delivered or counted exactly once as a discarded cell or an
+       open frame
    * - ``top-reset_pulses``
      - receive and transmit resets of 1 ns (shorter than a core clock period), a core reset of
        3 ns (shorter than every port clock period) in mid-traffic, and a core reset while a 10G

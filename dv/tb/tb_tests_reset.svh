@@ -292,17 +292,21 @@ task automatic rx_midframe_case(int port, int dst, real pulse_ns);
                       what, passed1 - passed0, abandoned1 - abandoned0));
 endtask
 
-// reset just after the last terminate of a burst, while complete frames are still on their way
-// into the core
-task automatic rx_crossing_case(int port, int dst, int frames);
-  string what = $sformatf("receive reset of port %0d after a burst", port);
+// reset a few receive cycles after the last terminate of a burst of one-cell frames, at a phase
+// of the core clock, while complete frames are still on their way into the core; every frame is
+// then delivered, counted as a cell of the crossing or counted as a frame open at the MAC
+task automatic rx_crossing_case(int port, int dst, int frames, int lag = 0, int phase_ps = 100);
+  string what = $sformatf("receive reset of port %0d after a burst, %0d cycles and %0d ps late",
+                          port, lag, phase_ps);
   longint passed0, abandoned0, passed1, abandoned1;
+  int cells0, frames0, cells1, frames1;
   bytes_t burst[$];
   bytes_t next = make_frame(port, 0, dst, 64 + rand_below(1459));
   line_opts_t o = default_opts();
   realtime t_first, t0;
   int target, delivered = 0;
   arb_counts(port, passed0, abandoned0);
+  rx_reset_counts(port, cells0, frames0);
   o.min_gap = port < NumXg;
   target = rx_seen(port) + frames;
   t_first = $realtime;
@@ -311,7 +315,9 @@ task automatic rx_crossing_case(int port, int dst, int frames);
     queue_on(port, burst[k], o);
   end
   while (rx_seen(port) < target) rx_edge(port);
-  #100;
+  repeat (lag) rx_edge(port);
+  @(posedge clk_core);
+  #(phase_ps);
   t0 = $realtime;
   drive_rx_reset(port, 0);
   sb.rx_reset_from[port] = t0;
@@ -323,6 +329,7 @@ task automatic rx_crossing_case(int port, int dst, int frames);
   drain(30_000);
 
   arb_counts(port, passed1, abandoned1);
+  rx_reset_counts(port, cells1, frames1);
   foreach (burst[k]) begin
     int n = count_serial(dst, frame_serial(burst[k]));
     if (n > 1) sb.fail($sformatf("%s: burst frame %0d sent %0d times", what, k, n));
@@ -333,12 +340,14 @@ task automatic rx_crossing_case(int port, int dst, int frames);
   if (passed1 - passed0 != delivered + 1)
     sb.fail($sformatf("%s: %0d frames passed to classification, %0d delivered and 1 after", what,
                       passed1 - passed0, delivered));
-  if (delivered + (abandoned1 - abandoned0) > frames)
-    sb.fail($sformatf("%s: %0d delivered and %0d abandoned of %0d frames", what, delivered,
-                      abandoned1 - abandoned0, frames));
-  $display("[%0t] %s: %0d of %0d frames delivered, %0d counted as abandoned, %0d lost uncounted",
-           $realtime, what, delivered, frames, abandoned1 - abandoned0,
-           frames - delivered - int'(abandoned1 - abandoned0));
+  if (abandoned1 != abandoned0)
+    sb.fail($sformatf("%s: %0d one-cell frames counted as abandoned", what,
+                      abandoned1 - abandoned0));
+  if (delivered + (cells1 - cells0) + (frames1 - frames0) != frames)
+    sb.fail($sformatf("%s: %0d delivered, %0d cells and %0d frames counted, of %0d frames", what,
+                      delivered, cells1 - cells0, frames1 - frames0, frames));
+  $display("[%0t] %s: %0d of %0d frames delivered, %0d counted as cells, %0d as open frames",
+           $realtime, what, delivered, frames, cells1 - cells0, frames1 - frames0);
 endtask
 
 task automatic test_rx_reset_count();
@@ -351,6 +360,10 @@ task automatic test_rx_reset_count();
   rx_crossing_case(2, 5, 8);
   rx_midframe_case(NumXg + 1, NumXg + 2, 0);
   rx_crossing_case(NumXg + 1, NumXg + 2, 3);
+
+  // reset phase swept over a core period, and the burst at several depths of the receive path
+  for (int k = 0; k < 12; k++) rx_crossing_case(2, 5, 4, k % 4, k * 1875 / 12);
+  for (int k = 0; k < 6; k++) rx_crossing_case(NumXg + 1, NumXg + 2, 2, k % 3, k * 1875 / 6);
   read_drops(drops);
   $display("buffer drops: %0d abandoned, %0d receive error, %0d withdrawn", drops[6], drops[1],
            drops[7]);
