@@ -188,7 +188,10 @@ Reset
 
 Both adapters are reset with the core, and their FIFOs, records and counters are cleared. The
 ingress adapter cannot tell from a beat whether it starts a frame, so it keeps one flag across
-the reset that is set from the first offered beat of a frame until its ``tlast`` is taken.
+the reset that is set from the first offered beat of a frame until its ``tlast`` is taken. A
+frame is offered from the first rising clock edge at which its first beat has ``host_rx_tvalid``
+high, so a frame whose ``host_rx_tvalid`` rose less than a cycle before the reset was not yet
+offered.
 
 .. list-table:: Host ingress frames at a core reset
    :header-rows: 1

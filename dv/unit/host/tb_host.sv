@@ -2,11 +2,11 @@ module tb_host;
 
   import tsn_pkg::*;
 
-  localparam int RxFrames = 400;
+  localparam int RxFrames = 520;
   localparam int TxFrames = 400;
   localparam int RxResets = 4;
   localparam int TxResets = 4;
-  localparam int StartResets = 4;
+  localparam int StartResets = 6;
   localparam int Resets = RxResets + TxResets + StartResets;
   localparam int WatchdogCycles = 2_000_000;
 
@@ -284,6 +284,7 @@ module tb_host;
       end
       want = rx_expect.pop_front();
       rx_checked++;
+      if (want.after_reset) rx_prompt_checked++;
       if (got.cut != want.cut) begin
         fail($sformatf("ingress frame %0d cut %0d, expected %0d", rx_checked, got.cut, want.cut));
         return;
@@ -300,7 +301,6 @@ module tb_host;
         return;
       end
       if (want.data.size() == 64) rx_padded++;
-      if (want.after_reset) rx_prompt_checked++;
       if (got.data.size() != want.data.size()) begin
         fail($sformatf(
              "ingress frame %0d has %0d bytes, expected %0d",
@@ -456,9 +456,10 @@ module tb_host;
       int rx_count = 0;
       int start_count = 0;
       for (int r = 0; r < Resets; r++) begin
-        bit prompt = r % 3 == 2 && start_count < StartResets;
+        bit prompt = (r % 3 == 2 || r >= Resets - 2) && start_count < StartResets;
         bit rx_side = !prompt && rx_count < RxResets && (r % 3 == 0 || r >= RxResets + TxResets);
-        bit in_reset_start = prompt && start_count % 2 == 1;
+        bit in_reset_start = prompt && start_count % 3 == 1;
+        bit early_start = prompt && start_count % 3 == 2;
         if (prompt) start_count++;
         if (rx_side) rx_count++;
         repeat (400 + $urandom % 1200) @(negedge clk);
@@ -473,12 +474,20 @@ module tb_host;
               tx_got != null && !(rx_busy && !s_tvalid))
             break;
         end
+        // tvalid rises half a cycle before the reset, which no clock edge has sampled
+        if (early_start) begin
+          rx_prompt = 1'b1;
+          rx_hold = 1'b0;
+          @(posedge clk);
+          @(negedge clk);
+          #100;
+        end
         rst_n = 1'b0;
         $display("reset %0d at cycle %0d", r, cycle);
         // only a frame offered when the reset comes is dropped after it, and the host keeps
         // tvalid high inside a frame until the reset has ended
         rx_steady = 1'b1;
-        rx_resync = rx_busy && s_tvalid;
+        rx_resync = rx_busy && s_tvalid && !early_start;
         rx_expect.delete();
         rx_got = null;
         tx_lost += tx_expect.size();
@@ -492,7 +501,7 @@ module tb_host;
           rx_hold = 1'b0;
         end
         repeat (3) @(negedge clk);
-        if (prompt && !in_reset_start) begin
+        if (prompt && !in_reset_start && !early_start) begin
           rx_prompt = 1'b1;
           rx_hold = 1'b0;
           @(posedge clk);
