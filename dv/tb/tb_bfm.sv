@@ -420,8 +420,16 @@ module tb_bfm;
       sent.push_back(b);
       src.send(b, 128'(k));
     end
+    // sends that begin whole clock periods after the last edge
+    src.valid_percent = 100;
+    for (int k = 40; k < 50; k++) begin
+      bytes_t b = make(60 + ($urandom % 200), k);
+      sent.push_back(b);
+      #(1874 * (1 + k % 3));
+      src.send(b, 128'(k));
+    end
     repeat (20) @(posedge core_clk);
-    check(got.frames.size() == 40, $sformatf("axis frames %0d", got.frames.size()));
+    check(got.frames.size() == 50, $sformatf("axis frames %0d", got.frames.size()));
     for (int k = 0; k < got.frames.size(); k++)
       check(got.frames[k].data == sent[k], $sformatf("axis frame %0d", k));
     check(snk.keep_violations == 0 && snk.stability_violations == 0, "axis protocol");

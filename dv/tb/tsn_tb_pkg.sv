@@ -919,6 +919,8 @@ package tsn_tb_pkg;
     virtual tsn_axis_if vif;
     int valid_percent = 100;
     int beats;
+    realtime edge_time = -1;
+    realtime offer_time;
 
     function new(virtual tsn_axis_if vif);
       this.vif = vif;
@@ -935,12 +937,20 @@ package tsn_tb_pkg;
     task send(const ref bytes_t data, input bit [127:0] user);
       int n = data.size();
       int count = (n + 31) / 32;
+      // A call in the time step of a clock edge can catch that edge while the design still
+      // samples the old tvalid, and the first beat is then lost. A call off the last edge waits
+      // for the next one.
+      if ($realtime != edge_time) begin
+        @(posedge vif.clk);
+        edge_time = $realtime;
+      end
       for (int beat = 0; beat < count; beat++) begin
         logic [255:0] d = '0;
         logic [31:0] k = '0;
         while (valid_percent < 100 && ($urandom % 100) >= valid_percent) begin
           vif.tvalid <= 0;
           @(posedge vif.clk);
+          edge_time = $realtime;
         end
         for (int i = 0; i < 32; i++)
           if (beat * 32 + i < n) begin
@@ -952,7 +962,10 @@ package tsn_tb_pkg;
         vif.tkeep  <= k;
         vif.tlast  <= beat == count - 1;
         vif.tuser  <= user;
-        do @(posedge vif.clk); while (!vif.tready);
+        @(posedge vif.clk);
+        if (beat == 0) offer_time = $realtime;
+        while (!vif.tready) @(posedge vif.clk);
+        edge_time = $realtime;
         beats++;
       end
       vif.tvalid <= 0;
