@@ -4,6 +4,7 @@ localparam int HostTblCounter = 1;
 localparam int HostCntRxFrames = 0;
 localparam int HostCntRunts = 1;
 localparam int HostCntCut = 2;
+localparam int HostCntDiscarded = 3;
 localparam int HostCntTxFrames = 5;
 localparam int HostCntTxStall = 7;
 localparam int HostCntRecords = 11;
@@ -16,6 +17,13 @@ axis_user_check host_check;
 int host_sent;
 int host_runts;
 int host_cut;
+int host_discarded;
+
+// A forked process gets its own copy of a local variable that it only reads, so the flags shared
+// with the host sender live here.
+bit host_stop;
+int host_running;
+bit host_busy;
 
 // the PTP clock against simulation time, read through the time table
 task automatic host_ptp_offset();
@@ -61,9 +69,18 @@ task automatic host_send(bytes_t payload, bit [16:0] user, bit to_model = 1);
   f.data = from_dpi(full.size() + 4);
   f.port = HostPort;
   f.wire_len = f.data.size();
-  f.t_start = $realtime;
+  // one frame at a time when a test sends from two processes
+  while (host_busy) @(posedge clk_core);
+  host_busy = 1;
   host_src.send(payload, 128'(user));
+  host_busy = 0;
+  f.t_start = host_src.offer_time;
   f.t_last = $realtime;
+  // a frame first offered in a core reset is taken whole after it, and one offered before it is
+  // discarded up to its tlast
+  if (sb.core_reset_from > 0 && f.t_start >= sb.core_reset_from && f.t_start <= sb.core_reset_to)
+    f.t_start = sb.core_reset_to + 1.0;
+  else if (f.t_start < sb.core_reset_from && f.t_last > sb.core_reset_from) host_discarded++;
   if (to_model) sb.rx(HostPort, f);
 endtask
 
@@ -162,6 +179,7 @@ task automatic test_host_directed();
     // the model floods an unknown destination, so the ports outside the mask are optional there
     tsn_dpi_set_optional_mask(((1 << NumLine) - 1) & ~mask);
     host_send(host_payload(HostPort, 1, known, 60 + rand_below(140)), user);
+    // 960 core cycles, so every later frame is sent in the time step of a clock edge
     wait_ns(1_800);
   end
   drain(40_000);
@@ -208,21 +226,55 @@ task automatic test_host_from_line();
   finish($sformatf(", %0d frames to the host checked", host_check.checked));
 endtask
 
+// The frames a port sends, by model identity, once the scoreboard has matched them. A frame
+// sent twice fails in the scoreboard and leaves no identity here.
+class host_id_tap extends frame_sink;
+  frame_sink inner;
+  bit on;
+  int from_port[int];
+
+  function new(frame_sink inner);
+    this.inner = inner;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    int id, in_port, tclass;
+    real t_in;
+    inner.put(f);
+    if (!on) return;
+    tsn_dpi_last_match(id, in_port, tclass, t_in);
+    if (id >= 0) from_port[id] = in_port;
+  endfunction
+endclass
+
+function automatic int host_tap_count(host_id_tap tap, int in_port);
+  int n = 0;
+  foreach (tap.from_port[id]) if (tap.from_port[id] == in_port) n++;
+  return n;
+endfunction
+
 // a host that holds tready stalls only its own frames
 task automatic test_host_backpressure();
-  int line_before;
   int line_during;
   int host_before;
+  int from_xg;
+  int from_g;
   bit [31:0] stalls;
+  host_id_tap tap_xg = new(xg_tx_mon[1].sink);
+  host_id_tap tap_g = new(g_tx_mon[1].sink);
+  xg_tx_mon[1].sink = tap_xg;
+  g_tx_mon[1].sink = tap_g;
   max_cycles = core_cycles + 800_000;
   host_on();
   learn_stations(1);
   host_learn();
-  wait_ns(2_000);
+  // the learning broadcasts leave the 1G ports about 9 us after they are sent
+  drain(20_000);
   host_sink.ready_percent = 0;
   repeat (2) @(posedge clk_core);
   host_before = host_sink.frames;
-  line_before = sb.tx_frames[1] + sb.tx_frames[NumXg + 1];
+  tap_xg.on = 1;
+  tap_g.on = 1;
   fork
     for (int k = 0; k < 20; k++) begin
       int n = tsn_dpi_gen_directed(0, 0, HostPort, 64 + rand_below(500), 0, 0, 0, dpi_buf);
@@ -240,10 +292,15 @@ task automatic test_host_backpressure();
   wait_port_idle(2);
   wait_port_idle(NumXg);
   wait_ns(8_000);
-  line_during = sb.tx_frames[1] + sb.tx_frames[NumXg + 1] - line_before;
-  if (line_during != 34)
-    sb.fail($sformatf("%0d line frames delivered while the host held tready, expected 34",
-                      line_during));
+  tap_xg.on = 0;
+  tap_g.on = 0;
+  from_xg = host_tap_count(tap_xg, 2);
+  from_g = host_tap_count(tap_g, NumXg);
+  line_during = from_xg + from_g;
+  if (from_xg != 30 || from_g != 4)
+    sb.fail($sformatf(
+            "%0d and %0d line frames delivered while the host held tready, expected 30 and 4",
+            from_xg, from_g));
   if (host_sink.frames != host_before) sb.fail("host frames delivered while tready was low");
   host_sink.ready_percent = 30;
   drain(80_000);
@@ -258,8 +315,6 @@ endtask
 // a core reset with host traffic in both directions
 task automatic test_host_reset();
   realtime end_time;
-  bit host_stop;
-  int host_running;
   // the table walk after the reset takes about 16,000 cycles, so 150,000 cycles end a hang early
   max_cycles = core_cycles + 150_000;
   host_on();
@@ -297,8 +352,9 @@ task automatic test_host_reset();
   drain(80_000);
   final_checks(0);
   host_checks();
-  finish($sformatf(", %0d host frames, %0d frames forbidden by the reset, %0d optional", host_sent,
-                   sb.forbidden_rx, sb.optional_rx));
+  host_expect_counter(HostCntDiscarded, host_discarded, "discarded after a reset");
+  finish($sformatf(", %0d host frames, %0d discarded at the reset, %0d forbidden, %0d optional",
+                   host_sent, host_discarded, sb.forbidden_rx, sb.optional_rx));
 endtask
 
 // egress timestamp records for the host frames that ask for one
