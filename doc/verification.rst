@@ -119,9 +119,9 @@ on the full build.
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
        delivered whole at most once and none is counted twice, a frame starting in the first
-       cycle after the reset ends is delivered, every cell is returned; then 12 resets on the
-       10G port and 6 on the 1G port after bursts of one-cell frames, at phases swept over a core
-       clock period and up to three (10G) or two (1G) receive cycles after the last terminate,
+       cycle after the reset ends is delivered, every cell is returned; then 16 resets on the
+       10G port and 8 on the 1G port after bursts of one-cell frames, at phases swept over a core
+       clock period and up to seven (10G) or three (1G) receive cycles after the last terminate,
        where every burst frame is delivered or counted exactly once as a discarded cell or an
        open frame
    * - ``top-reset_pulses``

@@ -361,9 +361,10 @@ task automatic test_rx_reset_count();
   rx_midframe_case(NumXg + 1, NumXg + 2, 0);
   rx_crossing_case(NumXg + 1, NumXg + 2, 3);
 
-  // reset phase swept over a core period, and the burst at several depths of the receive path
-  for (int k = 0; k < 12; k++) rx_crossing_case(2, 5, 4, k % 4, k * 1875 / 12);
-  for (int k = 0; k < 6; k++) rx_crossing_case(NumXg + 1, NumXg + 2, 2, k % 3, k * 1875 / 6);
+  // reset phase swept over a core period, and the last frame at every depth of the receive
+  // path, from open at the MAC through the crossing to delivered
+  for (int k = 0; k < 16; k++) rx_crossing_case(2, 5, 4, k % 8, k * 1875 / 16);
+  for (int k = 0; k < 8; k++) rx_crossing_case(NumXg + 1, NumXg + 2, 2, k % 4, k * 1875 / 8);
   read_drops(drops);
   $display("buffer drops: %0d abandoned, %0d receive error, %0d withdrawn", drops[6], drops[1],
            drops[7]);
