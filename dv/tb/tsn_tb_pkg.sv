@@ -212,11 +212,6 @@ package tsn_tb_pkg;
     inout byte unsigned data[],
     input int len
   );
-  import "DPI-C" function void tsn_dpi_stream_source(
-    input longint mac,
-    input int vid,
-    input int handle
-  );
   import "DPI-C" function void tsn_dpi_frer_generate_on(
     input int handle,
     input int on
