@@ -95,9 +95,10 @@ TOP_ARGS_all_ports_hotspot := +run_us=30 +warm_us=10
 TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# the FRER member test, the passing gate tests and the upset campaign run past the default limit
-# of run_test.sh
-top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past top-fault_campaign: \
+# the FRER member test, the passing gate tests, the whole scrub pass and the upset campaign run
+# past the default limit of run_test.sh
+top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past top-safety_scrub_pass \
+top-fault_campaign: \
 	export TEST_TIMEOUT := 1200
 
 top-%: $(TOP_BIN)

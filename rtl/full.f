@@ -34,6 +34,7 @@ rtl/core/tsn_bufmgr.sv
 rtl/core/tsn_bufmgr_adm.sv
 rtl/core/tsn_bufmgr_cells.sv
 rtl/core/tsn_bufmgr_drop.sv
+rtl/core/tsn_bufmgr_scrub.sv
 rtl/core/tsn_bufmgr_pool.sv
 rtl/core/tsn_bufmgr_queue.sv
 rtl/core/tsn_bufmgr_release.sv

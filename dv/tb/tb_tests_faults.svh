@@ -32,6 +32,8 @@ function automatic int upset_unit(string path);
   if (path_has(path, ".u_egress_editor.")) return UnitEditor;
   if (path_has(path, ".u_time.")) return UnitTime;
   if (path_has(path, ".u_safety.")) return UnitSafety;
+  if (path_has(path, ".u_gate.")) return UnitGate;
+  if (path_has(path, ".u_host_")) return UnitHost;
   return -1;
 endfunction
 
@@ -150,13 +152,16 @@ task automatic test_fault_campaign();
   int missed_at[string];
   int order[$];
   real percent;
+  real percent_all;
+  int never_at[string];
   entry_t e;
   longint start_cycle;
+  longint last_upset = 0;
 
   if (!$value$plusargs("upsets=%d", count)) count = 10_000;
   if (!$value$plusargs("upset_gap=%d", gap)) gap = 32;
   if (!$value$plusargs("upset_tail=%d", tail)) tail = 5_000;
-  if (!$value$plusargs("scrub_interval=%d", interval)) interval = 8;
+  if (!$value$plusargs("scrub_interval=%d", interval)) interval = 1;
   max_cycles = core_cycles + longint'(count) * gap + tail + 1_500_000;
 
   targets = tb_upset_pkg::target_path.size();
@@ -213,20 +218,28 @@ task automatic test_fault_campaign();
     pending[key] = tb_upset_pkg::upsets.size() - 1;
     tb_upset_pkg::request[t] = tb_upset_pkg::upsets.size() - 1;
     injected++;
+    last_upset = core_cycles;
     repeat (gap) @(posedge clk_core);
   end
 
-  // a whole scrub pass after the last upset, for the scrubbed words that traffic did not read
-  tbl_read(TblSafety, UpsetScrubSelect, 0, e);
-  passes = int'(e[47:32]);
-  do begin
-    repeat (2_000) @(posedge clk_core);
-    tbl_read(TblSafety, UpsetScrubSelect, 0, e);
-  end while (int'(e[47:32]) < passes + 2 && e[47:32] != 16'hffff);
+  // The scrubber reads what traffic did not. It comes back to every scrubbed word within about
+  // one pass, so the wait ends a pass time and a tenth after the last upset, when every upset has
+  // been read, or at the second pass that ends from now.
   repeat (tail) @(posedge clk_core);
   stop_traffic = 1;
   wait (traffic_running == 0);
   drain(100_000);
+  tbl_read(TblSafety, UpsetScrubSelect, 0, e);
+  passes = int'(e[47:32]);
+  forever begin
+    longint pass_cycles = longint'(e[84:64]);
+    if (tb_upset_pkg::armed_count == 0 || int'(e[47:32]) >= passes + 2 || e[47:32] == 16'hffff)
+      break;
+    if (e[47:32] != 0 && core_cycles >= last_upset + pass_cycles + pass_cycles / 10) break;
+    repeat (5_000) @(posedge clk_core);
+    tbl_read(TblSafety, UpsetScrubSelect, 0, e);
+  end
+  if (e[85]) sb.fail("a scrub pass took more than 2^20 cycles");
   wait_ns(2_000);
   upset_watch = 0;
   escaped = sb.errors - escaped;
@@ -239,7 +252,12 @@ task automatic test_fault_campaign();
   // judge each upset at its next use, in order of use
   foreach (tb_upset_pkg::upsets[i]) begin
     if (tb_upset_pkg::upsets[i].state == tb_upset_pkg::UpsetOverwritten) overwritten++;
-    else if (tb_upset_pkg::upsets[i].state != tb_upset_pkg::UpsetUsed) never_read++;
+    else if (tb_upset_pkg::upsets[i].state != tb_upset_pkg::UpsetUsed) begin
+      string p = tb_upset_pkg::target_path[tb_upset_pkg::upsets[i].target];
+      never_read++;
+      if (never_at.exists(p)) never_at[p]++;
+      else never_at[p] = 1;
+    end
     else order.push_back(i);
   end
   order.sort() with (tb_upset_pkg::upsets[item].used);
@@ -272,39 +290,44 @@ task automatic test_fault_campaign();
       missed++;
       if (missed_at.exists(path)) missed_at[path]++;
       else missed_at[path] = 1;
-      if (missed <= 50)
-        $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
+      $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
                  path, u.word, u.bit_index, u.injected, u.used,
                  real'(u.used) * CorePs / 1000.0, upset_seen(unit, u.used));
     end
   end
   foreach (missed_at[p]) $display("  misses in %s: %0d", p, missed_at[p]);
 
-  // result
+  // result over every upset drawn; an upset overwritten before any read never reached a user
   percent = used > 0 ? 100.0 * real'(corrected + uncorrectable) / real'(used) : 0.0;
-  $display("fault campaign, seed %0d, cycles %0d to %0d", seed, start_cycle, core_cycles);
-  $display("  %-26s %8d", "upsets injected", injected);
+  percent_all = 100.0 * real'(corrected + uncorrectable + overwritten) / real'(injected);
+  $display("fault campaign, seed %0d, scrub interval %0d, cycles %0d to %0d", seed, interval,
+           start_cycle, core_cycles);
+  $display("  %-26s %8d", "upsets drawn", injected);
   $display("  %-26s %8d", "used", used);
   $display("  %-26s %8d", "corrected", corrected);
   $display("  %-26s %8d", "reported uncorrectable", uncorrectable);
   $display("  %-26s %8d", "missed", missed);
-  $display("  %-26s %8d", "not used", overwritten + never_read);
+  $display("  %-26s %8d", "overwritten before a read", overwritten);
+  $display("  %-26s %8d", "never read", never_read);
   $display("  %-26s %8d", "escaped frames", escaped);
-  $display("  %-26s %8.2f %%", "handled in bound", percent);
-  $display("not used: %0d overwritten before a read, %0d never read; %0d records with another index; %0d lost frames; %0d of %0d records without their class line",
-           overwritten, never_read, index_other, lost, unmatched, upset_records.size());
+  $display("  %-26s %8.2f %%", "used, handled in bound", percent);
+  $display("  %-26s %8.2f %%", "drawn, handled", percent_all);
+  foreach (never_at[p]) $display("  never read in %s: %0d", p, never_at[p]);
+  $display("%0d records with another index; %0d lost frames; %0d of %0d records without their class line",
+           index_other, lost, unmatched, upset_records.size());
   safety_status(e);
   if (e[15:0] != 0) $display("%0d fault records were lost to a full record FIFO", e[15:0]);
 
   if (unmatched != 0)
     sb.fail($sformatf("%0d fault records have no class line in their event cycle", unmatched));
   if (used == 0) sb.fail("no upset was used");
-  if (percent < 99.0)
-    sb.fail($sformatf("%0.2f %% of used upsets corrected or reported within %0d cycles, below 99 %%",
-                      percent, UpsetBound));
+  if (percent_all < 99.0)
+    sb.fail($sformatf("%0.2f %% of drawn upsets corrected, reported within %0d cycles of their use or overwritten, below 99 %%",
+                      percent_all, UpsetBound));
   if (escaped != 0) sb.fail($sformatf("%0d frames escaped", escaped));
   final_checks();
-  finish($sformatf(", %0d upsets, %0d used, %0.2f %% handled in bound", injected, used, percent));
+  finish($sformatf(", %0d upsets, %0d used, %0d missed, %0d never read, %0.2f %% of drawn handled",
+                   injected, used, missed, never_read, percent_all));
 endtask
 
 task automatic run_faults_test(string name, output bit handled);

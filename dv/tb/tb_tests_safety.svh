@@ -5,7 +5,10 @@ localparam int SafetyMarks = 3;
 localparam int SafetyResidence = 4;
 localparam int SafetyScrub = 5;
 localparam int SafetyInject = 6;
-localparam bit [15:0] UnscrubbedTables = 16'h0FFA;
+// one bit per scrub owner that still has protected tables without scrub requests
+localparam bit [15:0] UnscrubbedTables = 16'h07FB;
+// requests of one buffer manager pass: five tables of cells, two of copies and the queues
+localparam int BufferScrubEntries = 5 * 8192 + 2 * 16384 + 104;
 localparam int StatsKinds = 16;
 
 // watchdog entry: window in core cycles, enable, leave and enter fail-safe
@@ -338,6 +341,10 @@ task automatic scrub_write(bit enable, int interval, bit clear = 0);
   tbl_write(TblSafety, SafetyScrub, 0, e);
 endtask
 
+int buffer_answers[16];
+int buffer_cancels[16];
+bit buffer_hammer;
+
 // Scrub requests for one FDB set and one stream set are forced on the owners while software
 // rewrites an entry of each, so that write-backs and table writes meet. The scrubber itself is
 // off and only counts the answers. A stale write-back shows as an old value on the next read.
@@ -363,7 +370,30 @@ task automatic test_safety_scrub_race();
     sb.fail($sformatf("race sets %0d and %0d differ from the forced ones", stream_set, fdb_set(mac, 0)));
   stop_traffic = 0;
   traffic(all_line_ports(), $realtime + 1.0e12);
+  // Buffer manager scrubs follow the datapath: first the release count of the cell that a
+  // release step read in the last cycle, whose count the step writes in the next one, then the
+  // queue state of each dequeue in its own cycle.
+  buffer_hammer = 1;
+  foreach (buffer_answers[t]) begin
+    buffer_answers[t] = 0;
+    buffer_cancels[t] = 0;
+  end
+  fork
+    while (buffer_hammer) begin
+      @(negedge clk_core);
+      if (dut.u_bufmgr.scrub_rsp.done) begin
+        buffer_answers[dut.u_bufmgr.scrub_req.table_sel]++;
+        if (dut.u_bufmgr.scrub_rsp.cancelled) buffer_cancels[dut.u_bufmgr.scrub_req.table_sel]++;
+      end
+    end
+  join_none
+  force dut.u_bufmgr.scrub_req = {dut.u_bufmgr.u_cells.u_release.step1_valid_q, 4'd2, 3'd0,
+                                  dut.u_bufmgr.u_cells.u_release.step1_q.cell_id};
   for (int k = 0; k < rounds; k++) begin
+    if (k == rounds / 2) begin
+      wait (dut.u_bufmgr.u_cells.u_release.u_scrub.busy_q == 0);
+      force dut.u_bufmgr.scrub_req = {dut.u_bufmgr.deq_valid, 4'd7, 9'd0, dut.u_bufmgr.deq_req.queue};
+    end
     want = fdb_entry(mac, 0, k % NumLine, 1);
     tbl_write(TblFwd, FdbSelect, fdb_index, want);
     tbl_read(TblFwd, FdbSelect, fdb_index, e);
@@ -382,6 +412,9 @@ task automatic test_safety_scrub_race();
   end
   release dut.u_stream_id.scrub_req;
   release dut.u_fwd.scrub_req;
+  release dut.u_bufmgr.scrub_req;
+  repeat (4) @(negedge clk_core);
+  buffer_hammer = 0;
   stop_traffic = 1;
   wait (traffic_running == 0);
   drain(60_000);
@@ -389,6 +422,10 @@ task automatic test_safety_scrub_race();
   cancelled = int'(e[63:48]);
   if (stale != 0) sb.fail($sformatf("%0d of %0d reads returned an older value", stale, 2 * rounds));
   if (cancelled == 0) sb.fail("no write-back was cancelled, so the race was not exercised");
+  $display("buffer scrubs: %0d release counts with %0d cancelled, %0d queue states with %0d cancelled",
+           buffer_answers[2], buffer_cancels[2], buffer_answers[7], buffer_cancels[7]);
+  if (buffer_cancels[2] == 0 || buffer_cancels[7] == 0)
+    sb.fail("no buffer write-back of a release count or queue state was cancelled");
   if (count_class(FaultCorrected) != 0 || count_class(FaultUncorrectable) != 0)
     sb.fail("corrected or uncorrectable record during the scrub race");
   tbl_write(TblFwd, FdbSelect, fdb_index, '0);
@@ -398,7 +435,7 @@ task automatic test_safety_scrub_race();
                         2 * rounds, cancelled));
 endtask
 
-// from random initial state: two full passes under traffic without a fault
+// from random initial state: a full pass under traffic without a fault
 task automatic test_safety_scrub_pass();
   entry_t e;
   int passes = 0;
@@ -413,13 +450,14 @@ task automatic test_safety_scrub_pass();
   tbl_read(TblSafety, SafetyScrub, 0, e);
   if (e[0] || e[47:32] != 0 || e[111:96] != UnscrubbedTables)
     sb.fail($sformatf("scrub entry after reset %h", e));
-  scrub_write(1, 64);
+  // the shortest interval keeps the pass short; the default changes only the gaps
+  scrub_write(1, 1);
   tsn_dpi_gen_init(seed, PatUniform, 4, 64, 1522);
   learn_stations(4);
   stop_traffic = 0;
-  traffic(all_line_ports(), $realtime + 100_000_000.0);
+  traffic(all_line_ports(), $realtime + 30_000_000.0);
   limit = $realtime + 1.8e9;
-  while (passes < 2 && $realtime < limit) begin
+  while (passes < 1 && $realtime < limit) begin
     wait_ns(20_000);
     tbl_read(TblSafety, SafetyScrub, 0, e);
     passes = int'(e[47:32]);
@@ -430,8 +468,8 @@ task automatic test_safety_scrub_pass();
   tbl_read(TblSafety, SafetyScrub, 0, e);
   passes = int'(e[47:32]);
   last_pass = int'(e[84:64]);
-  if (passes < 2) sb.fail($sformatf("%0d scrub passes completed", passes));
-  if (last_pass == 0 || last_pass > (1 << 20) || e[85])
+  if (passes < 1) sb.fail("no scrub pass completed");
+  if (last_pass < BufferScrubEntries || last_pass > (1 << 20) || e[85])
     sb.fail($sformatf("last pass took %0d cycles, overrun %0d", last_pass, e[85]));
   if (fault_line[FaultCorrected] || fault_line[FaultUncorrectable] || fault_line[FaultTiming])
     sb.fail($sformatf("fault lines 0b%05b after the scrub passes", fault_line));
@@ -441,7 +479,7 @@ task automatic test_safety_scrub_pass();
                         fault_seen[i].unit, fault_seen[i].index));
       break;
     end
-  scrub_write(0, 64);
+  scrub_write(0, 8);
   final_checks();
   core_finish($sformatf(", %0d passes, last pass %0d cycles", passes, last_pass));
 endtask

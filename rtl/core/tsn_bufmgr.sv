@@ -50,7 +50,10 @@ module tsn_bufmgr #(
     input  req_t                                          tbl_req,
     output rsp_t                                          tbl_rsp,
     output tsn_pkg::fault_t                               fault,
-    output logic                                          init_done
+    output logic                                          init_done,
+    // scrubbing
+    input  tsn_pkg::scrub_req_t                           scrub_req,
+    output tsn_pkg::scrub_rsp_t                           scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -65,6 +68,10 @@ module tsn_bufmgr #(
   localparam logic [3:0] TblQueue = 4'd1;
   localparam logic [3:0] TblDrops = 4'd2;
   localparam logic [3:0] TblPort = 4'd3;
+  localparam int unsigned NumScrubTables = 8;
+  localparam int unsigned ScrubCellBase = 0;
+  localparam int unsigned ScrubQueueBase = 4;
+  localparam int unsigned ScrubState = 7;
 
   localparam int unsigned NumCells = Cfg.num_cells;
   localparam int unsigned NumCopies = Cfg.num_copies;
@@ -103,6 +110,24 @@ module tsn_bufmgr #(
   assign walk_copy = CopyIdW'(walk_index_q);
   assign init_done = !walk_q;
 
+  // scrub port: tables 0 to 3 are in the cell block, 4 to 7 in the queue block
+  logic [NumScrubTables-1:0] scrub_valid;
+  logic [NumScrubTables-1:0] scrub_ready;
+  logic [NumScrubTables-1:0] scrub_done;
+  logic [NumScrubTables-1:0] scrub_cancel;
+  logic adm_scrub_cancel;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumScrubTables; t++) begin
+      scrub_valid[t] = scrub_req.valid && !walk_q && scrub_req.table_sel == 4'(t);
+    end
+  end
+
+  assign scrub_rsp.ready = !walk_q && scrub_req.table_sel < 4'(NumScrubTables) &&
+      scrub_ready[scrub_req.table_sel[2:0]];
+  assign scrub_rsp.done = scrub_done != '0;
+  assign scrub_rsp.cancelled = scrub_cancel != '0 || (scrub_done[ScrubState] && adm_scrub_cancel);
+
   // cells, slots and the release walk
   logic copy_done_valid;
   copy_done_t copy_done;
@@ -138,6 +163,11 @@ module tsn_bufmgr #(
       .drop_push_valid   (drop_push_valid),
       .drop_push_ready   (drop_push_ready),
       .drop_push_cell    (drop_push_cell),
+      .scrub_valid       (scrub_valid[ScrubCellBase+:4]),
+      .scrub_ready       (scrub_ready[ScrubCellBase+:4]),
+      .scrub_index       (CellIdW'(scrub_req.index)),
+      .scrub_done        (scrub_done[ScrubCellBase+:4]),
+      .scrub_cancel      (scrub_cancel[ScrubCellBase+:4]),
       .free_cells        (free_cells),
       .owned_cells       (owned_cells),
       .err_single        (err_single[NumCellRams-1:0]),
@@ -204,6 +234,9 @@ module tsn_bufmgr #(
       .tbl_port_cells (tbl_port_cells),
       .tbl_drop_count (tbl_drop_count),
       .reserved       (reserved),
+      .scrub_valid    (scrub_valid[ScrubState]),
+      .scrub_queue    (QueueW'(scrub_req.index)),
+      .scrub_cancel   (adm_scrub_cancel),
       .err_single     (err_single[AdmRamBase+:2]),
       .err_double     (err_double[AdmRamBase+:2])
   );
@@ -253,6 +286,11 @@ module tsn_bufmgr #(
       .tbl_head       (tbl_head),
       .tbl_tail       (tbl_tail),
       .tbl_count      (tbl_count),
+      .scrub_valid    (scrub_valid[ScrubQueueBase+:4]),
+      .scrub_ready    (scrub_ready[ScrubQueueBase+:4]),
+      .scrub_index    (scrub_req.index),
+      .scrub_done     (scrub_done[ScrubQueueBase+:4]),
+      .scrub_cancel   (scrub_cancel[ScrubQueueBase+:4]),
       .err_single     (err_single[QueueRamBase+:NumQueueRams]),
       .err_double     (err_double[QueueRamBase+:NumQueueRams])
   );
@@ -384,5 +422,7 @@ module tsn_bufmgr #(
                    !deq_ready && queue_nonempty == '0);
   assert property (@(posedge clk) disable iff (!rst_n) walk_q |-> !copy_done_valid);
   assert property (@(posedge clk) disable iff (!rst_n) walk_q |-> !release_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_q |-> !scrub_rsp.ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_done));
 
 endmodule

@@ -51,6 +51,10 @@ module tsn_bufmgr_adm #(
     output logic                 [tsn_pkg::CellCountW-1:0] tbl_port_cells,
     output logic                 [                   31:0] tbl_drop_count,
     output logic                 [     tsn_pkg::CopyIdW:0] reserved,
+    // scrub of the cell count of one queue, and of one port below the port count
+    input  logic                                           scrub_valid,
+    input  logic                 [    tsn_pkg::QueueW-1:0] scrub_queue,
+    output logic                                           scrub_cancel,
     // errors: queue cell counts, port cell counts
     output logic                 [                    1:0] err_single,
     output logic                 [                    1:0] err_double
@@ -260,6 +264,77 @@ module tsn_bufmgr_adm #(
 
   assign back_merged = |(commit & back_here);
 
+  // count scrub, read and written back in one cycle unless the datapath writes the same count
+  logic scrub_port_valid;
+  logic [PortW-1:0] scrub_port;
+  logic [CountW-1:0] scrub_queue_count;
+  logic [CountW-1:0] scrub_port_count;
+  logic [CodeW-1:0] scrub_queue_code;
+  logic [CodeW-1:0] scrub_port_code;
+  logic scrub_queue_single;
+  logic scrub_queue_double;
+  logic scrub_port_single;
+  logic scrub_port_double;
+  logic scrub_queue_written;
+  logic scrub_port_written;
+
+  assign scrub_port = PortW'(scrub_queue);
+  assign scrub_port_valid = scrub_valid && 32'(scrub_queue) < NumPorts;
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_scrub_queue_dec (
+      .code      (queue_code_q[scrub_queue]),
+      .data      (scrub_queue_count),
+      .single_err(scrub_queue_single),
+      .double_err(scrub_queue_double)
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_scrub_port_dec (
+      .code      (port_code_q[scrub_port]),
+      .data      (scrub_port_count),
+      .single_err(scrub_port_single),
+      .double_err(scrub_port_double)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_scrub_queue_enc (
+      .data(scrub_queue_count),
+      .code(scrub_queue_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_scrub_port_enc (
+      .data(scrub_port_count),
+      .code(scrub_port_code)
+  );
+
+  always_comb begin
+    scrub_queue_written = back_valid && !back_merged && back_queue == scrub_queue;
+    scrub_port_written  = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (commit[p] && QueueW'(p * NumClasses + int'(s3_q.tclass)) == scrub_queue) begin
+        scrub_queue_written = 1'b1;
+      end
+      if ((commit[p] || port_back[p]) && PortW'(p) == scrub_port) begin
+        scrub_port_written = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_cancel <= 1'b0;
+    end else begin
+      scrub_cancel <= (scrub_valid && scrub_queue_written) ||
+          (scrub_port_valid && scrub_port_written);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -269,6 +344,12 @@ module tsn_bufmgr_adm #(
         port_code_q[p] <= ZeroCode;
       end
     end else begin
+      if (scrub_valid && !scrub_queue_written && !scrub_queue_double) begin
+        queue_code_q[scrub_queue] <= scrub_queue_code;
+      end
+      if (scrub_port_valid && !scrub_port_written && !scrub_port_double) begin
+        port_code_q[scrub_port] <= scrub_port_code;
+      end
       if (back_valid && !back_merged) begin
         queue_code_q[back_queue] <= back_code;
       end
@@ -498,11 +579,13 @@ module tsn_bufmgr_adm #(
 
   assign read_used = s1_move ? s1_q.port_mask[NumPorts-1:0] : '0;
   assign err_single[0] = |(queue_single & commit) || |(read_single & read_used) ||
-      (back_valid && back_single);
+      (back_valid && back_single) || (scrub_valid && scrub_queue_single);
   assign err_double[0] = |(queue_double & commit) || |(read_double & read_used) ||
-      (back_valid && back_double);
-  assign err_single[1] = |(port_single & (commit | read_used | port_back));
-  assign err_double[1] = |(port_double & (commit | read_used | port_back));
+      (back_valid && back_double) || (scrub_valid && scrub_queue_double);
+  assign err_single[1] = |(port_single & (commit | read_used | port_back)) ||
+      (scrub_port_valid && scrub_port_single);
+  assign err_double[1] = |(port_double & (commit | read_used | port_back)) ||
+      (scrub_port_valid && scrub_port_double);
 
   // checks
   logic unused;

@@ -35,6 +35,12 @@ module tsn_bufmgr_cells #(
     input  logic                                          drop_push_valid,
     output logic                                          drop_push_ready,
     input  logic                  [ tsn_pkg::CellIdW-1:0] drop_push_cell,
+    // scrub of one row: banks, link, release count, free FIFO
+    input  logic                  [                  3:0] scrub_valid,
+    output logic                  [                  3:0] scrub_ready,
+    input  logic                  [ tsn_pkg::CellIdW-1:0] scrub_index,
+    output logic                  [                  3:0] scrub_done,
+    output logic                  [                  3:0] scrub_cancel,
     // counts and RAM errors (banks 0 to 3, link, release count, free FIFO)
     output logic                  [   tsn_pkg::CellIdW:0] free_cells,
     output logic                  [   tsn_pkg::CellIdW:0] owned_cells,
@@ -51,6 +57,10 @@ module tsn_bufmgr_cells #(
   localparam int unsigned RamLink = NumBanks;
   localparam int unsigned RamCount = NumBanks + 1;
   localparam int unsigned RamFree = NumBanks + 2;
+  localparam int unsigned ScrubBanks = 0;
+  localparam int unsigned ScrubLink = 1;
+  localparam int unsigned ScrubCount = 2;
+  localparam int unsigned ScrubFree = 3;
   localparam logic WriteSlot = 1'b0;
   localparam logic ReadSlot = 1'b1;
 
@@ -83,22 +93,31 @@ module tsn_bufmgr_cells #(
 
   assign walk_addr = walk_cell[AddrW-1:0];
 
+  logic [AddrW-1:0] scrub_row;
+
+  assign scrub_row = scrub_index[AddrW-1:0];
+
   tsn_bufmgr_pool #(
       .Depth   (NumCells),
       .Prefetch(4)
   ) u_pool (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .avail_valid(pool_valid),
-      .avail_id   (pool_cell),
-      .take       (wr_fire),
-      .walk_we    (walk_we),
-      .walk_addr  (walk_addr),
-      .push_valid (push_valid),
-      .push_id    (push_cell),
-      .free_count (pool_free),
-      .err_single (err_single[RamFree]),
-      .err_double (err_double[RamFree])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .avail_valid (pool_valid),
+      .avail_id    (pool_cell),
+      .take        (wr_fire),
+      .walk_we     (walk_we),
+      .walk_addr   (walk_addr),
+      .push_valid  (push_valid),
+      .push_id     (push_cell),
+      .free_count  (pool_free),
+      .scrub_valid (scrub_valid[ScrubFree]),
+      .scrub_ready (scrub_ready[ScrubFree]),
+      .scrub_addr  (scrub_row),
+      .scrub_done  (scrub_done[ScrubFree]),
+      .scrub_cancel(scrub_cancel[ScrubFree]),
+      .err_single  (err_single[RamFree]),
+      .err_double  (err_double[RamFree])
   );
 
   assign alloc_valid = pool_valid && !walk;
@@ -119,9 +138,47 @@ module tsn_bufmgr_cells #(
   logic [NumBanks-1:0] bank_rd_valid;
   logic [NumBanks-1:0][BeatBits-1:0] bank_rdata;
   logic [NumBanks-1:0][AddrW-1:0] bank_err_addr;
+  logic bank_read;
+  logic bank_scrub_re;
+  logic [AddrW-1:0] bank_scrub_raddr;
+  logic [AddrW-1:0] bank_scrub_row;
+  logic bank_scrub_we;
+  logic [AddrW-1:0] bank_scrub_waddr;
+  logic [CellBits-1:0] bank_scrub_wdata;
 
-  assign bank_en   = wr_fire || walk_we || (rd_fire && !rd_req.discard);
-  assign bank_addr = walk_we ? walk_addr : (wr_fire ? pool_cell : rd_cell);
+  logic [CellBits-1:0] bank_wdata;
+
+  assign bank_read = rd_fire && !rd_req.discard;
+  assign bank_wdata = walk_we ? '0 : (wr_fire ? cell_wr_data : bank_scrub_wdata);
+  assign bank_en = wr_fire || walk_we || bank_read || bank_scrub_re || bank_scrub_we;
+  assign bank_addr = walk_we ? walk_addr : (wr_fire ? pool_cell : (bank_scrub_we ?
+      bank_scrub_waddr : (bank_scrub_re ? bank_scrub_raddr : rd_cell)));
+
+  // The banks read in odd and write in even cycles, so a scrubbed row waits one cycle for its
+  // write slot.
+  tsn_bufmgr_scrub #(
+      .AddrW(AddrW),
+      .Width(CellBits)
+  ) u_bank_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (scrub_valid[ScrubBanks]),
+      .req_ready   (scrub_ready[ScrubBanks]),
+      .req_addr    (scrub_row),
+      .done        (scrub_done[ScrubBanks]),
+      .cancel      (scrub_cancel[ScrubBanks]),
+      .read_free   (phase_q == ReadSlot && !walk && !bank_read),
+      .re          (bank_scrub_re),
+      .raddr       (bank_scrub_raddr),
+      .rdata       (bank_rdata),
+      .rdata_double(|err_double[NumBanks-1:0]),
+      .addr        (bank_scrub_row),
+      .written     (wr_fire && pool_cell == bank_scrub_row),
+      .write_free  (phase_q == WriteSlot && !wr_fire && !walk_we),
+      .we          (bank_scrub_we),
+      .waddr       (bank_scrub_waddr),
+      .wdata       (bank_scrub_wdata)
+  );
 
   for (genvar k = 0; k < NumBanks; k++) begin : g_bank
     tsn_ram_sp #(
@@ -132,9 +189,9 @@ module tsn_bufmgr_cells #(
         .clk       (clk),
         .rst_n     (rst_n),
         .en        (bank_en),
-        .we        (wr_fire || walk_we),
+        .we        (wr_fire || walk_we || bank_scrub_we),
         .addr      (bank_addr),
-        .wdata     (walk_we ? '0 : cell_wr_data[k*BeatBits+:BeatBits]),
+        .wdata     (bank_wdata[k*BeatBits+:BeatBits]),
         .inject    (2'b00),
         .rd_valid  (bank_rd_valid[k]),
         .rdata     (bank_rdata[k]),
@@ -153,6 +210,42 @@ module tsn_bufmgr_cells #(
   logic release_link_re;
   logic [AddrW-1:0] release_link_addr;
   logic release_link_check;
+  logic link_we;
+  logic link_scrub_re;
+  logic [AddrW-1:0] link_scrub_raddr;
+  logic [AddrW-1:0] link_scrub_row;
+  logic link_scrub_we;
+  logic [AddrW-1:0] link_scrub_waddr;
+  logic [AddrW-1:0] link_scrub_wdata;
+
+  logic [AddrW-1:0] link_waddr;
+  logic [AddrW-1:0] link_wdata;
+  logic [AddrW-1:0] link_raddr;
+
+  assign link_we = wr_fire && cell_wr_link_valid;
+  assign link_waddr = walk_we ? walk_addr : (link_we ? cell_wr_link_prev[AddrW-1:0] :
+      link_scrub_waddr);
+  assign link_wdata = walk_we ? '0 : (link_we ? pool_cell : link_scrub_wdata);
+  assign link_raddr = rd_fire ? rd_cell : (release_link_re ? release_link_addr : link_scrub_raddr);
+
+  // Cell reads can take every read slot and release walks every write slot. A link scrub that
+  // has waited 16 cycles holds back the start of the next release walk to get its slot.
+  logic [4:0] link_scrub_wait_q;
+  logic release_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_scrub_wait_q <= '0;
+    end else if (scrub_valid[ScrubLink] && !scrub_ready[ScrubLink]) begin
+      if (!release_hold) begin
+        link_scrub_wait_q <= link_scrub_wait_q + 1'b1;
+      end
+    end else begin
+      link_scrub_wait_q <= '0;
+    end
+  end
+
+  assign release_hold = link_scrub_wait_q[4];
 
   tsn_ram_1r1w #(
       .Depth(NumCells),
@@ -161,16 +254,40 @@ module tsn_bufmgr_cells #(
   ) u_link (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        ((wr_fire && cell_wr_link_valid) || walk_we),
-      .waddr     (walk_we ? walk_addr : cell_wr_link_prev[AddrW-1:0]),
-      .wdata     (walk_we ? '0 : pool_cell),
+      .we        (link_we || walk_we || link_scrub_we),
+      .waddr     (link_waddr),
+      .wdata     (link_wdata),
       .inject    (2'b00),
-      .re        (rd_fire || release_link_re),
-      .raddr     (rd_fire ? rd_cell : release_link_addr),
+      .re        (rd_fire || release_link_re || link_scrub_re),
+      .raddr     (link_raddr),
       .rd_valid  (link_rd_valid),
       .rdata     (link_next),
       .err_single(link_single),
       .err_double(link_double)
+  );
+
+  tsn_bufmgr_scrub #(
+      .AddrW(AddrW),
+      .Width(AddrW)
+  ) u_link_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (scrub_valid[ScrubLink]),
+      .req_ready   (scrub_ready[ScrubLink]),
+      .req_addr    (scrub_row),
+      .done        (scrub_done[ScrubLink]),
+      .cancel      (scrub_cancel[ScrubLink]),
+      .read_free   (!rd_fire && !release_link_re && !walk),
+      .re          (link_scrub_re),
+      .raddr       (link_scrub_raddr),
+      .rdata       (link_next),
+      .rdata_double(link_double),
+      .addr        (link_scrub_row),
+      .written     (link_we && cell_wr_link_prev[AddrW-1:0] == link_scrub_row),
+      .write_free  (!link_we && !walk_we),
+      .we          (link_scrub_we),
+      .waddr       (link_scrub_waddr),
+      .wdata       (link_scrub_wdata)
   );
 
   // read pipeline: issue, RAM, response
@@ -211,6 +328,7 @@ module tsn_bufmgr_cells #(
       .clk          (clk),
       .rst_n        (rst_n),
       .release_slot (phase_q == WriteSlot),
+      .hold         (release_hold),
       .walk         (walk),
       .walk_we      (walk_we),
       .walk_addr    (walk_addr),
@@ -225,6 +343,11 @@ module tsn_bufmgr_cells #(
       .free_cell    (release_free_cell),
       .done_valid   (done_valid),
       .done         (done),
+      .scrub_valid  (scrub_valid[ScrubCount]),
+      .scrub_ready  (scrub_ready[ScrubCount]),
+      .scrub_addr   (scrub_row),
+      .scrub_done   (scrub_done[ScrubCount]),
+      .scrub_cancel (scrub_cancel[ScrubCount]),
       .err_single   (count_single),
       .err_double   (count_double)
   );
@@ -248,12 +371,10 @@ module tsn_bufmgr_cells #(
           last: stage2_q.last
       };
 
-  // the link of a last cell is never written, so its errors are not reported
-  logic link_checked;
-
-  assign link_checked = (stage2_valid_q && !stage2_q.last) || release_link_check;
-  assign err_single[RamLink] = link_single && link_checked;
-  assign err_double[RamLink] = link_double && link_checked;
+  // Every link read reports its errors, also when the next cell is not used (last cell, scrub).
+  // The post-reset walk gave every link word good check bits.
+  assign err_single[RamLink] = link_single;
+  assign err_double[RamLink] = link_double;
   assign err_single[RamCount] = count_single;
   assign err_double[RamCount] = count_double;
 
@@ -274,7 +395,8 @@ module tsn_bufmgr_cells #(
   // checks
   logic unused;
   assign unused = ^{bank_rd_valid, link_rd_valid, bank_err_addr, cell_wr_link_prev,
-                    drop_push_cell, walk_cell, rd_req.copy_count};
+                    drop_push_cell, walk_cell, rd_req.copy_count, release_link_check,
+                    scrub_index};
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_we |-> walk && phase_q == WriteSlot);
   assert property (@(posedge clk) disable iff (!rst_n) walk |-> !push_valid && !stage1_valid_q);
@@ -285,6 +407,7 @@ module tsn_bufmgr_cells #(
   assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q |-> phase_q == ReadSlot);
   assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q |-> link_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_fire && release_link_re));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_scrub_we |-> !wr_fire && !walk_we);
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage2_valid_q && !stage2_q.discard |-> &bank_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,12 @@ module tsn_bufmgr_pool #(
     input  logic              push_valid,
     input  logic [ AddrW-1:0] push_id,
     output logic [CountW-1:0] free_count,
+    // scrub of one FIFO word
+    input  logic              scrub_valid,
+    output logic              scrub_ready,
+    input  logic [ AddrW-1:0] scrub_addr,
+    output logic              scrub_done,
+    output logic              scrub_cancel,
     output logic              err_single,
     output logic              err_double
 );
@@ -44,6 +50,14 @@ module tsn_bufmgr_pool #(
   logic [AddrW-1:0] read_addr;
   logic take_ok;
   logic [PrefetchW-1:0] held_after_take;
+  logic read_valid;
+  logic [1:0] fill_q;
+  logic scrub_re;
+  logic [AddrW-1:0] scrub_raddr;
+  logic [AddrW-1:0] scrub_word;
+  logic scrub_we;
+  logic [AddrW-1:0] scrub_waddr;
+  logic [AddrW-1:0] scrub_wdata;
 
   assign fresh_left = fresh_q < CountW'(Depth);
   assign take_ok = take && avail_valid;
@@ -62,16 +76,52 @@ module tsn_bufmgr_pool #(
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (push_valid || walk_we),
-      .waddr     (walk_we ? walk_addr : wr_ptr_q),
-      .wdata     (walk_we ? '0 : push_id),
+      .we        (push_valid || walk_we || scrub_we),
+      .waddr     (walk_we ? walk_addr : (push_valid ? wr_ptr_q : scrub_waddr)),
+      .wdata     (walk_we ? '0 : (push_valid ? push_id : scrub_wdata)),
       .inject    (2'b00),
-      .re        (fill_read),
-      .raddr     (read_addr),
-      .rd_valid  (arrive),
+      .re        (fill_read || scrub_re),
+      .raddr     (fill_read ? read_addr : scrub_raddr),
+      .rd_valid  (read_valid),
       .rdata     (arrive_id),
       .err_single(err_single),
       .err_double(err_double)
+  );
+
+  // scrub reads leave the prefetch alone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= {fill_q[0], fill_read};
+    end
+  end
+
+  assign arrive = read_valid && fill_q[1];
+
+  // scrub
+  tsn_bufmgr_scrub #(
+      .AddrW(AddrW),
+      .Width(AddrW)
+  ) u_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (scrub_valid),
+      .req_ready   (scrub_ready),
+      .req_addr    (scrub_addr),
+      .done        (scrub_done),
+      .cancel      (scrub_cancel),
+      .read_free   (!fill_read && !walk_we),
+      .re          (scrub_re),
+      .raddr       (scrub_raddr),
+      .rdata       (arrive_id),
+      .rdata_double(err_double),
+      .addr        (scrub_word),
+      .written     (push_valid && wr_ptr_q == scrub_word),
+      .write_free  (!push_valid && !walk_we),
+      .we          (scrub_we),
+      .waddr       (scrub_waddr),
+      .wdata       (scrub_wdata)
   );
 
   // prefetch shift register, entry 0 is the registered output
@@ -127,6 +177,7 @@ module tsn_bufmgr_pool #(
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> fifo_count_q < CountW'(Depth));
   assert property (@(posedge clk) disable iff (!rst_n) take |-> avail_valid);
   assert property (@(posedge clk) disable iff (!rst_n) walk_we |-> !push_valid && !fill_read);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q[1] |-> read_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_fresh && arrive));
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= PrefetchW'(Prefetch));
 

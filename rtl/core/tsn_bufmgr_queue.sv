@@ -45,6 +45,12 @@ module tsn_bufmgr_queue #(
     output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_head,
     output logic                 [ tsn_pkg::CopyIdW-1:0] tbl_tail,
     output logic                 [   tsn_pkg::CopyIdW:0] tbl_count,
+    // scrub: frame record, copy descriptor, free copy FIFO, queue state
+    input  logic                 [                  3:0] scrub_valid,
+    output logic                 [                  3:0] scrub_ready,
+    input  logic                 [                 15:0] scrub_index,
+    output logic                 [                  3:0] scrub_done,
+    output logic                 [                  3:0] scrub_cancel,
     // errors: frame record, copy head, copy next, free copy FIFO, queue head, tail, count
     output logic                 [                  6:0] err_single,
     output logic                 [                  6:0] err_double
@@ -74,6 +80,10 @@ module tsn_bufmgr_queue #(
   localparam int unsigned ErrHead = 4;
   localparam int unsigned ErrTail = 5;
   localparam int unsigned ErrCount = 6;
+  localparam int unsigned ScrubRec = 0;
+  localparam int unsigned ScrubCopy = 1;
+  localparam int unsigned ScrubFree = 2;
+  localparam int unsigned ScrubState = 3;
 
   // queue state, one codeword per field
   logic [NumQueues-1:0][PtrCodeW-1:0] head_code_q;
@@ -105,18 +115,23 @@ module tsn_bufmgr_queue #(
       .Depth   (NumCopies),
       .Prefetch(4)
   ) u_pool (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .avail_valid(copy_avail),
-      .avail_id   (copy_id),
-      .take       (copy_take),
-      .walk_we    (walk_copy_we),
-      .walk_addr  (walk_copy[CopyW-1:0]),
-      .push_valid (done_valid_q),
-      .push_id    (done_copy_q),
-      .free_count (pool_free),
-      .err_single (err_single[ErrCopyFree]),
-      .err_double (err_double[ErrCopyFree])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .avail_valid (copy_avail),
+      .avail_id    (copy_id),
+      .take        (copy_take),
+      .walk_we     (walk_copy_we),
+      .walk_addr   (walk_copy[CopyW-1:0]),
+      .push_valid  (done_valid_q),
+      .push_id     (done_copy_q),
+      .free_count  (pool_free),
+      .scrub_valid (scrub_valid[ScrubFree]),
+      .scrub_ready (scrub_ready[ScrubFree]),
+      .scrub_addr  (scrub_index[CopyW-1:0]),
+      .scrub_done  (scrub_done[ScrubFree]),
+      .scrub_cancel(scrub_cancel[ScrubFree]),
+      .err_single  (err_single[ErrCopyFree]),
+      .err_double  (err_double[ErrCopyFree])
   );
 
   assign free_copies = (CopyIdW + 1)'(pool_free);
@@ -234,6 +249,18 @@ module tsn_bufmgr_queue #(
   logic [CellW-1:0] rec_raddr;
   logic rec_rd_valid;
   logic [RecW-1:0] rec_rdata;
+  logic rec_we;
+  logic [CellW-1:0] rec_waddr;
+  logic rec_scrub_re;
+  logic [CellW-1:0] rec_scrub_raddr;
+  logic [CellW-1:0] rec_scrub_word;
+  logic rec_scrub_we;
+  logic [CellW-1:0] rec_scrub_waddr;
+  logic [RecW-1:0] rec_scrub_wdata;
+  logic rec_double;
+
+  assign rec_we = enq_accept && (enq_desc.admit_mask != '0);
+  assign rec_waddr = enq_desc.cells[0][CellW-1:0];
 
   tsn_ram_1r1w #(
       .Depth(NumCells),
@@ -242,16 +269,42 @@ module tsn_bufmgr_queue #(
   ) u_rec (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        ((enq_accept && (enq_desc.admit_mask != '0)) || walk_cell_we),
-      .waddr     (walk_cell_we ? walk_cell[CellW-1:0] : enq_desc.cells[0][CellW-1:0]),
-      .wdata     (walk_cell_we ? '0 : rec),
+      .we        (rec_we || walk_cell_we || rec_scrub_we),
+      .waddr     (walk_cell_we ? walk_cell[CellW-1:0] : (rec_we ? rec_waddr : rec_scrub_waddr)),
+      .wdata     (walk_cell_we ? '0 : (rec_we ? rec : rec_scrub_wdata)),
       .inject    (2'b00),
-      .re        (rec_re),
-      .raddr     (rec_raddr),
+      .re        (rec_re || rec_scrub_re),
+      .raddr     (rec_re ? rec_raddr : rec_scrub_raddr),
       .rd_valid  (rec_rd_valid),
       .rdata     (rec_rdata),
       .err_single(err_single[ErrRec]),
-      .err_double(err_double[ErrRec])
+      .err_double(rec_double)
+  );
+
+  assign err_double[ErrRec] = rec_double;
+
+  tsn_bufmgr_scrub #(
+      .AddrW(CellW),
+      .Width(RecW)
+  ) u_rec_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (scrub_valid[ScrubRec]),
+      .req_ready   (scrub_ready[ScrubRec]),
+      .req_addr    (scrub_index[CellW-1:0]),
+      .done        (scrub_done[ScrubRec]),
+      .cancel      (scrub_cancel[ScrubRec]),
+      .read_free   (!rec_re && !walk),
+      .re          (rec_scrub_re),
+      .raddr       (rec_scrub_raddr),
+      .rdata       (rec_rdata),
+      .rdata_double(rec_double),
+      .addr        (rec_scrub_word),
+      .written     (rec_we && rec_waddr == rec_scrub_word),
+      .write_free  (!rec_we && !walk_cell_we),
+      .we          (rec_scrub_we),
+      .waddr       (rec_scrub_waddr),
+      .wdata       (rec_scrub_wdata)
   );
 
   // queue state read ports: enqueue (tail, count) and dequeue (head, count)
@@ -349,6 +402,23 @@ module tsn_bufmgr_queue #(
   logic [CopyW-1:0] copy_next;
   logic copy_next_single;
   logic copy_next_double;
+  logic copy_head_double;
+  logic copy_next_we;
+  logic copy_scrub_re;
+  logic [CopyW-1:0] copy_scrub_raddr;
+  logic [CopyW-1:0] copy_scrub_word;
+  logic copy_scrub_we;
+  logic [CopyW-1:0] copy_scrub_waddr;
+  logic [CellW+CopyW-1:0] copy_scrub_wdata;
+
+  logic [CopyW-1:0] copy_next_waddr;
+  logic [CopyW-1:0] copy_next_wdata;
+
+  assign copy_next_we = enq_link && (enq_count != '0);
+  assign copy_next_waddr = walk_copy_we ? walk_copy[CopyW-1:0] : (copy_next_we ? enq_tail :
+      copy_scrub_waddr);
+  assign copy_next_wdata = walk_copy_we ? '0 : (copy_next_we ? copy_id :
+      copy_scrub_wdata[CopyW-1:0]);
 
   tsn_ram_1r1w #(
       .Depth(NumCopies),
@@ -357,40 +427,70 @@ module tsn_bufmgr_queue #(
   ) u_copy_head (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (enq_link || walk_copy_we),
-      .waddr     (walk_copy_we ? walk_copy[CopyW-1:0] : copy_id),
-      .wdata     (walk_copy_we ? '0 : enq_head_q),
+      .we        (enq_link || walk_copy_we || copy_scrub_we),
+      .waddr     (walk_copy_we ? walk_copy[CopyW-1:0] : (enq_link ? copy_id : copy_scrub_waddr)),
+      .wdata     (walk_copy_we ? '0 : (enq_link ? enq_head_q : copy_scrub_wdata[CopyW+:CellW])),
       .inject    (2'b00),
-      .re        (deq_fire),
-      .raddr     (deq_head),
+      .re        (deq_fire || copy_scrub_re),
+      .raddr     (deq_fire ? deq_head : copy_scrub_raddr),
       .rd_valid  (copy_head_rd_valid),
       .rdata     (copy_head_cell),
       .err_single(err_single[ErrCopyHead]),
-      .err_double(err_double[ErrCopyHead])
+      .err_double(copy_head_double)
   );
+
+  assign err_double[ErrCopyHead] = copy_head_double;
 
   tsn_ram_1r1w #(
       .Depth(NumCopies),
       .Width(CopyW),
       .Ecc  (1'b1)
   ) u_copy_next (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .we        ((enq_link && (enq_count != '0)) || walk_copy_we),
-      .waddr     (walk_copy_we ? walk_copy[CopyW-1:0] : enq_tail),
-      .wdata     (walk_copy_we ? '0 : copy_id),
-      .inject    (2'b00),
-      .re        (deq_fire),
-      .raddr     (deq_head),
-      .rd_valid  (copy_next_rd_valid),
-      .rdata     (copy_next),
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(copy_next_we || walk_copy_we || copy_scrub_we),
+      .waddr(copy_next_waddr),
+      .wdata(copy_next_wdata),
+      .inject(2'b00),
+      .re(deq_fire || copy_scrub_re),
+      .raddr(deq_fire ? deq_head : copy_scrub_raddr),
+      .rd_valid(copy_next_rd_valid),
+      .rdata(copy_next),
       .err_single(copy_next_single),
       .err_double(copy_next_double)
   );
 
-  // the next pointer of the last copy on a queue is never written
-  assign err_single[ErrCopyNext] = copy_next_single && d2_next_q;
-  assign err_double[ErrCopyNext] = copy_next_double && d2_next_q;
+  // Both words of a descriptor are scrubbed together and written back together, so a write to
+  // either of them drops the write-back of both.
+  tsn_bufmgr_scrub #(
+      .AddrW(CopyW),
+      .Width(CellW + CopyW)
+  ) u_copy_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(scrub_valid[ScrubCopy]),
+      .req_ready(scrub_ready[ScrubCopy]),
+      .req_addr(scrub_index[CopyW-1:0]),
+      .done(scrub_done[ScrubCopy]),
+      .cancel(scrub_cancel[ScrubCopy]),
+      .read_free(!deq_fire && !walk),
+      .re(copy_scrub_re),
+      .raddr(copy_scrub_raddr),
+      .rdata({copy_head_cell, copy_next}),
+      .rdata_double(copy_head_double || copy_next_double),
+      .addr(copy_scrub_word),
+      .written     ((enq_link && copy_id == copy_scrub_word) ||
+                    (copy_next_we && enq_tail == copy_scrub_word)),
+      .write_free(!enq_link && !walk_copy_we),
+      .we(copy_scrub_we),
+      .waddr(copy_scrub_waddr),
+      .wdata(copy_scrub_wdata)
+  );
+
+  // The next word of the last copy on a queue is read and not used. Its errors are reported
+  // all the same.
+  assign err_single[ErrCopyNext] = copy_next_single;
+  assign err_double[ErrCopyNext] = copy_next_double;
 
   always_ff @(posedge clk) begin
     d1_queue_q <= deq_queue;
@@ -452,6 +552,89 @@ module tsn_bufmgr_queue #(
       .code(deq_count_code)
   );
 
+  // queue state scrub, read and written back in one cycle
+  logic state_scrub;
+  logic state_written;
+  logic state_scrub_we;
+  logic [QueueW-1:0] scrub_queue;
+  logic [CopyW-1:0] scrub_head;
+  logic [CopyW-1:0] scrub_tail;
+  logic [CountW-1:0] scrub_count;
+  logic [2:0] scrub_single;
+  logic [2:0] scrub_double;
+  logic [PtrCodeW-1:0] scrub_head_code;
+  logic [PtrCodeW-1:0] scrub_tail_code;
+  logic [CountCodeW-1:0] scrub_count_code;
+
+  assign scrub_queue = scrub_index[QueueW-1:0];
+  assign scrub_ready[ScrubState] = !walk;
+  assign state_scrub = scrub_valid[ScrubState] && !walk;
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_scrub_head_dec (
+      .code      (head_code_q[scrub_queue]),
+      .data      (scrub_head),
+      .single_err(scrub_single[0]),
+      .double_err(scrub_double[0])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CopyW)
+  ) u_scrub_tail_dec (
+      .code      (tail_code_q[scrub_queue]),
+      .data      (scrub_tail),
+      .single_err(scrub_single[1]),
+      .double_err(scrub_double[1])
+  );
+
+  tsn_secded_dec #(
+      .DataW(CountW)
+  ) u_scrub_count_dec (
+      .code      (count_code_q[scrub_queue]),
+      .data      (scrub_count),
+      .single_err(scrub_single[2]),
+      .double_err(scrub_double[2])
+  );
+
+  tsn_secded_enc #(
+      .DataW(CopyW)
+  ) u_scrub_head_enc (
+      .data(scrub_head),
+      .code(scrub_head_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CopyW)
+  ) u_scrub_tail_enc (
+      .data(scrub_tail),
+      .code(scrub_tail_code)
+  );
+
+  tsn_secded_enc #(
+      .DataW(CountW)
+  ) u_scrub_count_enc (
+      .data(scrub_count),
+      .code(scrub_count_code)
+  );
+
+  // Every write of the queue state below must be listed here, because the scrub drops its
+  // write-back when the queue is written in the same cycle.
+  assign state_written = (deq_fire && deq_queue == scrub_queue) ||
+      (d2_valid_q && d2_next_q && d2_queue_q == scrub_queue) ||
+      (enq_link && step_queue == scrub_queue);
+  assign state_scrub_we = state_scrub && !state_written && scrub_double == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_done[ScrubState]   <= 1'b0;
+      scrub_cancel[ScrubState] <= 1'b0;
+    end else begin
+      scrub_done[ScrubState]   <= state_scrub;
+      scrub_cancel[ScrubState] <= state_scrub && state_written;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_code_q  <= '0;
@@ -459,6 +642,11 @@ module tsn_bufmgr_queue #(
       count_code_q <= '0;
       nonempty_q   <= '0;
     end else begin
+      if (state_scrub_we) begin
+        head_code_q[scrub_queue]  <= scrub_head_code;
+        tail_code_q[scrub_queue]  <= scrub_tail_code;
+        count_code_q[scrub_queue] <= scrub_count_code;
+      end
       if (deq_fire) begin
         count_code_q[deq_queue] <= deq_count_code;
         nonempty_q[deq_queue[QueueIdxW-1:0]] <= deq_count > CountW'(1);
@@ -480,12 +668,14 @@ module tsn_bufmgr_queue #(
   assign queue_nonempty = nonempty_q;
 
   // errors of the words actually used
-  assign err_single[ErrTail] = enq_link && state_single[0];
-  assign err_double[ErrTail] = enq_link && state_double[0] && (enq_count != '0);
-  assign err_single[ErrHead] = deq_fire && state_single[2];
-  assign err_double[ErrHead] = deq_fire && state_double[2];
-  assign err_single[ErrCount] = (enq_link && state_single[1]) || (deq_fire && state_single[3]);
-  assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]);
+  assign err_single[ErrTail] = (enq_link && state_single[0]) || (state_scrub && scrub_single[1]);
+  assign err_double[ErrTail] = (enq_link && state_double[0]) || (state_scrub && scrub_double[1]);
+  assign err_single[ErrHead] = (deq_fire && state_single[2]) || (state_scrub && scrub_single[0]);
+  assign err_double[ErrHead] = (deq_fire && state_double[2]) || (state_scrub && scrub_double[0]);
+  assign err_single[ErrCount] = (enq_link && state_single[1]) || (deq_fire && state_single[3]) ||
+      (state_scrub && scrub_single[2]);
+  assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]) ||
+      (state_scrub && scrub_double[2]);
 
   // table reads
   logic [2:0] tbl_single;
@@ -529,7 +719,7 @@ module tsn_bufmgr_queue #(
   logic unused;
   assign unused = ^{tbl_single, tbl_double, tbl_index, copy_head_rd_valid, copy_next_rd_valid,
                     rec_rd_valid, copy_done.queue, copy_done.num_cells, copy_done.copy,
-                    admitted_head, enq_desc, walk_cell, walk_copy};
+                    admitted_head, enq_desc, walk_cell, walk_copy, scrub_index};
 
   initial begin
     assert ((1 << CopyW) == NumCopies && (1 << CellW) == NumCells);

@@ -8,6 +8,7 @@ module tsn_bufmgr_release #(
     input  logic                              rst_n,
     // verilator lint_on SYNCASYNCNET
     input  logic                              release_slot,
+    input  logic                              hold,
     // post-reset walk
     input  logic                              walk,
     input  logic                              walk_we,
@@ -27,6 +28,12 @@ module tsn_bufmgr_release #(
     // copy descriptor and queue counts back after the last step
     output logic                              done_valid,
     output tsn_pkg::copy_done_t               done,
+    // scrub of one release count
+    input  logic                              scrub_valid,
+    output logic                              scrub_ready,
+    input  logic                  [AddrW-1:0] scrub_addr,
+    output logic                              scrub_done,
+    output logic                              scrub_cancel,
     output logic                              err_single,
     output logic                              err_double
 );
@@ -79,7 +86,7 @@ module tsn_bufmgr_release #(
 
   assign execute = step2_valid_q;
   assign execute_last = step2_valid_q && step2_q.last;
-  assign start = release_slot && req_valid_q && !walk && (!busy_q || execute_last);
+  assign start = release_slot && req_valid_q && !walk && !hold && (!busy_q || execute_last);
   assign issue = start || (execute && !step2_q.last);
 
   always_comb begin
@@ -128,6 +135,12 @@ module tsn_bufmgr_release #(
   logic [3:0] count_base;
   logic [3:0] count_next;
   logic frees;
+  logic scrub_re;
+  logic [AddrW-1:0] scrub_raddr;
+  logic [AddrW-1:0] scrub_word;
+  logic scrub_we;
+  logic [AddrW-1:0] scrub_waddr;
+  logic [3:0] scrub_wdata;
 
   tsn_ram_1r1w #(
       .Depth(Cfg.num_cells),
@@ -136,12 +149,12 @@ module tsn_bufmgr_release #(
   ) u_count (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (count_we),
-      .waddr     (count_waddr),
-      .wdata     (count_wdata),
+      .we        (count_we || scrub_we),
+      .waddr     (count_we ? count_waddr : scrub_waddr),
+      .wdata     (count_we ? count_wdata : scrub_wdata),
       .inject    (2'b00),
-      .re        (issue),
-      .raddr     (issue_step.cell_id),
+      .re        (issue || scrub_re),
+      .raddr     (issue ? issue_step.cell_id : scrub_raddr),
       .rd_valid  (count_rd_valid),
       .rdata     (count_rdata),
       .err_single(err_single),
@@ -179,6 +192,32 @@ module tsn_bufmgr_release #(
       prev_count_q <= count_wdata;
     end
   end
+
+  // A scrub read between the read and the write of a release step sees the write as newer and
+  // drops its write-back, so the count never goes back.
+  tsn_bufmgr_scrub #(
+      .AddrW(AddrW),
+      .Width(4)
+  ) u_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (scrub_valid),
+      .req_ready   (scrub_ready),
+      .req_addr    (scrub_addr),
+      .done        (scrub_done),
+      .cancel      (scrub_cancel),
+      .read_free   (!issue && !walk),
+      .re          (scrub_re),
+      .raddr       (scrub_raddr),
+      .rdata       (count_rdata),
+      .rdata_double(err_double),
+      .addr        (scrub_word),
+      .written     (count_we && count_waddr == scrub_word),
+      .write_free  (!count_we),
+      .we          (scrub_we),
+      .waddr       (scrub_waddr),
+      .wdata       (scrub_wdata)
+  );
 
   assign free_valid = frees;
   assign free_cell  = step2_q.cell_id;

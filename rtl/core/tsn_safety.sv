@@ -6,7 +6,7 @@ module tsn_safety #(
     localparam int unsigned NumClasses = tsn_pkg::NumFaultClasses,
     localparam int unsigned NumStreams = 1 << tsn_pkg::StreamW,
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg),
-    localparam int unsigned NumOwners = 2
+    localparam int unsigned NumOwners = tsn_pkg::NumScrubOwners
 ) (
     input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
@@ -52,7 +52,7 @@ module tsn_safety #(
     input  req_t                                    stats_tbl_req,
     output rsp_t                                    stats_tbl_rsp,
 
-    // scrubbing, owner 0 is stream identification and owner 1 forwarding
+    // scrubbing, one port per owner in the order of scrub_owner_e
     output tsn_pkg::scrub_req_t [NumOwners-1:0] scrub_req,
     input  tsn_pkg::scrub_rsp_t [NumOwners-1:0] scrub_rsp
 );
@@ -80,10 +80,36 @@ module tsn_safety #(
   localparam logic [3:0] TargetWatchdog = 4'd1;
   localparam int unsigned NumEvents = 6;
 
-  // Protected tables by bit: stream hash, stream CAM, FDB, VLAN, group, cell RAMs, free pool,
-  // queue and frame records, ingress arbiter, editor input, transmit timestamps, thresholds.
-  // Only the stream hash ways and the FDB take scrub requests.
-  localparam logic [15:0] Unscrubbed = 16'h0FFA;
+  // scrub owners with a request port, and owners with every protected table on it
+  localparam logic [NumOwners-1:0] ScrubConnected = NumOwners'(
+      (1 << tsn_pkg::ScrubStream) | (1 << tsn_pkg::ScrubFwd) | (1 << tsn_pkg::ScrubBufmgr));
+  localparam logic [NumOwners-1:0] ScrubComplete = NumOwners'(1 << tsn_pkg::ScrubBufmgr);
+  localparam logic [15:0] Unscrubbed = 16'(~ScrubComplete);
+  localparam int unsigned ScrubMaxTables = 8;
+
+  // last table and last index of each table, by owner
+  function automatic logic [NumOwners-1:0][3:0] scrub_last_table();
+    logic [NumOwners-1:0][3:0] last;
+    last = '0;
+    last[tsn_pkg::ScrubBufmgr] = 4'd7;
+    return last;
+  endfunction
+
+  function automatic logic [NumOwners-1:0][ScrubMaxTables-1:0][15:0] scrub_last_index();
+    logic [NumOwners-1:0][ScrubMaxTables-1:0][15:0] last;
+    last = '0;
+    last[tsn_pkg::ScrubStream][0] = 16'(Cfg.stream_sets - 1);
+    last[tsn_pkg::ScrubFwd][0] = 16'(Cfg.fdb_sets - 1);
+    // cell banks, cell link, release count, free cell FIFO, frame descriptor, copy descriptor,
+    // free copy FIFO, queue state
+    for (int unsigned t = 0; t < 5; t++) begin
+      last[tsn_pkg::ScrubBufmgr][t] = 16'(Cfg.num_cells - 1);
+    end
+    last[tsn_pkg::ScrubBufmgr][5] = 16'(Cfg.num_copies - 1);
+    last[tsn_pkg::ScrubBufmgr][6] = 16'(Cfg.num_copies - 1);
+    last[tsn_pkg::ScrubBufmgr][7] = 16'(NumQueues - 1);
+    return last;
+  endfunction
 
   logic [NumSources-1:0] in_valid_q;
   tsn_pkg::fault_t [NumSources-1:0] in_q;
@@ -383,7 +409,7 @@ module tsn_safety #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_enable_q   <= 1'b0;
-      scrub_interval_q <= 16'd64;
+      scrub_interval_q <= 16'd8;
     end else if (tbl_req.valid && tbl_req.write && tbl_req.table_sel == TblScrub &&
                  tbl_req.index == '0) begin
       scrub_enable_q   <= tbl_req.wdata[0];
@@ -393,8 +419,10 @@ module tsn_safety #(
 
   tsn_scrub #(
       .NumOwners(NumOwners),
-      .Entries  ('{Cfg.stream_sets, Cfg.fdb_sets}),
-      .TableSel ('{4'd0, 4'd0})
+      .MaxTables(ScrubMaxTables),
+      .Connected(ScrubConnected),
+      .LastTable(scrub_last_table()),
+      .LastIndex(scrub_last_index())
   ) u_scrub (
       .clk          (clk),
       .rst_n        (rst_n),

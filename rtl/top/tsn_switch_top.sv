@@ -259,8 +259,8 @@ module tsn_switch_top
   logic                       [           PtpW-1:0]           ptp_now;
   logic                                                       step_announce;
   logic                                                       gate_init_done;
-  scrub_req_t                 [                1:0]           scrub_req;
-  scrub_rsp_t                 [                1:0]           scrub_rsp;
+  scrub_req_t                 [ NumScrubOwners-1:0]           scrub_req;
+  scrub_rsp_t                 [ NumScrubOwners-1:0]           scrub_rsp;
   logic                                                       fail_safe;
   logic                       [ (1 << StreamW)-1:0]           fail_safe_mark;
   logic                                                       fail_safe_drop;
@@ -494,8 +494,8 @@ module tsn_switch_top
       .tbl_rsp  (tbl_rsp[TblStreamId]),
       .fault    (fault[UnitStreamId]),
       .init_done(stream_id_init_done),
-      .scrub_req(scrub_req[0]),
-      .scrub_rsp(scrub_rsp[0])
+      .scrub_req(scrub_req[ScrubStream]),
+      .scrub_rsp(scrub_rsp[ScrubStream])
   );
 
   tsn_psfp #(
@@ -543,8 +543,8 @@ module tsn_switch_top
       .fail_safe     (fail_safe),
       .fail_safe_mark(fail_safe_mark),
       .fail_safe_drop(fail_safe_drop),
-      .scrub_req     (scrub_req[1]),
-      .scrub_rsp     (scrub_rsp[1])
+      .scrub_req     (scrub_req[ScrubFwd]),
+      .scrub_rsp     (scrub_rsp[ScrubFwd])
   );
 
   // buffer, with recovery between admission and enqueue
@@ -589,7 +589,9 @@ module tsn_switch_top
       .tbl_req           (tbl_req[TblBufmgr]),
       .tbl_rsp           (tbl_rsp[TblBufmgr]),
       .fault             (fault[UnitBufmgr]),
-      .init_done         (bufmgr_init_done)
+      .init_done         (bufmgr_init_done),
+      .scrub_req         (scrub_req[ScrubBufmgr]),
+      .scrub_rsp         (scrub_rsp[ScrubBufmgr])
   );
 
   tsn_frer #(
@@ -853,6 +855,19 @@ module tsn_switch_top
       .scrub_req     (scrub_req),
       .scrub_rsp     (scrub_rsp)
   );
+
+  // Owners without a scrub port answer nothing. The scrubber never sends them a request and
+  // shows them in unscrubbed.
+  localparam logic [NumScrubOwners-1:0] ScrubPorts = NumScrubOwners'(
+      (1 << ScrubStream) | (1 << ScrubFwd) | (1 << ScrubBufmgr));
+
+  for (genvar owner = 0; owner < NumScrubOwners; owner++) begin : g_scrub_tie
+    if (!ScrubPorts[owner]) begin : g_open
+      logic unused_req;
+      assign unused_req = ^scrub_req[owner];
+      assign scrub_rsp[owner] = '0;
+    end
+  end
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(

@@ -6,6 +6,7 @@ rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_sp.sv
 rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_bufmgr_scrub.sv
 rtl/core/tsn_bufmgr_pool.sv
 rtl/core/tsn_bufmgr_cells.sv
 rtl/core/tsn_bufmgr_drop.sv

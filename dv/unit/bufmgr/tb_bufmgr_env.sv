@@ -62,6 +62,8 @@ module tb_bufmgr_env #(
   tbl_rsp_t tbl_rsp;
   fault_t fault;
   logic init_done;
+  scrub_req_t scrub_req;
+  scrub_rsp_t scrub_rsp;
 
   tsn_bufmgr #(
       .Cfg(Cfg)
@@ -104,7 +106,9 @@ module tb_bufmgr_env #(
       .tbl_req           (tbl_req),
       .tbl_rsp           (tbl_rsp),
       .fault             (fault),
-      .init_done         (init_done)
+      .init_done         (init_done),
+      .scrub_req         (scrub_req),
+      .scrub_rsp         (scrub_rsp)
   );
 
   // reference model state
@@ -1515,6 +1519,179 @@ module tb_bufmgr_env #(
     expect_uncorrectable = 1'b0;
   endtask
 
+  // scrub port: tables by table_sel and the fault index of their RAM
+  localparam int NumScrubTables = 8;
+  localparam int ScrubQueueState = 7;
+
+  int scrub_answers[NumScrubTables];
+  int scrub_cancels[NumScrubTables];
+  bit scrub_run;
+  bit scrub_busy;
+  bit scrub_fire_seen;
+  bit scrub_done_seen;
+  bit scrub_cancel_seen;
+
+  always @(posedge clk) begin
+    scrub_fire_seen = scrub_req.valid && scrub_rsp.ready;
+    scrub_done_seen = scrub_rsp.done;
+    scrub_cancel_seen = scrub_rsp.cancelled;
+  end
+
+  function automatic int scrub_entries(input int t);
+    case (t)
+      5, 6: return NumCopies;
+      ScrubQueueState: return NumQueues;
+      default: return NumCells;
+    endcase
+  endfunction
+
+  // one request, held until taken, and its answer
+  task automatic scrub_request(input int t, input int index, output bit cancelled);
+    int guard = 0;
+    @(negedge clk);
+    #2;
+    scrub_req = '{valid: 1'b1, table_sel: 4'(t), index: 16'(index)};
+    do begin
+      @(negedge clk);
+      guard++;
+    end while (!scrub_fire_seen && guard < 10_000);
+    #2;
+    scrub_req = '0;
+    while (!scrub_done_seen && guard < 10_000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 10_000) fail($sformatf("scrub of table %0d index %0d not answered", t, index));
+    cancelled = scrub_cancel_seen;
+    scrub_answers[t]++;
+    if (cancelled) scrub_cancels[t]++;
+  endtask
+
+  // the word that the datapath is about to write or has just read, or now and then any word
+  function automatic int scrub_hot_index(input int t);
+    int n = scrub_entries(t);
+    if ($urandom % 4 == 0) return int'($urandom % n);
+    case (t)
+      0: return int'(alloc_cell) % n;
+      1: return int'(cell_wr_link_prev) % n;
+      2: return int'(u_dut.u_cells.u_release.issue_step.cell_id) % n;
+      3: return int'(u_dut.u_cells.u_pool.wr_ptr_q) % n;
+      4: return (mid_queue.size() != 0 && $urandom % 2 == 0) ? mid_queue[0].cells[0] % n :
+             int'(enq_desc.cells[0]) % n;
+      5: return int'(u_dut.u_queue.copy_id) % n;
+      6: return int'(u_dut.u_queue.u_pool.wr_ptr_q) % n;
+      default: return deq_valid ? int'(deq_req.queue) % n : int'(u_dut.u_queue.step_queue) % n;
+    endcase
+  endfunction
+
+  task automatic scrub_background();
+    bit cancelled;
+    int t = 0;
+    scrub_busy = 1'b1;
+    while (scrub_run) begin
+      scrub_request(t, scrub_hot_index(t), cancelled);
+      t = (t + 1) % NumScrubTables;
+    end
+    scrub_busy = 1'b0;
+  endtask
+
+  // Scrubs aimed at the words that traffic writes next. A write-back that is not dropped after
+  // such a write puts back an older link, count, pointer or cell, which the scoreboard sees.
+  task automatic scrub_race_case();
+    phase_name = "scrub race";
+    for (int t = 0; t < NumScrubTables; t++) begin
+      scrub_answers[t] = 0;
+      scrub_cancels[t] = 0;
+    end
+    scrub_run = 1'b1;
+    fork
+      scrub_background();
+    join_none
+    tests.random_traffic();
+    scrub_run = 1'b0;
+    wait (!scrub_busy);
+    tests.drain(1'b1);
+    for (int t = 0; t < NumScrubTables; t++) begin
+      $display("%s: scrub table %0d: %0d answers, %0d cancelled", Name, t, scrub_answers[t],
+               scrub_cancels[t]);
+      if (scrub_cancels[t] == 0) fail($sformatf("no scrub of table %0d met a write", t));
+    end
+    tests.scrub_pass();
+    foreach (scrub_bad[ram]) begin
+      if (scrub_bad[ram] != 0) fail($sformatf("%0d bad words in %s", scrub_bad[ram], ram));
+    end
+  endtask
+
+  // flips bit b (and b + 1 for a double error) of the word a scrub of table t will read; the
+  // queue state word flipped is the head, the copy descriptor word the next pointer
+  task automatic scrub_flip(input int t, input int index, input int b);
+    case (t)
+      0: u_dut.u_cells.g_bank[2].u_bank.flip_stored_bit(index, b);
+      1: u_dut.u_cells.u_link.flip_stored_bit(index, b);
+      2: u_dut.u_cells.u_release.u_count.flip_stored_bit(index, b);
+      3: u_dut.u_cells.u_pool.u_fifo.flip_stored_bit(index, b);
+      4: u_dut.u_queue.u_rec.flip_stored_bit(index, b);
+      5: u_dut.u_queue.u_copy_next.flip_stored_bit(index, b);
+      6: u_dut.u_queue.u_pool.u_fifo.flip_stored_bit(index, b);
+      default: u_dut.u_queue.head_code_q[index][b] = ~u_dut.u_queue.head_code_q[index][b];
+    endcase
+  endtask
+
+  function automatic int scrub_fault_index(input int t);
+    case (t)
+      0: return 2;
+      1: return 4;
+      2: return 5;
+      3: return 6;
+      4: return 7;
+      5: return 9;
+      6: return 10;
+      default: return 11;
+    endcase
+  endfunction
+
+  // An idle switch: a single error is reported once and written back corrected, a double
+  // error is reported once and left in place, and neither answer is cancelled.
+  task automatic scrub_correct_case();
+    bit cancelled;
+    int index;
+    phase_name = "scrub correct";
+    for (int t = 0; t < NumScrubTables; t++) begin
+      for (int e = 1; e <= 2; e++) begin
+        index = int'($urandom % scrub_entries(t));
+        @(negedge clk);
+        #2;
+        scrub_flip(t, index, 1);
+        if (e == 2) scrub_flip(t, index, 2);
+        expect_fault_index = scrub_fault_index(t);
+        expect_fault_class = (e == 2) ? FaultUncorrectable : FaultCorrected;
+        faults_seen = 0;
+        scrub_request(t, index, cancelled);
+        tests.run_cycles(8);
+        if (faults_seen != 1) begin
+          fail($sformatf("table %0d index %0d: %0d-bit error reported %0d times", t, index, e,
+                         faults_seen));
+        end
+        if (cancelled) fail($sformatf("table %0d index %0d: write-back cancelled when idle", t, index));
+        faults_seen = 0;
+        scrub_request(t, index, cancelled);
+        tests.run_cycles(8);
+        if (faults_seen != e - 1) begin
+          fail($sformatf("table %0d index %0d: %0d reports on the second scrub of a %0d-bit error",
+                         t, index, faults_seen, e));
+        end
+        expect_fault_index = -1;
+        if (e == 2) begin
+          @(negedge clk);
+          #2;
+          scrub_flip(t, index, 1);
+          scrub_flip(t, index, 2);
+        end
+      end
+    end
+    tests.run_cycles(4);
+  endtask
+
   // test sequence
   initial begin
     void'($urandom(Seed));
@@ -1528,6 +1705,9 @@ module tb_bufmgr_env #(
     random_left = 0;
     csr_cfg = '0;
     tbl_req = '0;
+    scrub_req = '0;
+    scrub_run = 1'b0;
+    scrub_busy = 1'b0;
     cell_wr_valid = 1'b0;
     cell_wr_data = '0;
     cell_wr_link_valid = 1'b0;
@@ -1619,6 +1799,9 @@ module tb_bufmgr_env #(
     tests.rate();
     tests.random_traffic();
     tests.tight();
+    tests.defaults();
+    scrub_correct_case();
+    scrub_race_case();
 
     $display("%s: cycles %0d frames %0d multicast %0d bypass %0d early reads %0d flushed %0d",
              Name, cycle, next_frame_id, cov_multicast, cov_bypass, cov_early_read, cov_flush);
