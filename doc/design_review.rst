@@ -182,10 +182,13 @@ issues of the README.
      - major
      - Each table is scrubbed by its owner in its own pipeline under its hazard checks, and the
        write-back is cancelled when the entry was written in the meantime. Built for the stream
-       table and the forwarding table, not yet for the buffer manager.
+       table, the forwarding table and every protected RAM and register of the buffer manager.
      - ``top-safety_scrub_race`` races the scrubber against rewrites of stream and forwarding
-       entries. The race on a release count and a queue pointer waits for the buffer manager's
-       scrub port.
+       entries, and holds buffer manager scrubs on the cell about to be written, the link of the
+       last written cell, the release count a release step has just read, the next copy
+       descriptor and the queue being dequeued, under traffic, with every cell and copy back at
+       the end. ``unit-bufmgr`` (``scrub race``) aims scrubs at every buffer manager table
+       under random multicast traffic and requires a cancelled write-back on each.
    * - R-7
      - A 3 ns core reset pulse is missed by a 1G transmit domain that samples it through a plain
        synchronizer, or by a port whose clock is stopped. The pointers go out of step and the MAC
@@ -230,7 +233,9 @@ issues of the README.
        walked, so a scrubber that reads them must skip unwritten entries.
      - ``unit-bufmgr`` and ``unit-ingress`` (random RAM contents before reset, every word checked
        after the walk), ``top-random_init_walk`` (no corrected or uncorrectable event after the
-       walk under traffic). The full scrub pass waits for the scrubber.
+       walk under traffic) and ``top-safety_scrub_pass`` (a whole pass over the stream, FDB and
+       buffer manager tables from random initial state under traffic, with no corrected,
+       uncorrectable or timing fault).
    * - R-11
      - 512 recovery instances cannot recover 512 streams when some of them are recovered on two
        ports.
@@ -373,3 +378,34 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-24
+     - The scrubber served two owners with one table each. The buffer manager's RAMs, of which
+       the cell banks alone have 8,192 rows, were never scrubbed, and ``unscrubbed`` named ten
+       tables without following what was connected.
+     - major
+     - One request port per scrub owner in the order of ``scrub_owner_e``, each owner walked
+       table by table through ``table_sel`` with its own entry counts, and one ``unscrubbed``
+       bit per owner. The interval runs from request to request and is 8 after reset, so a full
+       pass is at least 590,656 cycles.
+     - ``top-safety_scrub_pass`` (``unscrubbed`` after reset, a whole pass at an interval of 1
+       in 236,165 cycles, within 2^20).
+   * - C-25
+     - A scrub write-back of a buffer manager word could put back an older release count, link,
+       copy pointer or queue state written between the scrub read and the write-back.
+     - major
+     - Every buffer manager table is scrubbed in the buffer manager's own pipeline in an idle
+       slot of the RAM's ports, and the write-back is dropped when the datapath wrote the word
+       since the scrub read.
+     - ``unit-bufmgr`` (``scrub correct``: single errors written back corrected and double errors
+       left and reported again, ``scrub race``: a cancelled write-back on every table under
+       multicast traffic, caught by the scoreboard when the cancel is removed) and
+       ``top-safety_scrub_race`` (1,159 release-count and 730 queue-state write-backs cancelled
+       under traffic at seed 1).
+   * - C-26
+     - A link word of a last cell, a next pointer of the last copy on a queue and an empty
+       queue's tail were read without reporting their check-bit errors, which gave most misses
+       of the upset campaign.
+     - major
+     - Every read reports the errors it finds, whether its data is used or not. The post-reset
+       walk gives every word good check bits, so no false error follows.
+     - ``top-fault_campaign`` (seed 1: 221 used upsets, none missed).

@@ -111,79 +111,119 @@ updated with index 0x0300 + queue.
 Scrubber
 ~~~~~~~~
 
-The scrubber owns no table. It sends a scrub request for one index at a time to the unit that
-owns a table, and the owner reads the entry, corrects it and writes it back in its own pipeline,
-in a slot that frames, table accesses and (for the FDB) aging leave free. The owner cancels the
-write-back of a way that has been written since the scrub read it, so a scrub never puts back an
-older value. The cancelled entry is scrubbed again on the next pass. A way with an uncorrectable
-error is not written back and is reported again on every pass. What the owner finds is reported
-as for any other read of its table.
+The scrubber owns no table. It has one request port for each scrub owner and sends each owner a
+scrub request for one index of one table at a time. The owner reads the entry, corrects it and
+writes it back in its own pipeline, in a slot that its datapath and table accesses leave free and
+under the same hazard checks. The owner cancels a write-back when the entry has been written
+since the scrub read it, so a scrub never puts back an older value of a release count, a queue
+pointer or a table entry. The cancelled entry is scrubbed again on the next pass. An entry with
+an uncorrectable error is not written back, its answer is not counted as cancelled, and it is
+reported again on every pass. What the owner finds is reported as for any other read of its
+table, with the owner's own fault indexes.
 
-After each answer the scrubber waits ``interval`` cycles before the next request to the same
-owner. Owners are served in parallel. A pass ends when every owner has answered its last index,
-and the next pass starts in the following cycle. A pass that is still running after 2^20 cycles
-raises a timing fault with index 0x0500 and sets ``overrun``. An FDB request is answered five
-cycles after it is taken, so with the default interval of 64 the FDB sets one request about every
-70 cycles and a pass of the full configuration takes about 1,024 × 70 = 71,680 cycles, more when
-frames and table accesses take the idle slots.
+An owner with several tables is walked table by table. The scrubber sends ``table_sel`` 0 with
+every index of that table, then ``table_sel`` 1, and so on to the last table of the owner. Owners
+are served in parallel, and each owner has at most one request outstanding. The interval is the
+minimum number of cycles from one request to the next request to the same owner, so an owner that
+answers within the interval sets one request every ``interval`` cycles. A pass ends when every
+owner has answered the last index of its last table, and the next pass starts in the following
+cycle. A pass that is still running after 2^20 cycles raises a timing fault with index 0x0500
+and sets ``overrun``.
 
-.. list-table:: Scrubbed tables
+.. list-table:: Scrub owners and their tables
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 8 18 10 44 20
 
-   * - Table
+   * - Port
      - Owner
-     - Request index
-   * - stream identification hash ways (both copies, four ways)
-     - ``tsn_stream_id``
-     - set, 0 to 255
-   * - FDB (four ways)
-     - ``tsn_fwd``
-     - set, 0 to 1,023
-
-The other protected RAMs do not take scrub requests yet. They are shown in ``unscrubbed``, one bit
-per table, and their errors are found only when traffic or software reads them.
-
-.. list-table:: Protected tables not scrubbed
-   :header-rows: 1
-   :widths: 10 45 45
-
-   * - Bit
+     - ``table_sel``
      - Table
-     - Owner
-   * - 1
-     - stream identification overflow entries
+     - Requests (full configuration)
+   * - 0
      - ``tsn_stream_id``
-   * - 3
-     - VLAN table
+     - 0
+     - stream identification hash ways, both copies, by set
+     - 256
+   * - 1
      - ``tsn_fwd``
-   * - 4
-     - multicast group table
-     - ``tsn_fwd``
-   * - 5
-     - cell banks
+     - 0
+     - FDB, four ways, by set
+     - 1,024
+   * - 2
      - ``tsn_bufmgr``
-   * - 6
-     - free cell pool
-     - ``tsn_bufmgr``
-   * - 7
-     - queue, copy and frame record RAMs
-     - ``tsn_bufmgr``
-   * - 8
-     - ingress arbiter RAMs
-     - ``tsn_ingress_arb``
-   * - 9
-     - editor input RAM
-     - ``tsn_egress_editor``
-   * - 10
-     - transmit timestamp records
-     - ``tsn_time``
-   * - 11
-     - residence thresholds
-     - ``tsn_safety``
+     - 0
+     - cell banks, the four banks of one row together
+     - 8,192
+   * -
+     -
+     - 1
+     - cell link
+     - 8,192
+   * -
+     -
+     - 2
+     - cell release count
+     - 8,192
+   * -
+     -
+     - 3
+     - free cell FIFO
+     - 8,192
+   * -
+     -
+     - 4
+     - frame descriptor
+     - 8,192
+   * -
+     -
+     - 5
+     - copy descriptor (head cell and next copy together)
+     - 16,384
+   * -
+     -
+     - 6
+     - free copy FIFO
+     - 16,384
+   * -
+     -
+     - 7
+     - queue state of queue i (head, tail, copy count, cell count) and, for i below 13, the
+       cell count of port i
+     - 104
 
-Bits 0 and 2 (the scrubbed tables) read as 0. The record FIFO is not listed because every
-record is written before it is read, and the mark words are corrected as they are decoded.
+Ports 3 to 10 (``tsn_ingress_arb``, ``tsn_egress_editor``, ``tsn_time``, the residence
+thresholds of ``tsn_safety``, ``tsn_gate``, ``tsn_psfp``, ``tsn_frer`` and ``tsn_csr``, in the
+order of ``scrub_owner_e``) are not connected yet. The scrubber sends them no request and counts
+them as done at the start of every pass.
+
+The buffer manager reads a RAM word for a scrub in a cycle in which the RAM's read port is idle,
+and writes the corrected word back in the first later cycle in which the write port is idle. A
+cell bank row is read in a read slot and written back in a write slot. The write-back is
+cancelled when the datapath writes the same word between the scrub read and the write-back. The
+queue state and the admission cell counts are registers, which are decoded, corrected and written
+back in the cycle of the request, and the write-back is cancelled when the datapath writes the
+same queue or port in that cycle. Cell reads can take every read slot and release walks every
+write slot of the link RAM, so a link scrub that has waited 16 cycles holds back the start of the
+next release walk by one slot. The other RAMs have idle cycles at any traffic the ports can
+carry.
+
+A buffer manager request is answered two cycles after it is taken when the write port is idle,
+three for a cell bank row and one for the queue state. The next request to the same owner comes
+no earlier than the cycle after the answer, so with the reset interval of 8 every owner sets one
+request every 8 cycles while its ports are idle. The buffer manager is the longest walk. A pass
+of the full configuration has 73,832 buffer manager requests and takes at least
+73,832 × 8 = 590,656 cycles, plus the cycles in which a request waits for an idle port. This
+figure is computed and was not measured. With an interval of 1 the same pass takes at least
+229,584 cycles, and ``make top-safety_scrub_pass`` measured 236,165 cycles with traffic in
+its first 30 µs, from random initial state. Both are below the limit of 2^20 = 1,048,576 cycles.
+
+``unscrubbed`` has one bit per scrub owner, numbered as the ports above. A bit is set while the
+owner has a protected table that takes no scrub requests. It reads 0x07FB: only the buffer
+manager scrubs all of its tables, the stream identification overflow entries and the VLAN and
+multicast group tables are not scrubbed yet, and ports 3 to 10 are not connected. Errors in the
+tables that are not scrubbed are found only when traffic or software reads them. The record FIFO
+is not listed because every record is written before it is read, and the mark words are corrected
+as they are decoded.
 
 .. list-table:: Scrubber, select 5, index 0
    :header-rows: 1
@@ -197,7 +237,7 @@ record is written before it is read, and the mark words are corrected as they ar
      - starts passes; cleared at reset
    * - 31:16
      - ``interval``
-     - cycles between requests to one owner, 64 after reset
+     - minimum cycles from one request to the next request to the same owner, 8 after reset
    * - 32
      - ``clear``
      - write only, clears ``passes``, ``cancelled`` and ``overrun``
@@ -215,11 +255,11 @@ record is written before it is read, and the mark words are corrected as they ar
      - read only, sticky
    * - 111:96
      - ``unscrubbed``
-     - read only, protected tables that take no scrub requests
+     - read only, one bit per scrub owner with protected tables that take no scrub requests
 
 The scrubber is off after reset and software enables it once the initialisation walks have
-finished (``TBL_INIT_DONE``). The walks write every word of the stream and FDB RAMs with good check
-bits, so a pass from any power-up state finds no error.
+finished (``TBL_INIT_DONE``). The walks write every word of the stream, FDB and buffer manager
+RAMs with good check bits, so a pass from any power-up state finds no error.
 
 Diagnostic injection
 ~~~~~~~~~~~~~~~~~~~~

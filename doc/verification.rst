@@ -168,10 +168,13 @@ on the full build.
    * - ``top-safety_scrub_race``
      - scrub requests held on one FDB set and one stream set while software rewrites entries of
        both under traffic: every read returns the last value written and write-backs are
-       cancelled (R-6)
+       cancelled; buffer manager scrubs aimed at the words traffic writes next, with cancelled
+       write-backs of release counts and queue state, every frame scoreboarded and every cell and
+       copy free at the end (R-6)
    * - ``top-safety_scrub_pass``
-     - from random initial state, two full scrub passes under traffic within 2^20 cycles with no
-       corrected, uncorrectable or timing fault (R-10)
+     - from random initial state, ``unscrubbed`` after reset, then one full scrub pass at an
+       interval of 1 under traffic, at least one cycle per buffer manager request and within
+       2^20 cycles, with no corrected, uncorrectable or timing fault (R-10)
    * - ``top-safety_stats``
      - statistics counters against the frames the monitors saw, a parity error reported
    * - ``top-safety_inject``
@@ -200,66 +203,66 @@ its next use is the following clock edge.
 While every line port carries random line-rate traffic that the model scoreboards, the test
 injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in. The instance,
 word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
-a time. The scrubber runs with an interval of 8 cycles (``+scrub_interval``), a legal setting
-that makes a pass several times shorter than at the reset interval of 64. After the last
-injection the traffic continues until the scrubber has counted two more passes, so a whole pass
-has read every scrubbed word after its upset, and then for 5,000 cycles more (``+upset_tail``).
-Every fault acknowledge is held high, so a class line is high in exactly the cycle after each
-event of its class.
+a time. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
+makes a pass about 2.6 times shorter than at the reset interval of 8. After the last injection the
+traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber keeps
+running until every upset has been read or overwritten, or until it has counted two more passes,
+so that a whole pass has read every scrubbed word after its upset. Every fault acknowledge is
+held high, so a class line is high in exactly the cycle after each event of its class.
 
 An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
 storage has its event at most 64 core cycles after the next use. The event cycle of a record is
 computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
 class line of the first record, and every record must land on a cycle in which its class line is
 high. A record is credited to one upset only, preferably to one whose word address (for a
-register, its byte offset) equals the record index. The first 50 misses are printed with the
-instance, word, bit, the cycle of the next use and the records and lines seen around it, and
-every miss is counted per instance. Frames that the
-scoreboard finds wrong or corrupt are counted as escaped. The test fails when fewer than 99% of
-the used upsets are handled in bound or when a frame escapes.
+register, its byte offset) equals the record index. Every miss is printed with the instance,
+word, bit, the cycle of the next use and the records and lines seen around it, and misses and
+upsets never read are counted per instance. Frames that the scoreboard finds wrong or corrupt are
+counted as escaped. The target is taken over every upset drawn. An upset counts as handled when
+it was handled in bound at its next use or overwritten before any read, and an upset that was
+never read counts against the target. The test fails when fewer than 99% of the drawn upsets are
+handled, when a scrub pass overruns or when a frame escapes.
 
-``make measure-upsets`` runs the campaign with 10,000 upsets (``UPSETS``), which simulates about
-0.9 ms and takes about 17 minutes, outside CI. ``make top-fault_campaign``, which ``make test``
-runs, injects 1,000 upsets at seed 1 and applies the same 99% rule and the same list of misses.
-The figures below were measured with 10,000 upsets at seed 1, at the reset interval of the
-scrubber and with a fixed tail of 120,000 cycles, before the campaign took its present form.
+``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
+``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI. It has
+not been run since the scrubber walks the buffer manager, so no full-length figures are given.
 
-.. list-table:: ``make measure-upsets``, seed 1
+.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
    :header-rows: 1
    :widths: 60 40
 
    * - Figure
      - Value
-   * - upsets injected
-     - 10,000
+   * - storage instances taking upsets
+     - 124
+   * - upsets drawn
+     - 1,000
    * - used
-     - 3,765
+     - 221
    * - corrected
-     - 3,709
+     - 221
    * - reported uncorrectable
-     - 9
+     - 0
    * - missed
-     - 47
-   * - not used (2,856 overwritten before a read, 3,379 never read)
-     - 6,235
+     - 0
+   * - overwritten before a read
+     - 44
+   * - never read
+     - 735
    * - escaped frames
      - 0
-   * - handled in bound
-     - 98.75%
+   * - used upsets handled in bound
+     - 100.00%
+   * - drawn upsets handled
+     - 26.50%
 
-The target of 99% is not met. Of the 47 misses, 34 are in the buffer link RAM and 6 in the copy
-link RAM of the buffer manager. None of their words was written between the upset and the read
-(3,232 to 193,491 cycles later). The link of a cell that has a successor is written before the
-cell is read, so these reads are of the link of a last cell or copy, whose pointer the buffer
-manager discards without reporting its errors. They are counted as uses although their data is
-not used. Five misses are in the stream identification ways and one each in the free cell FIFO
-and the frame record RAM of the buffer manager. For six of these seven the printed records show
-one of the owning unit within five cycles of the read, with the index of the word (set × 4 + way
-for the stream ways, the RAM number for the buffer manager), credited to another upset of the same
-unit. The index preference compares the record index with the word address, which differs from
-the index for these RAMs. During the run 22,459 records were written and 127 were lost to a full
-record FIFO. The printed records include repeated reports of the same stream identification
-indexes (for example 0x0216), because lookups do not write corrected words back.
+The target of 99% of the drawn upsets is not met. Every upset in the stream identification hash
+ways, the FDB and the buffer manager was read, by traffic or by the scrubber, and handled in
+bound. The 735 upsets never read are in storage that takes no scrub requests yet: 613 in the 77
+gate list RAMs, 45 in the FRER RAMs, 25 in the VLAN and multicast group tables, 23 in the policing
+RAMs, 10 in the host timestamp records, 8 in the transmit timestamp records, 7 in the ingress
+record RAM and 4 in the residence thresholds. The run simulated 611 µs and took 755 s of wall time
+and 304 s of processor time on the shared machine.
 
 Frame preemption and FRER tests
 -------------------------------

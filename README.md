@@ -42,7 +42,7 @@ checked again on the way out.
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
-| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream and forwarding tables), parity-protected statistics, injection into the safety unit's own storage | built |
+| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream hash ways, FDB and every buffer manager table), parity-protected statistics, injection into the safety unit's own storage | built |
 | Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
 | Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
 | Withdrawal of frames that miss their window, abandon and resend of preempted remainders | not built |
