@@ -204,8 +204,8 @@ queue state and the admission cell counts are registers, which are decoded, corr
 back in the cycle of the request, and the write-back is cancelled when the datapath writes the
 same queue or port in that cycle. Cell reads can take every read slot and release walks every
 write slot of the link RAM, so a link scrub that has waited 16 cycles holds back the start of the
-next release walk by one slot. The other RAMs have idle cycles at any traffic the ports can
-carry.
+next release walk by one slot. The banks and the other RAMs are read at most at the line rate,
+which leaves them idle read cycles.
 
 A buffer manager request is answered two cycles after it is taken when the write port is idle,
 three for a cell bank row and one for the queue state. The next request to the same owner comes

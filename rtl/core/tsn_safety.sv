@@ -84,7 +84,8 @@ module tsn_safety #(
   localparam logic [NumOwners-1:0] ScrubConnected = NumOwners'(
       (1 << tsn_pkg::ScrubStream) | (1 << tsn_pkg::ScrubFwd) | (1 << tsn_pkg::ScrubBufmgr));
   localparam logic [NumOwners-1:0] ScrubComplete = NumOwners'(1 << tsn_pkg::ScrubBufmgr);
-  localparam logic [15:0] Unscrubbed = 16'(~ScrubComplete);
+  localparam logic [NumOwners-1:0] ScrubPartial = ~ScrubComplete;
+  localparam logic [15:0] Unscrubbed = 16'(ScrubPartial);
   localparam int unsigned ScrubMaxTables = 8;
 
   // last table and last index of each table, by owner
