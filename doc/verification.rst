@@ -205,9 +205,10 @@ injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in
 word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
 a time. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
 makes a pass about 2.6 times shorter than at the reset interval of 8. After the last injection the
-traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber keeps
-running until every upset has been read or overwritten, or until it has counted two more passes,
-so that a whole pass has read every scrubbed word after its upset. Every fault acknowledge is
+traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber comes
+back to every scrubbed word within about one pass, so it keeps running until the time of the last
+completed pass and a tenth of it have gone by since the last upset, until every upset has been
+read or overwritten, or at most until it has counted two more passes. Every fault acknowledge is
 held high, so a class line is high in exactly the cycle after each event of its class.
 
 An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
