@@ -173,8 +173,8 @@ on the full build.
        copy free at the end (R-6)
    * - ``top-safety_scrub_pass``
      - from random initial state, ``unscrubbed`` after reset, then one full scrub pass at an
-       interval of 1 under traffic, at least one cycle per buffer manager request and within
-       2^20 cycles, with no corrected, uncorrectable or timing fault (R-10)
+       interval of 1 with traffic in its first 30 µs, at least one cycle per buffer manager
+       request and within 2^20 cycles, with no corrected, uncorrectable or timing fault (R-10)
    * - ``top-safety_stats``
      - statistics counters against the frames the monitors saw, a parity error reported
    * - ``top-safety_inject``
