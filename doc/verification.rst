@@ -225,8 +225,7 @@ never read counts against the target. The test fails when fewer than 99% of the 
 handled, when a scrub pass overruns or when a frame escapes.
 
 ``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
-``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI. It has
-not been run since the scrubber walks the buffer manager, so no full-length figures are given.
+``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI.
 
 .. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
    :header-rows: 1
@@ -264,6 +263,40 @@ gate list RAMs, 45 in the FRER RAMs, 25 in the VLAN and multicast group tables, 
 RAMs, 10 in the host timestamp records, 8 in the transmit timestamp records, 7 in the ingress
 record RAM and 4 in the residence thresholds. The run simulated 611 µs and took 755 s of wall time
 and 304 s of processor time on the shared machine.
+
+.. list-table:: ``make measure-upsets``, seed 1, scrubber interval 1
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - upsets drawn
+     - 10,000
+   * - used
+     - 2,941
+   * - corrected
+     - 2,855
+   * - reported uncorrectable
+     - 6
+   * - missed
+     - 80
+   * - overwritten before a read
+     - 904
+   * - never read
+     - 6,155
+   * - escaped frames
+     - 0
+   * - used upsets handled in bound
+     - 97.28%
+   * - drawn upsets handled
+     - 37.65%
+
+None of the 80 misses is in the buffer manager. 40 are in the FRER pipeline RAMs, 33 in the
+stream identification ways and 7 in the FDB. During the run 349 records were lost to a full
+record FIFO. The printed misses of the stream and FDB ways show more than 130 stream
+identification records around the use, when the walks of both owners met errors that had built up
+in ways that lookups do not write back. The lost records are the likely cause of these misses,
+which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time.
 
 Frame preemption and FRER tests
 -------------------------------
