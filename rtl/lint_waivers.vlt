@@ -27,5 +27,3 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'stre
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*_axil_*prot*"
 
 
-// owners whose scrub ports the scrubber does not serve yet
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'scrub_rsp'*"

@@ -6,7 +6,7 @@ module tsn_safety #(
     localparam int unsigned NumClasses = tsn_pkg::NumFaultClasses,
     localparam int unsigned NumStreams = 1 << tsn_pkg::StreamW,
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg),
-    localparam int unsigned NumOwners = 2
+    localparam int unsigned NumOwners = tsn_pkg::NumScrubOwners
 ) (
     input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
@@ -54,7 +54,7 @@ module tsn_safety #(
     input  req_t                                                  stats_tbl_req,
     output rsp_t                                                  stats_tbl_rsp,
 
-    // scrubbing, owner 0 is stream identification and owner 1 forwarding
+    // scrubbing, one port per owner in the order of scrub_owner_e
     output tsn_pkg::scrub_req_t [NumOwners-1:0] scrub_req,
     input  tsn_pkg::scrub_rsp_t [NumOwners-1:0] scrub_rsp
 );
@@ -82,10 +82,91 @@ module tsn_safety #(
   localparam logic [3:0] TargetWatchdog = 4'd1;
   localparam int unsigned NumEvents = 6;
 
-  // Protected tables by bit: stream hash, stream CAM, FDB, VLAN, group, cell RAMs, free pool,
-  // queue and frame records, ingress arbiter, editor input, transmit timestamps, thresholds.
-  // Only the stream hash ways and the FDB take scrub requests.
-  localparam logic [15:0] Unscrubbed = 16'h0FFA;
+  // every owner has all of its protected tables on its request port
+  localparam logic [NumOwners-1:0] ScrubConnected = '1;
+  localparam logic [NumOwners-1:0] ScrubComplete = '1;
+  localparam logic [NumOwners-1:0] ScrubPartial = ~ScrubComplete;
+  localparam logic [15:0] Unscrubbed = 16'(ScrubPartial);
+  localparam int unsigned ScrubMaxTables = 8;
+
+  // last table and last index of each table, by owner
+  function automatic logic [NumOwners-1:0][3:0] scrub_last_table();
+    logic [NumOwners-1:0][3:0] last;
+    last = '0;
+    last[tsn_pkg::ScrubStream] = 4'd1;
+    last[tsn_pkg::ScrubFwd] = 4'd2;
+    last[tsn_pkg::ScrubBufmgr] = 4'd7;
+    last[tsn_pkg::ScrubGate] = 4'd1;
+    last[tsn_pkg::ScrubPsfp] = 4'd3;
+    last[tsn_pkg::ScrubFrer] = 4'd2;
+    return last;
+  endfunction
+
+  function automatic logic [NumOwners-1:0][ScrubMaxTables-1:0][15:0] scrub_last_index();
+    logic [NumOwners-1:0][ScrubMaxTables-1:0][15:0] last;
+    last = '0;
+
+    // hash sets, overflow CAM
+    last[tsn_pkg::ScrubStream][0] = 16'(Cfg.stream_sets - 1);
+    last[tsn_pkg::ScrubStream][1] = 16'(Cfg.stream_cam - 1);
+
+    // FDB sets, VLAN table, multicast groups
+    last[tsn_pkg::ScrubFwd][0] = 16'(Cfg.fdb_sets - 1);
+    last[tsn_pkg::ScrubFwd][1] = 16'(4096 - 1);
+    last[tsn_pkg::ScrubFwd][2] = 16'(Cfg.num_mcast - 1);
+
+    // cell banks, cell link, release count, free cell FIFO, frame descriptor, copy descriptor,
+    // free copy FIFO, queue state
+    for (int unsigned t = 0; t < 5; t++) begin
+      last[tsn_pkg::ScrubBufmgr][t] = 16'(Cfg.num_cells - 1);
+    end
+    last[tsn_pkg::ScrubBufmgr][5] = 16'(Cfg.num_copies - 1);
+    last[tsn_pkg::ScrubBufmgr][6] = 16'(Cfg.num_copies - 1);
+    last[tsn_pkg::ScrubBufmgr][7] = 16'(NumQueues - 1);
+
+    // arbiter frame records, two words a source
+    last[tsn_pkg::ScrubArb][0] = 16'(2 * (2 * tsn_pkg::line_ports(Cfg) + 1) - 1);
+
+    // editor input RAM, a word per beat
+    last[tsn_pkg::ScrubEditor][0] = 16'(4 * tsn_egress_pkg::EditDepth - 1);
+
+    // transmit timestamp records
+    last[tsn_pkg::ScrubTime][0] = 16'(64 - 1);
+
+    // residence thresholds
+    last[tsn_pkg::ScrubSafety][0] = 16'(NumQueues - 1);
+
+    // port lists and stream-gate lists, both banks
+    last[tsn_pkg::ScrubGate][0] = 16'(tsn_pkg::num_ports(Cfg) * 2 * Cfg.gcl_entries - 1);
+    last[tsn_pkg::ScrubGate][1] = 16'(tsn_gate_pkg::NumStreamGates * 64 - 1);
+
+    // stream map with its wildcard row, filters, meters, filter counters
+    last[tsn_pkg::ScrubPsfp][0] = 16'(1024);
+    last[tsn_pkg::ScrubPsfp][1] = 16'(256 - 1);
+    last[tsn_pkg::ScrubPsfp][2] = 16'(256 - 1);
+    last[tsn_pkg::ScrubPsfp][3] = 16'(256 - 1);
+
+    // streams, generation counters, recovery instances
+    for (int unsigned t = 0; t < 3; t++) begin
+      last[tsn_pkg::ScrubFrer][t] = 16'(tsn_frer_pkg::NumInstances - 1);
+    end
+
+    // configuration registers
+    last[tsn_pkg::ScrubCsr][0] = 16'(10 + tsn_pkg::num_ports(Cfg) - 1);
+    return last;
+  endfunction
+
+  // the residence thresholds are scrubbed here, so their request never leaves the unit
+  tsn_pkg::scrub_req_t [NumOwners-1:0] scrub_req_all;
+  tsn_pkg::scrub_rsp_t [NumOwners-1:0] scrub_rsp_all;
+  tsn_pkg::scrub_rsp_t residence_scrub_rsp;
+
+  always_comb begin
+    scrub_rsp_all = scrub_rsp;
+    scrub_rsp_all[tsn_pkg::ScrubSafety] = residence_scrub_rsp;
+    scrub_req = scrub_req_all;
+    scrub_req[tsn_pkg::ScrubSafety] = '0;
+  end
 
   logic [NumSources-1:0] in_valid_q;
   tsn_pkg::fault_t [NumSources-1:0] in_q;
@@ -368,11 +449,8 @@ module tsn_safety #(
       .tbl_error    (residence_error),
       .tbl_rdata    (residence_rdata),
       .fault        (residence_fault),
-      .scrub_req    ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // not yet served by the scrubber
-      .scrub_rsp    ()
-      // verilator lint_on PINCONNECTEMPTY
+      .scrub_req    (scrub_req_all[tsn_pkg::ScrubSafety]),
+      .scrub_rsp    (residence_scrub_rsp)
   );
 
   // scrubber
@@ -391,7 +469,7 @@ module tsn_safety #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_enable_q   <= 1'b0;
-      scrub_interval_q <= 16'd64;
+      scrub_interval_q <= 16'd8;
     end else if (tbl_req.valid && tbl_req.write && tbl_req.table_sel == TblScrub &&
                  tbl_req.index == '0) begin
       scrub_enable_q   <= tbl_req.wdata[0];
@@ -401,15 +479,17 @@ module tsn_safety #(
 
   tsn_scrub #(
       .NumOwners(NumOwners),
-      .Entries  ('{Cfg.stream_sets, Cfg.fdb_sets}),
-      .TableSel ('{4'd0, 4'd0})
+      .MaxTables(ScrubMaxTables),
+      .Connected(ScrubConnected),
+      .LastTable(scrub_last_table()),
+      .LastIndex(scrub_last_index())
   ) u_scrub (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (scrub_enable_q),
       .interval     (scrub_interval_q),
-      .scrub_req    (scrub_req),
-      .scrub_rsp    (scrub_rsp),
+      .scrub_req    (scrub_req_all),
+      .scrub_rsp    (scrub_rsp_all),
       .clear        (scrub_clear),
       .passes       (scrub_passes),
       .cancelled    (scrub_cancelled),

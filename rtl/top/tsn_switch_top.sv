@@ -268,8 +268,8 @@ module tsn_switch_top
   logic                       [           PtpW-1:0]           ptp_now;
   logic                                                       step_announce;
   logic                                                       gate_init_done;
-  scrub_req_t                 [                1:0]           scrub_req;
-  scrub_rsp_t                 [                1:0]           scrub_rsp;
+  scrub_req_t                 [ NumScrubOwners-1:0]           scrub_req;
+  scrub_rsp_t                 [ NumScrubOwners-1:0]           scrub_rsp;
   logic                                                       fail_safe;
   logic                       [ (1 << StreamW)-1:0]           fail_safe_mark;
   logic                                                       fail_safe_drop;
@@ -408,8 +408,8 @@ module tsn_switch_top
       .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
                       frer_init_done && gate_init_done),
       .fault         (fault[UnitCsr]),
-      .scrub_req     ('0),
-      .scrub_rsp     ()
+      .scrub_req     (scrub_req[ScrubCsr]),
+      .scrub_rsp     (scrub_rsp[ScrubCsr])
   );
 
   // time
@@ -436,11 +436,8 @@ module tsn_switch_top
       .tbl_req         (tbl_req[TblTime]),
       .tbl_rsp         (tbl_rsp[TblTime]),
       .fault           (fault[UnitTime]),
-      .scrub_req       ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // not yet served by the scrubber
-      .scrub_rsp       ()
-      // verilator lint_on PINCONNECTEMPTY
+      .scrub_req       (scrub_req[ScrubTime]),
+      .scrub_rsp       (scrub_rsp[ScrubTime])
   );
 
   // gate control lists
@@ -463,8 +460,8 @@ module tsn_switch_top
       .tbl_rsp         (tbl_rsp[TblGate]),
       .fault           (fault[UnitGate]),
       .init_done       (gate_init_done),
-      .scrub_req       ('0),
-      .scrub_rsp       ()
+      .scrub_req       (scrub_req[ScrubGate]),
+      .scrub_rsp       (scrub_rsp[ScrubGate])
   );
 
   // ingress
@@ -505,8 +502,8 @@ module tsn_switch_top
       .tbl_req           (tbl_req[TblArb]),
       .tbl_rsp           (tbl_rsp[TblArb]),
       .fault             (fault[UnitArb]),
-      .scrub_req         ('0),
-      .scrub_rsp         ()
+      .scrub_req         (scrub_req[ScrubArb]),
+      .scrub_rsp         (scrub_rsp[ScrubArb])
   );
 
   tsn_stream_id #(
@@ -524,8 +521,8 @@ module tsn_switch_top
       .tbl_rsp  (tbl_rsp[TblStreamId]),
       .fault    (fault[UnitStreamId]),
       .init_done(stream_id_init_done),
-      .scrub_req(scrub_req[0]),
-      .scrub_rsp(scrub_rsp[0])
+      .scrub_req(scrub_req[ScrubStream]),
+      .scrub_rsp(scrub_rsp[ScrubStream])
   );
 
   tsn_psfp #(
@@ -548,8 +545,8 @@ module tsn_switch_top
       .tbl_rsp         (tbl_rsp[TblPsfp]),
       .fault           (fault[UnitPsfp]),
       .init_done       (psfp_init_done),
-      .scrub_req       ('0),
-      .scrub_rsp       ()
+      .scrub_req       (scrub_req[ScrubPsfp]),
+      .scrub_rsp       (scrub_rsp[ScrubPsfp])
   );
 
   tsn_fwd #(
@@ -575,8 +572,8 @@ module tsn_switch_top
       .fail_safe          (fail_safe),
       .fail_safe_mark     (fail_safe_mark),
       .fail_safe_drop     (fail_safe_drop),
-      .scrub_req          (scrub_req[1]),
-      .scrub_rsp          (scrub_rsp[1]),
+      .scrub_req          (scrub_req[ScrubFwd]),
+      .scrub_rsp          (scrub_rsp[ScrubFwd]),
       .vlan_drop          (vlan_drop),
       .fail_safe_port_drop(fail_safe_port_drop)
   );
@@ -627,7 +624,9 @@ module tsn_switch_top
       .tbl_rsp           (tbl_rsp[TblBufmgr]),
       .fault             (fault[UnitBufmgr]),
       .init_done         (bufmgr_init_done),
-      .admission_drop    (admission_drop)
+      .admission_drop    (admission_drop),
+      .scrub_req         (scrub_req[ScrubBufmgr]),
+      .scrub_rsp         (scrub_rsp[ScrubBufmgr])
   );
 
   tsn_frer #(
@@ -649,8 +648,8 @@ module tsn_switch_top
       .tbl_rsp    (tbl_rsp[TblFrer]),
       .fault      (fault[UnitFrer]),
       .init_done  (frer_init_done),
-      .scrub_req  ('0),
-      .scrub_rsp  ()
+      .scrub_req  (scrub_req[ScrubFrer]),
+      .scrub_rsp  (scrub_rsp[ScrubFrer])
   );
 
   // egress
@@ -752,8 +751,8 @@ module tsn_switch_top
       .tx_context    (editor_tx_context),
       .tx_beat       (editor_tx_beat),
       .fault         (fault[UnitEditor]),
-      .scrub_req     ('0),
-      .scrub_rsp     ()
+      .scrub_req     (scrub_req[ScrubEditor]),
+      .scrub_rsp     (scrub_rsp[ScrubEditor])
   );
 
   // editor beats to the TX FIFO of their context
@@ -927,6 +926,17 @@ module tsn_switch_top
       .scrub_req     (scrub_req),
       .scrub_rsp     (scrub_rsp)
   );
+
+  // The safety unit scrubs its residence thresholds inside, so that owner answers nothing here.
+  localparam logic [NumScrubOwners-1:0] ScrubPorts = NumScrubOwners'(~(1 << ScrubSafety));
+
+  for (genvar owner = 0; owner < NumScrubOwners; owner++) begin : g_scrub_tie
+    if (!ScrubPorts[owner]) begin : g_open
+      logic unused_req;
+      assign unused_req = ^scrub_req[owner];
+      assign scrub_rsp[owner] = '0;
+    end
+  end
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
