@@ -245,7 +245,8 @@ Code review of the landed units
 
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
-C-6 to C-17 are findings from reading the design and its tests.
+C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
+of C-6 to C-8.
 
 .. list-table::
    :header-rows: 1
@@ -299,19 +300,19 @@ C-6 to C-17 are findings from reading the design and its tests.
      - ``top-host_directed``: port 2 sends a 145-byte frame with a good FCS that the testbench
        never sent.
      - critical
-     - Not found yet.
-     - ``top-host_directed`` (listed as a known issue).
+     - A testbench fault, see C-18 and C-19.
+     - ``top-host_directed``.
    * - C-7
      - ``top-host_backpressure``: 40 line frames delivered where 34 were expected while the host
        held ``tready`` low.
      - major
-     - Not found yet.
-     - ``top-host_backpressure`` (listed as a known issue).
+     - A test fault, see C-19.
+     - ``top-host_backpressure``.
    * - C-8
      - ``top-host_reset``: a frame expected after a core reset in mid-traffic never leaves.
      - critical
-     - Not found yet.
-     - ``top-host_reset`` (listed as a known issue; its cycle watchdog now ends it in 312 µs).
+     - A test fault, see C-20.
+     - ``top-host_reset``.
    * - C-9
      - Egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush shifts
        every later record onto the wrong frame.
@@ -373,3 +374,35 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-18
+     - The host stream source of the top-level testbench drove the first beat of a frame in the
+       time step of a core clock edge and counted it as taken at that edge, while the design
+       sampled ``host_rx_tvalid`` low there. The design took the second beat as the first, so the
+       frame lost its first 32 bytes and left with a good FCS over the rest. In
+       ``top-host_directed`` the 1,800 ns between frames is exactly 960 core cycles.
+     - major (test)
+     - The source starts a frame only on a clock edge it has waited for. The host ingress adapter
+       was not at fault.
+     - ``top-host_directed``, in which every frame after the first is started on a clock edge,
+       and the stream case of the BFM bench ``tb_bfm``, which no make target runs.
+   * - C-19
+     - ``top-host_backpressure`` counted every frame that ports 1 and 9 sent while the host held
+       ``tready`` low. Six of the 40 were learning broadcasts still queued on the 1G port 9 from
+       before the hold. No frame was sent twice. ``top-host_directed`` counted its frames on the
+       1G ports in the same way.
+     - minor (test)
+     - Both tests let the learning broadcasts leave first. ``top-host_backpressure`` counts the
+       frames of ports 2 and 8 by their model identity, and a frame sent twice fails in the
+       scoreboard.
+     - ``top-host_backpressure``. The change to ``top-host_directed`` has not been run yet, so
+       that test is still listed as a known issue.
+   * - C-20
+     - ``top-host_reset`` never stopped its host sender, because Verilator hands a local variable
+       that a forked process only reads to that process as a copy. The host port kept taking
+       frames until the cycle watchdog, and the frame still expected was the one in flight.
+     - major (test)
+     - The stop flag and the sender count are testbench variables, two processes that send host
+       frames take turns, and a host frame first offered during the reset is expected whole. The
+       test checks the count of frames discarded after the reset (counter 3).
+     - ``top-host_reset``, and ``unit-host`` for a frame whose ``tvalid`` rose half a cycle
+       before the reset.

@@ -166,6 +166,8 @@ task automatic test_host_directed();
   max_cycles = core_cycles + 400_000;
   host_on();
   learn_stations(1);
+  // the learning broadcasts leave the 1G ports about 9 us after they are sent
+  drain(20_000);
   for (int p = 0; p < NumLine; p++) tx_start[p] = sb.tx_frames[p];
   for (int k = 0; k < 16; k++) begin
     int mask = 0;
