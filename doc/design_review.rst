@@ -394,8 +394,7 @@ of C-6 to C-8.
      - Both tests let the learning broadcasts leave first. ``top-host_backpressure`` counts the
        frames of ports 2 and 8 by their model identity, and a frame sent twice fails in the
        scoreboard.
-     - ``top-host_backpressure``. The change to ``top-host_directed`` has not been run yet, so
-       that test is still listed as a known issue.
+     - ``top-host_backpressure`` and ``top-host_directed``.
    * - C-20
      - ``top-host_reset`` never stopped its host sender, because Verilator hands a local variable
        that a forked process only reads to that process as a copy. The host port kept taking
