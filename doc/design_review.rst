@@ -257,7 +257,8 @@ Code review of the landed units
 
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
-C-6 to C-17 are findings from reading the design and its tests.
+C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
+of C-6 to C-8.
 
 .. list-table::
    :header-rows: 1
@@ -311,19 +312,19 @@ C-6 to C-17 are findings from reading the design and its tests.
      - ``top-host_directed``: port 2 sends a 145-byte frame with a good FCS that the testbench
        never sent.
      - critical
-     - Not found yet.
-     - ``top-host_directed`` (listed as a known issue).
+     - A testbench fault, see C-18 and C-19.
+     - ``top-host_directed``.
    * - C-7
      - ``top-host_backpressure``: 40 line frames delivered where 34 were expected while the host
        held ``tready`` low.
      - major
-     - Not found yet.
-     - ``top-host_backpressure`` (listed as a known issue).
+     - A test fault, see C-19.
+     - ``top-host_backpressure``.
    * - C-8
      - ``top-host_reset``: a frame expected after a core reset in mid-traffic never leaves.
      - critical
-     - Not found yet.
-     - ``top-host_reset`` (listed as a known issue; its cycle watchdog now ends it in 312 µs).
+     - A test fault, see C-20.
+     - ``top-host_reset``.
    * - C-9
      - Egress timestamp requests are matched to SFD events in order per TX FIFO, so a flush shifts
        every later record onto the wrong frame.
@@ -386,6 +387,37 @@ C-6 to C-17 are findings from reading the design and its tests.
      - minor
      - The input is removed.
      - ``unit-sched`` and ``unit-egress`` (shapers against the model), ``top-latency``.
+   * - C-18
+     - The host stream source of the top-level testbench drove the first beat of a frame in the
+       time step of a core clock edge and counted it as taken at that edge, while the design
+       sampled ``host_rx_tvalid`` low there. The design took the second beat as the first, so the
+       frame lost its first 32 bytes and left with a good FCS over the rest. In
+       ``top-host_directed`` the 1,800 ns between frames is exactly 960 core cycles.
+     - major (test)
+     - The source starts a frame only on a clock edge it has waited for. The host ingress adapter
+       was not at fault.
+     - ``top-host_directed``, in which every frame after the first is started on a clock edge,
+       and the stream case of the BFM bench ``tb_bfm``, which no make target runs.
+   * - C-19
+     - ``top-host_backpressure`` counted every frame that ports 1 and 9 sent while the host held
+       ``tready`` low. Six of the 40 were learning broadcasts still queued on the 1G port 9 from
+       before the hold. No frame was sent twice. ``top-host_directed`` counted its frames on the
+       1G ports in the same way.
+     - minor (test)
+     - Both tests let the learning broadcasts leave first. ``top-host_backpressure`` counts the
+       frames of ports 2 and 8 by their model identity, and a frame sent twice fails in the
+       scoreboard.
+     - ``top-host_backpressure`` and ``top-host_directed``.
+   * - C-20
+     - ``top-host_reset`` never stopped its host sender, because Verilator hands a local variable
+       that a forked process only reads to that process as a copy. The host port kept taking
+       frames until the cycle watchdog, and the frame still expected was the one in flight.
+     - major (test)
+     - The stop flag and the sender count are testbench variables, two processes that send host
+       frames take turns, and a host frame first offered during the reset is expected whole. The
+       test checks the count of frames discarded after the reset (counter 3).
+     - ``top-host_reset``, and ``unit-host`` for a frame whose ``tvalid`` rose half a cycle
+       before the reset.
    * - C-21
      - ``top-reset_pulses`` forwarded frames that were on a 1G line when a 3 ns core reset came
        (seed 5: port 11, 284 bytes, SFD 551 ns before the reset). The receive MAC dropped only
@@ -423,6 +455,37 @@ C-6 to C-17 are findings from reading the design and its tests.
      - ``top-port_fault`` (class line, acknowledge and record of a link loss, no event for an
        idle port). The crossing check has no test, because no fault source reaches the crossing
        pointers.
+   * - C-24
+     - The scrubber served two owners with one table each. The buffer manager's RAMs, of which
+       the cell banks alone have 8,192 rows, were never scrubbed, and ``unscrubbed`` named ten
+       tables without following what was connected.
+     - major
+     - One request port per scrub owner in the order of ``scrub_owner_e``, each owner walked
+       table by table through ``table_sel`` with its own entry counts, and one ``unscrubbed``
+       bit per owner. The interval runs from request to request and is 8 after reset, so a full
+       pass is at least 590,656 cycles.
+     - ``top-safety_scrub_pass`` (``unscrubbed`` after reset, a whole pass at an interval of 1
+       in 236,165 cycles, within 2^20).
+   * - C-25
+     - A scrub write-back of a buffer manager word could put back an older release count, link,
+       copy pointer or queue state written between the scrub read and the write-back.
+     - major
+     - Every buffer manager table is scrubbed in the buffer manager's own pipeline in an idle
+       slot of the RAM's ports, and the write-back is dropped when the datapath wrote the word
+       since the scrub read.
+     - ``unit-bufmgr`` (``scrub correct``: single errors written back corrected and double errors
+       left and reported again, ``scrub race``: a cancelled write-back on every table under
+       multicast traffic, caught by the scoreboard when the cancel is removed) and
+       ``top-safety_scrub_race`` (1,159 release-count and 730 queue-state write-backs cancelled
+       under traffic at seed 1).
+   * - C-26
+     - A link word of a last cell, a next pointer of the last copy on a queue and an empty
+       queue's tail were read without reporting their check-bit errors, which gave most misses
+       of the upset campaign.
+     - major
+     - Every read reports the errors it finds, whether its data is used or not. The post-reset
+       walk gives every word good check bits, so no false error follows.
+     - ``top-fault_campaign`` (seed 1: 221 used upsets, none missed).
    * - C-27
      - An upset in the isolation policy (enable mask, thresholds, window) silently changes which
        ports can be isolated and when, and an upset in a blocked state blocks a filter or
@@ -482,34 +545,3 @@ C-6 to C-17 are findings from reading the design and its tests.
        copies without one.
      - ``top-safety_residence`` (the SFD events are forced off the time unit while one of three
        frames arrives, and only the other two cross the 1 ns threshold).
-   * - C-24
-     - The scrubber served two owners with one table each. The buffer manager's RAMs, of which
-       the cell banks alone have 8,192 rows, were never scrubbed, and ``unscrubbed`` named ten
-       tables without following what was connected.
-     - major
-     - One request port per scrub owner in the order of ``scrub_owner_e``, each owner walked
-       table by table through ``table_sel`` with its own entry counts, and one ``unscrubbed``
-       bit per owner. The interval runs from request to request and is 8 after reset, so a full
-       pass is at least 590,656 cycles.
-     - ``top-safety_scrub_pass`` (``unscrubbed`` after reset, a whole pass at an interval of 1
-       in 236,165 cycles, within 2^20).
-   * - C-25
-     - A scrub write-back of a buffer manager word could put back an older release count, link,
-       copy pointer or queue state written between the scrub read and the write-back.
-     - major
-     - Every buffer manager table is scrubbed in the buffer manager's own pipeline in an idle
-       slot of the RAM's ports, and the write-back is dropped when the datapath wrote the word
-       since the scrub read.
-     - ``unit-bufmgr`` (``scrub correct``: single errors written back corrected and double errors
-       left and reported again, ``scrub race``: a cancelled write-back on every table under
-       multicast traffic, caught by the scoreboard when the cancel is removed) and
-       ``top-safety_scrub_race`` (1,159 release-count and 730 queue-state write-backs cancelled
-       under traffic at seed 1).
-   * - C-26
-     - A link word of a last cell, a next pointer of the last copy on a queue and an empty
-       queue's tail were read without reporting their check-bit errors, which gave most misses
-       of the upset campaign.
-     - major
-     - Every read reports the errors it finds, whether its data is used or not. The post-reset
-       walk gives every word good check bits, so no false error follows.
-     - ``top-fault_campaign`` (seed 1: 221 used upsets, none missed).
