@@ -194,10 +194,8 @@ and sets ``overrun``.
        cell count of port i
      - 104
 
-Ports 3 to 10 (``tsn_ingress_arb``, ``tsn_egress_editor``, ``tsn_time``, the residence
-thresholds of ``tsn_safety``, ``tsn_gate``, ``tsn_psfp``, ``tsn_frer`` and ``tsn_csr``, in the
-order of ``scrub_owner_e``) are not connected yet. The scrubber sends them no request and counts
-them as done at the start of every pass.
+The other owners and their tables are listed under Scrub owners below. Every owner of a
+protected table is connected, and the scrubber walks every table of every owner in each pass.
 
 The buffer manager reads a RAM word for a scrub in a cycle in which the RAM's read port is idle,
 and writes the corrected word back in the first later cycle in which the write port is idle. A
@@ -220,13 +218,10 @@ figure is computed and was not measured. With an interval of 1 the same pass tak
 229,584 cycles, and ``make top-safety_scrub_pass`` measured 236,165 cycles with traffic in
 its first 30 µs, from random initial state. Both are below the limit of 2^20 = 1,048,576 cycles.
 
-``unscrubbed`` has one bit per scrub owner, numbered as the ports above. A bit is set while the
-owner has a protected table that takes no scrub requests. It reads 0x07FB: only the buffer
-manager scrubs all of its tables, the stream identification overflow entries and the VLAN and
-multicast group tables are not scrubbed yet, and ports 3 to 10 are not connected. Errors in the
-tables that are not scrubbed are found only when traffic or software reads them. The record FIFO
-is not listed because every record is written before it is read, and the mark words are corrected
-as they are decoded.
+``unscrubbed`` has one bit per scrub owner, numbered as the ports above. A bit would be set while
+the owner had a protected table that takes no scrub requests, and it reads 0 because every owner
+has all of its tables on its port. The record FIFO is not scrubbed because every record is
+written before it is read, and the mark words are corrected as they are decoded.
 
 .. list-table:: Scrubber, select 5, index 0
    :header-rows: 1
@@ -370,6 +365,16 @@ clears it. The owners report what a scrub finds with the fault indexes of their 
      - 0
      - 23 registers (register list order)
      - 2
+   * - ``ScrubTime``
+     - transmit timestamp records
+     - 0
+     - 64 records (record address)
+     - 3
+   * - ``ScrubSafety``
+     - residence thresholds, inside the safety unit
+     - 0
+     - 104 queues
+     - 3
 
 The entry counts are those of the full configuration. The owners take requests in the slots
 their own traffic leaves. The hash ways, the VLAN and group tables, the gate lists, the map and
@@ -387,9 +392,8 @@ when that check has read the entry after the request was taken. A register reque
 stored codeword from the decoded value in the next cycle, unless the register was written or
 repaired in either cycle or holds an uncorrectable error.
 
-The gate owner has the most entries. With the default interval of 64 a pass over its 10,752
-words takes at least 10,752 × 67 = 720,384 cycles, which is within the 2^20 cycles of a pass
-only while frames leave the gate RAMs most of their read slots.
+After the buffer manager the gate owner has the most entries. With the reset interval of 8 a
+pass over its 10,752 words takes at least 10,752 × 8 = 86,016 cycles, computed and not measured.
 
 The isolation policy and the blocked states of policing have no scrub requests, because the
 policy is decoded and repaired in every cycle and the blocked states are voted in every cycle.

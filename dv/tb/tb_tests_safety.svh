@@ -6,7 +6,7 @@ localparam int SafetyResidence = 4;
 localparam int SafetyScrub = 5;
 localparam int SafetyInject = 6;
 // one bit per scrub owner that still has protected tables without scrub requests
-localparam bit [15:0] UnscrubbedTables = 16'h07FB;
+localparam bit [15:0] UnscrubbedTables = 16'h0000;
 // requests of one buffer manager pass: five tables of cells, two of copies and the queues
 localparam int BufferScrubEntries = 5 * 8192 + 2 * 16384 + 104;
 localparam int StatsKinds = 16;
