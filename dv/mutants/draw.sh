@@ -16,13 +16,14 @@ test_of() {
   case $(basename "$1") in
     tsn_ingress* | tsn_parser* | tsn_stream_id*) echo unit-ingress ;;
     tsn_fwd*) echo unit-fwd ;;
+    tsn_host*) echo unit-host ;;
     tsn_bufmgr*) echo unit-bufmgr ;;
     tsn_egress_permit* | tsn_egress_shaper* | tsn_egress_sched_cfg*) echo unit-sched ;;
     tsn_egress*) echo unit-egress ;;
     tsn_psfp*) echo unit-psfp ;;
     tsn_frer*) echo unit-frer ;;
     tsn_gate* | tsn_time_cycle*) echo unit-gate ;;
-    tsn_time* | tsn_csr* | tsn_safety*) echo unit-csr ;;
+    tsn_time* | tsn_csr* | tsn_safety* | tsn_stats* | tsn_scrub*) echo unit-csr ;;
     *) case $1 in
       rtl/common/*) echo unit-common ;;
       rtl/port/*) echo unit-mac ;;

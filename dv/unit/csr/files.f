@@ -1,4 +1,7 @@
 rtl/pkg/tsn_pkg.sv
+rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_gate_pkg.sv
+rtl/core/tsn_frer_pkg.sv
 -y rtl/macros
 rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
