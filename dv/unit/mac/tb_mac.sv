@@ -1356,7 +1356,6 @@ module tb_mac;
     wait_core(100);
     for (int p = 0; p < NumPorts; p++) begin
       drop_tx_stale(p);
-      clear_tx_tags(p);
     end
     wait_core(3000);
     for (int p = 0; p < NumPorts; p++) rx_window[p] = 0;
