@@ -572,10 +572,9 @@ The host port has no transmit MAC and withdraws nothing. The MAC merge sublayer 
 Rules for units not yet built
 -----------------------------
 
-Gate control lists, frame preemption and FRER recovery are not built. Their rules are fixed here
-and in the sections "Frame preemption" and "Frame replication and elimination" below, so that the
-units and their tests follow them.
-
+Frame preemption is not built: the MAC merge sublayer carries express frames only. Its rules are
+fixed here and in the section "Frame preemption" below, so that the unit and its tests follow
+them. Gate control lists and FRER recovery are built.
 
 Timestamps
 ----------

@@ -912,7 +912,7 @@ the receive side and must be at least 99.9%.
 Planned tests
 -------------
 
-These tests wait for units that are not built. Each is listed in the known issues of the README.
+These tests are not written yet, or wait for frame preemption.
 
 .. list-table::
    :header-rows: 1
@@ -921,8 +921,9 @@ These tests wait for units that are not built. Each is listed in the known issue
      - Test
    * - DR-1 (meters)
      - two streams on one meter
-   * - DR-8, DR-10
-     - gates at the MII, list swaps with past base times, a long frame before the change time
+   * - DR-10
+     - a long frame just before the change time of a list swap (swaps with past base times are
+       covered by ``top-gate_swap_past`` and ``top-corner_swap_past``)
    * - R-1
      - a list swap keeping a held remainder's class closed
    * - R-8

@@ -42,10 +42,10 @@ checked again on the way out.
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
-| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber (stream hash ways, FDB and every buffer manager table), parity-protected statistics, injection into the safety unit's own storage | built |
+| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber over every protected table through its owner, parity-protected statistics with drops per reason, injection into the safety unit's own storage, port faults | built |
 | Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
 | Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
-| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | built; the MAC merge sublayer does not raise the abandon yet |
+| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | withdrawal built; the MAC merge sublayer does not raise the abandon yet |
 
 ## Use
 
@@ -64,12 +64,13 @@ make mutants
 | `make elab` | Yosys (read_slang) elaborates each build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (`dv/unit/*`) and the top-level tests (`dv/tb`) |
 | `make formal` | SymbiYosys proofs of the free cell pool and of FRER vector recovery (`dv/formal`), each task a pass or a failure |
+| `make coverage` | line and branch coverage of the RTL merged from a test run with `COVERAGE=1` in the same build folder, against 90% (outside CI) |
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
 | `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make measure` | the throughput tests, the upset campaign and the timestamp sweep at full length (`measure-throughput`, `measure-upsets`, `measure-timestamps`, outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, rumur, tshark and scapy (Python), and for
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, rumur, tshark and scapy (Python), and for
 `make synth` OpenROAD, OpenSTA and the ASAP7 platform of the OpenROAD flow (`$FLOW_HOME`).
 
 ## Layout
@@ -118,10 +119,10 @@ print `KNOWN` and do not fail the suite.
 | Item | Reason |
 |---|---|
 | Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
-| Host port adapters | `top-host_directed` (a frame the testbench never sent leaves port 2), `top-host_backpressure` (more line frames delivered than expected while the host holds `tready`) and `top-host_reset` (a frame expected after a core reset never leaves) fail, causes not found (see `dv/known_issues.txt`); a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
-| FRER at egress | recovery, sequence generation, replication lists and the egress R-TAG rule are built; R-TAG insertion is checked in `unit-egress` only, because the C model has no R-TAG rule |
-| Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the isolation policy registers and the 256 blocked-due-to-oversize bits are plain flip-flops without SECDED or parity; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
-| Safety unit | the scrubber covers the stream hash ways and the forwarding table only (ten protected tables are listed as not scrubbed in its status word), so the release-count and queue-pointer race of design review row R-6 is not exercised; the transmit timestamp records and the residence thresholds take scrub requests, but the scrubber does not send them any yet; a double-bit error in a statistics counter is not detected with one parity bit |
+| Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
+| FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
+| Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
+| Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells; the campaign has no fault source for the voted blocked states and the policy codeword of policing |
 | Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make measure-upsets`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
 | Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
 | Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
@@ -133,7 +134,7 @@ print `KNOWN` and do not fail the suite.
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
-| Formal and coverage | not set up |
+| Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction; cell conservation across the whole buffer manager, the FRER pipeline with its bypass, the closed-gate rule and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
 | Mutant waivers | six rows are waived as equivalent: four by eqy or a Yosys equivalence proof and two without a full proof, the most allowed. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost four rows whose lines are gone or which do not build |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
