@@ -1,6 +1,6 @@
-// Exclusive ownership and conservation of the free cell pool at the formal size. A cell is owned
-// from the cycle it is taken until it is pushed back, and the environment pushes only owned
-// cells, each once, as the release path does.
+// Exclusive ownership and conservation of the free cell pool at the formal size, with its scrub
+// port idle. A cell is owned from the cycle it is taken until it is pushed back, and the
+// environment pushes only owned cells, each once, as the release path does.
 module tsn_formal_pool #(
     parameter int unsigned Depth = 64,
     localparam int unsigned AddrW = $clog2(Depth),
@@ -20,6 +20,13 @@ module tsn_formal_pool #(
   logic err_single;
   logic err_double;
 
+  // the scrub port is not exercised here, because the proof leaves the FIFO RAM unwritten
+  // verilator lint_off UNUSEDSIGNAL
+  logic scrub_ready;
+  logic scrub_done;
+  logic scrub_cancel;
+  // verilator lint_on UNUSEDSIGNAL
+
   // the pool takes its default depth here, and the proofs set both depths together
   tsn_bufmgr_pool u_pool (
       .clk        (clk),
@@ -32,6 +39,11 @@ module tsn_formal_pool #(
       .push_valid (push_valid),
       .push_id    (push_id),
       .free_count (free_count),
+      .scrub_valid(1'b0),
+      .scrub_ready(scrub_ready),
+      .scrub_addr ('0),
+      .scrub_done (scrub_done),
+      .scrub_cancel(scrub_cancel),
       .err_single (err_single),
       .err_double (err_double)
   );

@@ -4,6 +4,7 @@ rtl/core/tsn_frer_pkg.sv
 rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_1r1w.sv
+rtl/core/tsn_bufmgr_scrub.sv
 rtl/core/tsn_bufmgr_pool.sv
 rtl/core/tsn_frer_recover.sv
 dv/formal/tsn_formal_pool.sv
