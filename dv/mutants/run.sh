@@ -32,7 +32,7 @@ run_one() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
   NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
 
-  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=2 COVERAGE=0 >"$copy.log" 2>  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=2 >"$copy.log" 2>&1; then1; then
+  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=2 COVERAGE=0 >"$copy.log" 2>&1; then
     if [ -n "$waiver" ]; then
       echo "WAIVED m$id ($file:$line): $waiver"
     else
