@@ -618,10 +618,12 @@ module tb_gate;
       settle(20);
       release dut.bank_b;
       settle(20);
+      // every list disagrees, and the fault names the lowest one
       if (fault_count == faults_before || last_fault.fault_class != FaultTiming ||
-          last_fault.unit != UnitGate) begin
+          last_fault.unit != UnitGate || last_fault.index != 16'd0) begin
         errors++;
-        $display("ERROR comparator raised no timing fault (%0d faults)", fault_count - faults_before);
+        $display("ERROR comparator raised no timing fault for list 0 (%0d faults, index %0d)",
+                 fault_count - faults_before, last_fault.index);
       end
     endtask
 
