@@ -720,6 +720,12 @@ default and 1,200 s for ``unit-gate``, ``unit-mac``, ``top-frer_members``, the p
 tests and ``top-fault_campaign``), which counts as a failure. Its result line gives the wall-clock time, the CPU time and
 the simulated time of the run.
 
+The suite as it stands runs in about 29 minutes on the 8-core machine from a clean clone with a
+cold object cache (``.ci/run``: install, build, tests, lint, elab and formal 23 min 30 s, then the
+mutants 5 min 14 s, measured separately). On two cores (``taskset -c 6,7``) an earlier version of
+the suite with about 15 fewer top-level tests passed in 96 min 15 s while the other six cores ran
+other builds and tests. The landed suite has not been run on two cores.
+
 The figures below were measured on the 8-core machine at seed 1. The build and the first rows
 were measured on an idle machine. The top-level tests were run with ``make -k -j4 top`` while
 other builds loaded the machine (load average 4 to 35), so their wall-clock times are longer

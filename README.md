@@ -93,14 +93,16 @@ measured it.
 |---|---|---|---|
 | Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make measure-all_ports_uniform`, `make measure-all_ports_hotspot` |
 | Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make measure-gig_ports` |
+| Egress utilization, 10G and 1G ports mixed, a quarter of the streams on two ports, frames marked for preemption | at least 99.5% | 99.992% worst (port 0) in the 30 us CI window, no drop; the test is listed because the MAC merge configuration it writes is refused while preemption is not built | `make top-all_ports_mixed`, `make measure-all_ports_mixed` |
 | Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.63% (1,944 of the 1,971 used upsets, no escaped frame) in the last full run, with the scrubber at its reset interval; not met and not rerun since the interval was shortened; the shorter CI version (1,000 upsets, interval 8 cycles) gives 98.70% of 154 used, no escaped frame; the 79 storage instances of the gate unit and the host port have no fault source in the campaign, so their upsets are not judged | `make measure-upsets`, `make top-fault_campaign` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 21 min 5 s on 8 cores, 125.1 CPU-min; not measured on 2 cores (estimated at 63 min or more from the CPU time) | `bash .ci/run` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.90% of the 1,000 upsets drawn by the CI version (946 used, 945 corrected, 1 missed in a gate list RAM, 44 overwritten before a read, 10 never read, all in the record RAM of the host timestamp unit, which takes no scrub requests), no escaped frame, scrubber interval 1 cycle; the full-length run gave 37.65% of 10,000 before the scrubber served every owner and was not rerun since | `make top-fault_campaign`, `make measure-upsets` |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | about 29 min on 8 cores, measured in two parts after a repair of the mutant runner: install, build, tests, lint, elab and formal 23 min 30 s, mutants 5 min 14 s; on 2 cores (`taskset -c 6,7`) 96 min 15 s for the tree of an earlier commit with fewer tests, measured while the other six cores ran other builds and tests | `bash .ci/run` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
@@ -123,9 +125,8 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells; the campaign has no fault source for the voted blocked states and the policy codeword of policing |
-| Fault handling target | 98.63% of the used upsets are handled within 64 cycles of their next use against the 99% required (`make measure-upsets`, seed 1); most misses are reads of buffer manager link words whose data is discarded; the campaign has no fault source for the gate list RAMs and two other new instances, so upsets there are not judged |
-| Throughput target | met for unicast traffic within each port speed; traffic between 10G and 1G ports, replication of a quarter of the streams and active preemption are not part of the measurement, because preemption is not built and the throughput tests do not yet replicate streams |
-| Latency with host load | `top-latency` loads every other line port but not the host port, so the latency with host background load is not measured |
+| Fault handling target | 98.90% of the drawn upsets are handled against the 99% required (`make top-fault_campaign`, 1,000 upsets, seed 1); the 10 upsets never read are in the record RAM of `tsn_host_ts`, whose scrub port is tied off, and the one miss is in a gate list RAM; the 10,000-upset run (`make measure-upsets`) was not rerun since every scrub owner was connected |
+| Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` has not been run |
 | Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
