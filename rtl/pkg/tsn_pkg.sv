@@ -138,6 +138,34 @@ package tsn_pkg;
     logic [TagW-1:0] tag;
   } ts_event_t;
 
+  // MAC merge configuration of one line port, static while preempt_enable is set
+  typedef struct packed {
+    logic preempt_enable;
+    logic verify_disable;
+    logic [7:0] verify_time;
+    logic [1:0] add_frag_size;
+  } mm_cfg_t;
+
+  typedef enum logic [2:0] {
+    MmVerifyDisabled = 3'd0,
+    MmVerifyInitial = 3'd1,
+    MmVerifyVerifying = 3'd2,
+    MmVerifySucceeded = 3'd3,
+    MmVerifyFailed = 3'd4
+  } verify_state_e;
+
+  // MAC merge counter events of one line port, one-cycle pulses in the core domain
+  typedef struct packed {
+    logic assembly_error;
+    logic smd_error;
+    logic reassembled;
+    logic fragment_received;
+    logic fragment_sent;
+    logic hold_rise;
+    logic abandoned;
+    logic tmr_mismatch;
+  } mm_events_t;
+
   // transmit side, byte 0 in data[7:0]
   typedef struct packed {
     logic [BeatBits-1:0] data;
