@@ -2,12 +2,12 @@
 # Applies each mutant of table.tsv to its own copy of the repository and runs its catching test.
 # These are deliberate test bugs. A mutant is killed when its test fails (the cycle watchdog
 # counts); a build error or a wall-clock time-out is not a kill.
-# usage: run.sh TEST...   (only rows whose catching test is listed are run)
+# usage: run.sh TEST...   (only rows whose catching test is listed are run, test by test in the
+# order given, so that the rows of the slowest test start first)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=${MUTANT_WORK:-$root/build/mutants}
-enabled=" $* "
 # half the cores but at least two, so one mutant's run overlaps the next one's build
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 2 ? $(nproc) / 2 : 2 ))}
 mkdir -p "$work"
@@ -50,17 +50,25 @@ run_one() {
   rm -rf "$copy/build"
 }
 
-: >"$work/results.txt"
-id=0
-while IFS=$'\t' read -r file line old new test waiver; do
-  [[ "$file" == \#* || -z "$file" ]] && continue
-  id=$((id + 1))
-  [[ "$enabled" == *" $test "* ]] || continue
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:-}" </dev/null >>"$work/results.txt" &
+# rows numbered in table order
+rows=()
+while IFS= read -r row; do
+  [[ "$row" == \#* || -z "$row" ]] && continue
+  rows+=("$row")
 done <"$table"
+
+: >"$work/results.txt"
+for wanted in "$@"; do
+  for index in "${!rows[@]}"; do
+    IFS=$'\t' read -r file line old new test waiver <<<"${rows[$index]}"
+    [ "$test" = "$wanted" ] || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_one "$((index + 1))" "$file" "$line" "$old" "$new" "$test" "${waiver:-}" </dev/null \
+      >>"$work/results.txt" &
+  done
+done
 wait
 
 sort -t m -k2 -n "$work/results.txt"
