@@ -3,24 +3,23 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 600
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
-# longest first, so that the last test to start under make -j is a short one; the first eight
-# have ended at their wall-clock limit or close to it
-TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s gate_queued \
-	host_reset frer_latent frer_members gate_idle_open gate_swap_all gate_swap_past reset_pulses \
-	bad_frames latency_host_load gig_ports random_init_walk admission_limits tx_reset_midframe \
-	all_ports_mixed all_ports_uniform all_ports_hotspot corner_swap_past latency timestamp_sweep \
-	reset_core rx_reset_count first_access reset_rx reset_tx link_down_shared port_fault \
-	corner_link_down_shared corner_ue_replicated corner_frer_wrap_window pcap_cases \
-	flood_multicast phase_sweep fdb_learn_forward \
-	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
-	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
-	frer_admission psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv safety_scrub_pass \
-	safety_scrub_race safety_stats safety_fail_safe safety_residence safety_watchdog safety_inject \
-	host_to_line host_directed host_from_line host_backpressure host_ts_record \
+# every top-level test, in the order of make top
+TOP_TESTS ?= preempt_reassembly preempt_timestamp frer_streams frer_admission reset_pulses \
+	rx_reset_count gig_ports frer_wrap host_reset random_init_walk timestamp_sweep \
+	tx_reset_midframe latency_host_load all_ports_mixed latency all_ports_hotspot \
+	all_ports_uniform safety_scrub_race frer_members psfp_meters psfp_ipv gate_step_1s \
+	gate_step_back_1s bad_frames admission_limits reset_tx phase_sweep gate_idle_open \
+	gate_queued reset_core corner_swap_past reset_rx link_down_shared psfp_unmatched frer_latent \
+	gate_step_30us gate_step_back_30us pcap_cases frer_hazard flood_multicast port_fault \
+	gate_swap_past corner_link_down_shared psfp_max_sdu psfp_isolation corner_ue_replicated \
+	gate_swap_all csr_access first_access copy_exhaustion corner_frer_wrap_window smoke_10g \
+	fdb_learn_forward vlan_filter fault_lines preempt_latency preempt_load preempt_verify \
+	safety_scrub_pass safety_stats safety_fail_safe safety_residence safety_watchdog \
+	safety_inject host_to_line host_directed host_from_line host_backpressure host_ts_record \
 	ts_flush_tagged release_withdraw release_withdraw_load
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
@@ -79,9 +78,6 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # unit tests
 unit: $(addprefix unit-,$(UNITS))
 
-# the gate and MAC benches run for several minutes, past the default limit of run_test.sh
-unit-gate unit-mac: export TEST_TIMEOUT := 1200
-
 unit-%:
 	mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
@@ -111,11 +107,11 @@ TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# the FRER member test, the passing gate tests, the whole scrub pass and the upset campaign run
-# past the default limit of run_test.sh
-top-frer_members top-gate_idle_open top-gate_swap_all top-gate_swap_past top-safety_scrub_pass \
-top-fault_campaign: \
-	export TEST_TIMEOUT := 1200
+# A test that reaches its wall-clock limit fails. The limits are at least twice the longest run on
+# two cores (480 s by default in run_test.sh), so that one hung test delays CI by minutes only.
+top-fault_campaign top-safety_scrub_pass top-frer_admission top-preempt_reassembly \
+top-preempt_timestamp: \
+	export TEST_TIMEOUT := 900
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
@@ -138,12 +134,16 @@ measure-upsets: $(TOP_BIN)
 		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) \
 		+out=$(BUILD)/measure/fault_campaign
 
-# the campaign and the two longest unit benches start with the longest top-level tests
-test: top-fault_campaign unit-gate unit-mac top unit
+# Make starts the jobs of make test in this order. The longest jobs on two cores come first, and
+# the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
+# so that the last jobs to start are short ones.
+test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
+	$(addprefix unit-,$(filter-out gate,$(UNITS))) top
 
-# planted faults against the unit tests that pass
-MUTANT_TESTS ?= unit-common unit-mac unit-ingress unit-fwd unit-bufmgr unit-egress unit-csr unit-psfp \
-	unit-frer unit-sched unit-gate
+# planted faults against the unit tests that pass, run test by test with the longest build and run
+# first
+MUTANT_TESTS ?= unit-gate unit-egress unit-csr unit-bufmgr unit-ingress unit-common unit-mac \
+	unit-fwd unit-frer unit-sched unit-psfp
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANT_TESTS)

@@ -2,12 +2,12 @@
 # usage: run_test.sh NAME LOG CMD...
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
 # Tests named in dv/known_issues.txt are run and reported but do not fail the suite. A run that
-# reaches its wall-clock limit (TEST_TIMEOUT seconds, 600 by default) is never a pass.
+# reaches its wall-clock limit (TEST_TIMEOUT seconds, 480 by default) is never a pass.
 set -u
 name=$1
 log=$2
 shift 2
-limit=${TEST_TIMEOUT:-600}
+limit=${TEST_TIMEOUT:-480}
 mkdir -p "$(dirname "$log")"
 start=$(date +%s)
 cpu_file=$(mktemp)

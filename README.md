@@ -53,8 +53,7 @@ The test command, which CI runs through `.ci/run`:
 
 ```
 make -j$(nproc) build/top/obj/Vtb_top
-make -j$(nproc) JOBS=2 test lint elab
-make formal
+make -j$(nproc) JOBS=2 elab-full test formal lint elab
 make mutants
 ```
 
