@@ -691,16 +691,22 @@ CI runs ``.ci/run``, which installs the missing tools and then runs:
 .. code-block:: sh
 
    make -j$(nproc) build/top/obj/Vtb_top
-   make -j$(nproc) JOBS=2 test lint elab
+   make -j$(nproc) JOBS=2 elab test formal lint
    make mutants
 
-The top-level build runs alone first, with one compile job per core. Then ``make test`` starts
-the upset campaign, ``unit-gate`` and ``unit-mac``, and ``TOP_TESTS`` lists the longest tests
-first, so that the last test to start is a short one. The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
-building its unit test with ``JOBS=2`` in its own copy. ``make mutants`` shares the ccache of the
-build folder, so after ``make test`` a mutant build compiles only the files of the mutated module
-and the few generated files that refer to every module. Verilation and the test run are repeated
-for every mutant.
+The top-level build runs alone first, with one compile job per core. The second make starts its
+jobs in the order of its goals and their prerequisites. The elaboration checks of the full and the
+layout build each keep one core busy for about ten minutes, so they start first. ``make test``
+then starts the upset campaign, ``unit-gate``, the first 16 tests of ``TOP_TESTS``, the other unit
+benches and the rest of ``TOP_TESTS``, which lists the top-level tests by their run time on two
+cores, longest first. The formal tasks and lint are short and come last.
+
+The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
+building its unit test with ``JOBS=2`` in its own copy. It takes the rows test by test in the order
+of ``MUTANT_TESTS``, which puts the unit benches with the longest build and run first. ``make
+mutants`` shares the ccache of the build folder, so after ``make test`` a mutant build compiles
+only the files of the mutated module and the few generated files that refer to every module.
+Verilation and the test run are repeated for every mutant.
 
 Note that ``+verilator+rand+reset+2`` gives every entry of an unpacked array the same random start
 value, so a RAM starts with one word repeated and not with random words. The buffer manager

@@ -53,7 +53,7 @@ The test command, which CI runs through `.ci/run`:
 
 ```
 make -j$(nproc) build/top/obj/Vtb_top
-make -j$(nproc) JOBS=2 elab-full test formal lint elab
+make -j$(nproc) JOBS=2 elab test formal lint
 make mutants
 ```
 
