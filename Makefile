@@ -153,7 +153,7 @@ coverage:
 	$(RUN) coverage $(BUILD)/coverage.log dv/scripts/coverage.sh $(COV_DIR) 90
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails
-FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove
+FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove gate-port0 gate-port1 gate-port2
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 

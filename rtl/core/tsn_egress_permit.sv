@@ -293,11 +293,34 @@ module tsn_egress_permit #(
     end
   end
 
+`ifndef SYNTHESIS
+`ifndef FORMAL
   for (genvar p = 0; p < NP; p++) begin : g_check
     for (genvar m = 0; m < 2; m++) begin : g_mac
       assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> fits[p][m]);
       assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> pending[p][m]);
     end
   end
+`endif
+
+  // closed-gate rule
+  tsn_egress_permit_check #(
+      .Cfg      (Cfg),
+      .GateLeftW(GateLeftW),
+      .RunW     (RunW)
+  ) u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gate_left     (gate_left),
+      .active        (active),
+      .pending_class (pending_class),
+      .pending_length(pending_length),
+      .pending_ready (pending_ready),
+      .started       (started),
+      .granted       (granted),
+      .run           (run_q),
+      .granted_length(granted_length_q)
+  );
+`endif
 
 endmodule

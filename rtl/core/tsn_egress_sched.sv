@@ -1105,6 +1105,21 @@ module tsn_egress_sched #(
       assert property (@(posedge clk) disable iff (!rst_n) !(permit_d[p][m] && withdraw_d[p][m]));
       assert property (@(posedge clk) disable iff (!rst_n)
                        withdraw_d[p][m] |-> tokens_q[p][m] == '0 && !withdraw_out_q[p][m]);
+
+      // what the closed-gate proof of the permit unit takes from the scheduler
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       permit_d[p][m] |-> gate_q[p][pending_class_q[p][m]]);
+      assert property (@(posedge clk) disable iff (!rst_n) permit_d[p][m] |-> tokens_q[p][m] == '0);
+      assert property (@(posedge clk) disable iff (!rst_n) permit_d[p][m] |=> !head_waiting[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) head_waiting[p][m] && $past(
+          head_waiting[p][m]
+      ) |-> $stable(
+          pending_class_q[p][m]
+      ) && $stable(
+          pending_length_q[p][m]
+      ) && (head_ready[p][m] || !$past(
+          head_ready[p][m]
+      )));
       if (p < NL) begin : g_line
         assert property (@(posedge clk) disable iff (!rst_n)
                          tx_report_valid[p][m] && tx_report[p][m] == ReportWithdrawn &&

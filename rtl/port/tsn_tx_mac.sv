@@ -587,6 +587,9 @@ module tsn_tx_mac #(
                      permit_tx |-> !withdraw_q);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      abandon_now |-> report_ready);
+    // a frame starts only with a permit
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n)
+                     state_q == StIdle && transfer |-> tokens_q != '0);
   end
 
   // underrun counts

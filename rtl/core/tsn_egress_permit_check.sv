@@ -1,0 +1,196 @@
+// Closed-gate rule at the line port MACs. The gate of a class is taken to stay open for as long as
+// some earlier gate_left promised, aged by the real core cycle. A permitted frame must end at the
+// MAC within that promise when it starts as late as the frames ahead of it, its preamble and its
+// read path allow.
+module tsn_egress_permit_check #(
+    parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
+    parameter int unsigned GateLeftW = 16,
+    parameter int unsigned RunW = 22,
+    localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    input logic [NP-1:0]                     active,
+
+    input logic [NP-1:0][1:0][   tsn_pkg::ClassW-1:0] pending_class,
+    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] pending_length,
+    input logic [NP-1:0][1:0]                         pending_ready,
+    input logic [NP-1:0][1:0]                         started,
+    input logic [NP-1:0][1:0]                         granted,
+
+    // remaining wire time the permit unit keeps, and the lengths it took with its permits
+    input logic [NP-1:0][1:0][              RunW-1:0] run,
+    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length
+);
+
+  import tsn_pkg::*;
+
+  localparam int unsigned NL = line_ports(Cfg);
+  localparam int unsigned NumXg = Cfg.num_xg;
+  localparam int unsigned UnitW = (GateLeftW + 11 > RunW + 2) ? GateLeftW + 11 : RunW + 2;
+  localparam int unsigned ByteW = UnitW - 8;
+
+  // Time is counted in 1/256 byte times of the port. A promise ages by one core cycle of
+  // 1.876 ns rounded up, and a frame on the wire drains by the 1.875 ns the estimate assumes, so
+  // both errors shorten the time left.
+  localparam int unsigned AgeFast = 601;
+  localparam int unsigned AgeSlow = 61;
+  localparam int unsigned DrainFast = 600;
+  localparam int unsigned DrainSlow = 60;
+
+  localparam int unsigned HeadBytes = 8;
+  localparam int unsigned GapBytes = 12;
+  localparam int unsigned ResumeBytes = 24;
+  localparam int unsigned FragBytes = 148;
+  localparam int unsigned ReadSlackFast = 640;
+  localparam int unsigned ReadSlackSlow = 64;
+
+  function automatic logic [UnitW-1:0] to_units(input logic [ByteW-1:0] bytes);
+    return UnitW'(bytes) << 8;
+  endfunction
+
+  // whole byte times in a time left, rounded down
+  function automatic logic [UnitW-1:0] from_ns(input logic [GateLeftW-1:0] ns,
+                                               input int unsigned port);
+    if (port < NumXg) begin
+      return to_units(ByteW'(ns) + ByteW'(ns >> 2));
+    end
+    return to_units(ByteW'(ns >> 3));
+  endfunction
+
+  function automatic logic [UnitW-1:0] age(input int unsigned port);
+    return UnitW'(port < NumXg ? AgeFast : AgeSlow);
+  endfunction
+
+  function automatic logic [UnitW-1:0] drain(input int unsigned port);
+    return UnitW'(port < NumXg ? DrainFast : DrainSlow);
+  endfunction
+
+  function automatic logic [ByteW-1:0] read_slack(input int unsigned port);
+    return ByteW'(port < NumXg ? ReadSlackFast : ReadSlackSlow);
+  endfunction
+
+  function automatic logic [UnitW-1:0] max2(input logic [UnitW-1:0] a, input logic [UnitW-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // promised open time of every class
+  logic [NL-1:0][7:0][UnitW-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NL; p++) begin
+        for (int unsigned k = 0; k < 8; k++) begin
+          open_q[p][k] <= max2((open_q[p][k] > age(p)) ? open_q[p][k] - age(p) : '0,
+                               from_ns(gate_left[p][k], p));
+        end
+      end
+    end
+  end
+
+  // frames on the wire, from their start events
+  logic [NL-1:0][1:0][UnitW-1:0] busy_q;
+  logic [NL-1:0][1:0][UnitW-1:0] busy_d;
+  logic [NL-1:0][1:0][FrameLenW-1:0] length_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NL; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        busy_d[p][m] = (busy_q[p][m] > drain(p)) ? busy_q[p][m] - drain(p) : '0;
+        if (started[p][m]) begin
+          busy_d[p][m] = to_units(ByteW'(length_q[p][m]) + ByteW'(HeadBytes + GapBytes));
+        end
+        // an express frame that interrupts a preemptable frame delays its remainder
+        if (m == 1 && started[p][0] && active[p] && busy_q[p][1] != '0) begin
+          busy_d[p][m] = busy_d[p][m] +
+              to_units(ByteW'(length_q[p][0]) + ByteW'(HeadBytes + GapBytes + ResumeBytes));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= '0;
+      length_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      for (int unsigned p = 0; p < NL; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          if (granted[p][m]) begin
+            length_q[p][m] <= pending_length[p][m];
+          end
+        end
+      end
+    end
+  end
+
+  // Latest end of a frame permitted now, in whole byte times from the cycle its permit leaves the
+  // core. An express frame waits at most one fragment of a preemptable frame under active
+  // preemption.
+  logic [NL-1:0][1:0][ByteW-1:0] frame_end;
+  logic [NL-1:0][1:0][ByteW-1:0] window;
+  logic [NL-1:0][1:0] fits_window;
+  logic [NL-1:0][1:0] same_run;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NL; p++) begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        logic [UnitW-1:0] ahead;
+        logic [UnitW-1:0] open;
+        ahead = busy_q[p][1-m];
+        if (m == 0 && active[p] && ahead > to_units(ByteW'(FragBytes))) begin
+          ahead = to_units(ByteW'(FragBytes));
+        end
+        ahead = max2(busy_q[p][m], ahead);
+        frame_end[p][m] = ahead[UnitW-1:8] + ByteW'(ahead[7:0] != '0) +
+            ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) +
+            (pending_ready[p][m] ? '0 : read_slack(p));
+        open = (open_q[p][pending_class[p][m]] > age(p)) ? open_q[p][pending_class[p][m]] - age(p) :
+            '0;
+        window[p][m] = ByteW'(open >> 8);
+        fits_window[p][m] = frame_end[p][m] <= window[p][m];
+        same_run[p][m] = busy_q[p][m] == UnitW'(run[p][m]) &&
+            length_q[p][m] == granted_length[p][m];
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Every express frame that starts during a preemptable frame adds 24 bytes more than it takes
+  // from the wire, so a burst of about 600 of them carries the estimate past its range of 16,383
+  // bytes. The proof leaves such traces out.
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned p = 0; p < NL; p++) begin
+        assume (busy_d[p][1] < (UnitW'(1) << RunW));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned p = 0; p < NL; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          assert (same_run[p][m]);
+          if (granted[p][m]) begin
+            assert (fits_window[p][m]);
+          end
+        end
+      end
+    end
+  end
+`else
+  for (genvar p = 0; p < NL; p++) begin : g_check
+    for (genvar m = 0; m < 2; m++) begin : g_mac
+      assert property (@(posedge clk) disable iff (!rst_n) same_run[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> fits_window[p][m]);
+    end
+  end
+`endif
+
+endmodule
