@@ -521,8 +521,10 @@ unit, constrains its inputs to what the surrounding logic can send, and keeps a 
 that the property speaks about. The unit itself is read with its concurrent assertions ignored,
 because the formal front end takes only immediate assertions, and the harness properties are
 written twice: as immediate assertions for the proof and as concurrent assertions that
-``unit-formal`` runs in Verilator under random legal stimulus. A task that ends in anything but a
-pass, including a timeout after 900 s, fails the target.
+``unit-formal`` runs in Verilator under random legal stimulus. The closed-gate checker
+(``tsn_egress_permit_check``) is the exception: it is instantiated inside the permit unit, so its
+concurrent assertions run in every simulation that contains the scheduler. A task that ends in
+anything but a pass, including a timeout after 900 s, fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -547,16 +549,68 @@ pass, including a timeout after 900 s, fails the target.
        recovery resets, a number in the window that has not passed is never discarded, and the
        number is recorded in the history exactly while it counts as passed
      - proved (k-induction, depth 4)
+   * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``
+     - guard band of the permit unit (``tsn_egress_permit``) at four ports, one line port per
+       task (two 10G, one 1G) with the others idle
+     - every permitted frame ends at the MAC within the open time its class was promised, and the
+       checker's remaining wire times equal those of the unit
+     - fails (k-induction, depth 8, about 75 s each): induction counterexample when preemption
+       turns inactive, see below
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
 vector recovery algorithm of IEEE 802.1CB allows.
 
+Closed-gate rule
+~~~~~~~~~~~~~~~~
+
+The checker takes every ``gate_left`` sample as a promise that the class stays open that long,
+converted to whole byte times as the guard band does and aged by one core cycle of 1.876 ns
+(601/256 byte times at 10G, 61/256 at 1G) every cycle. The latest end of a frame permitted in a
+cycle is its latest start *A*, counted from the start events as the guard band defines it, plus
+its preamble, its length and the read slack *R* while its start threshold is not written. The
+permit leaves the core one cycle later, so the promise is aged once more before the two are
+compared. The margin *M* and the stage term *S* are not counted, and the margin is free in the
+proof, so it holds at a margin of 0. The host port is not checked, because its stream has
+backpressure.
+
+Gate states, times left, frame lengths, start events, margins and preemption are free inputs.
+The harness assumes only what the scheduler and the MAC guarantee. Each assumption is also a
+concurrent assertion in ``tsn_egress_sched``, except the third, which the MAC's token count
+makes true:
+
+* a permit goes to the frame at the head of the shadow when ``fits`` is set, and the head is
+  cleared in the next cycle
+* a MAC is permitted only while it holds no unused permit
+* every start event uses a permit
+* the head keeps its class and length while it waits, and its start threshold once written stays
+  written
+
+The checker also assumes that the remaining time of the preemptable frame stays inside the
+unit's 22-bit estimate (16,383 bytes). A burst of about 600 express frames during one preemptable
+frame under active preemption passes it, because each adds 24 bytes more than the wire takes, and
+the estimate then wraps. This is listed as a weakness of the unit, not proved away.
+
+The tasks fail. In the induction trace ``preempt_active`` falls within the three cycles between
+the computation of *A* with the 148-byte fragment limit and the permit, and the express frame
+then waits for the whole preemptable frame. A management write of ``preempt_enable`` or
+``verify_disable`` can do this in a running system, and it also affects an express permit that
+has already been sent. With ``preempt_active`` held constant the base case of port 2 passes to
+depth 8 in a run by hand. A planted stage term *S* of 5 instead of 15 on the 10G ports fails a
+bounded run of the port 0 task in step 5.
+
+A second hazard lies outside the rule as specified, because *A* counts only frames whose start
+event has arrived. A bounded run of depth 6 with the other MAC's permitted frame added to the
+latest start fails in cycle 6. An express frame of 982 bytes is permitted on an idle 10G port,
+a preemptable frame of 1,424 bytes is permitted in the next cycle against 2,087 bytes of open
+time, and if the express frame starts first the preemptable frame ends about 350 byte times after
+its gate closes. The MAC itself does not gate starts or bytes by the gate states, so the rule
+rests on the permit alone.
+
 Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
-flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, the
-closed-gate rule, and the ordering property. A mutant of each proved unit (the pool's write
-pointer held, the recovery's history test removed, its rogue test removed) was run against its
-task by hand and failed it.
+flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, and the
+ordering property. A mutant of each proved unit (the pool's write pointer held, the recovery's
+history test removed, its rogue test removed) was run against its task by hand and failed it.
 
 Release path models
 -------------------
