@@ -554,8 +554,8 @@ anything but a pass, including a timeout after 900 s, fails the target.
        task (two 10G, one 1G) with the others idle
      - every permitted frame ends at the MAC within the open time its class was promised, and the
        checker's remaining wire times equal those of the unit
-     - fails (k-induction, depth 8, about 75 s each): induction counterexample when preemption
-       turns inactive, see below
+     - fails (k-induction, depth 8): induction counterexample when preemption turns inactive,
+       see below; 56 s for port 2 and 460 s for port 0 on a machine busy with other builds
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
@@ -575,9 +575,9 @@ proof, so it holds at a margin of 0. The host port is not checked, because its s
 backpressure.
 
 Gate states, times left, frame lengths, start events, margins and preemption are free inputs.
-The harness assumes only what the scheduler and the MAC guarantee. Each assumption is also a
-concurrent assertion in ``tsn_egress_sched``, except the third, which the MAC's token count
-makes true:
+The harness assumes only what the scheduler and the MAC guarantee, and each assumption is also a
+concurrent assertion in ``tsn_egress_sched`` or the permit unit, the third in ``tsn_tx_mac``
+(a frame starts only with a token):
 
 * a permit goes to the frame at the head of the shadow when ``fits`` is set, and the head is
   cleared in the next cycle
@@ -597,7 +597,10 @@ then waits for the whole preemptable frame. A management write of ``preempt_enab
 ``verify_disable`` can do this in a running system, and it also affects an express permit that
 has already been sent. With ``preempt_active`` held constant the base case of port 2 passes to
 depth 8 in a run by hand. A planted stage term *S* of 5 instead of 15 on the 10G ports fails a
-bounded run of the port 0 task in step 5.
+bounded run of the port 0 task in step 5. The mutant of the fragment limit in the mutant table
+(``m == 0`` made ``m != 0``) passes a bounded run of depth 10, but fails the induction of the
+port 0 task with ``preempt_active`` held, in a trace where the preemptable frame is counted as one
+fragment of the express frame ahead of it.
 
 A second hazard lies outside the rule as specified, because *A* counts only frames whose start
 event has arrived. A bounded run of depth 6 with the other MAC's permitted frame added to the
