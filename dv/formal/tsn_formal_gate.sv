@@ -36,7 +36,7 @@ module tsn_formal_gate #(
   // verilator lint_on UNUSEDSIGNAL
   logic [NP-1:0][1:0] fits;
 
-  // the proof reads the permit unit on its own, at the formal size and with the same width
+  // the proof reads the permit unit on its own, at the formal size
   tsn_egress_permit u_permit (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -65,7 +65,6 @@ module tsn_formal_gate #(
   logic [NP-1:0][1:0] owed_q;
   logic [NP-1:0][1:0][tsn_pkg::ClassW-1:0] class_q;
   logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] length_q;
-  logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length_q;
   logic [NP-1:0][1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,7 +74,6 @@ module tsn_formal_gate #(
       owed_q <= '0;
       class_q <= '0;
       length_q <= '0;
-      granted_length_q <= '0;
       ready_q <= '0;
     end else begin
       pending_q <= pending;
@@ -87,7 +85,6 @@ module tsn_formal_gate #(
         for (int unsigned m = 0; m < 2; m++) begin
           if (granted[p][m]) begin
             owed_q[p][m] <= 1'b1;
-            granted_length_q[p][m] <= pending_length[p][m];
           end else if (started[p][m]) begin
             owed_q[p][m] <= 1'b0;
           end
