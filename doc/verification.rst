@@ -555,7 +555,8 @@ anything but a pass, including a timeout after 900 s, fails the target.
      - every permitted frame ends at the MAC within the open time its class was promised, and the
        checker's remaining wire times equal those of the unit
      - fails (k-induction, depth 8): induction counterexample when preemption turns inactive,
-       see below; 56 s for port 2 and 460 s for port 0 on a machine busy with other builds
+       see below; 460 s, 186 s and 56 s for ports 0, 1 and 2 on a machine busy with other
+       builds
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
@@ -596,7 +597,8 @@ the computation of *A* with the 148-byte fragment limit and the permit, and the 
 then waits for the whole preemptable frame. A management write of ``preempt_enable`` or
 ``verify_disable`` can do this in a running system, and it also affects an express permit that
 has already been sent. With ``preempt_active`` held constant the base case of port 2 passes to
-depth 8 in a run by hand. A planted stage term *S* of 5 instead of 15 on the 10G ports fails a
+depth 8 in a run by hand, and its induction step did not finish within 900 s, so the proof is not
+yet known to close once this is repaired. A planted stage term *S* of 5 instead of 15 on the 10G ports fails a
 bounded run of the port 0 task in step 5. The mutant of the fragment limit in the mutant table
 (``m == 0`` made ``m != 0``) passes a bounded run of depth 10, but fails the induction of the
 port 0 task with ``preempt_active`` held, in a trace where the preemptable frame is counted as one
