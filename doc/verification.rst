@@ -595,22 +595,25 @@ the estimate then wraps. This is listed as a weakness of the unit, not proved aw
 The tasks fail. In the induction trace ``preempt_active`` falls within the three cycles between
 the computation of *A* with the 148-byte fragment limit and the permit, and the express frame
 then waits for the whole preemptable frame. A management write of ``preempt_enable`` or
-``verify_disable`` can do this in a running system, and it also affects an express permit that
-has already been sent. With ``preempt_active`` held constant the base case of port 2 passes to
-depth 8 in a run by hand, and its induction step did not finish within 900 s, so the proof is not
-yet known to close once this is repaired. A planted stage term *S* of 5 instead of 15 on the 10G ports fails a
-bounded run of the port 0 task in step 5. The mutant of the fragment limit in the mutant table
-(``m == 0`` made ``m != 0``) passes a bounded run of depth 10, but fails the induction of the
-port 0 task with ``preempt_active`` held, in a trace where the preemptable frame is counted as one
-fragment of the express frame ahead of it.
+``verify_disable`` can do this once the MAC merge drives ``preempt_active``, and it also affects
+an express permit that has already been sent. The top level ties ``preempt_active`` to 0 for now.
+With ``preempt_active`` held constant the base case of port 2 passes to depth 8 in a run by hand,
+and its induction step did not finish within 900 s, so the proof is not yet known to close once
+this is repaired.
+
+A planted stage term *S* of 5 instead of 15 on the 10G ports fails a bounded run of the port 0
+task in step 5. The mutant of the fragment limit in the mutant table (``m == 0`` made ``m != 0``)
+passes a bounded run of depth 10, but fails the induction of the port 0 task with
+``preempt_active`` held, in a trace where the preemptable frame is counted as one fragment of the
+express frame ahead of it.
 
 A second hazard lies outside the rule as specified, because *A* counts only frames whose start
 event has arrived. A bounded run of depth 6 with the other MAC's permitted frame added to the
 latest start fails in cycle 6. An express frame of 982 bytes is permitted on an idle 10G port,
 a preemptable frame of 1,424 bytes is permitted in the next cycle against 2,087 bytes of open
 time, and if the express frame starts first the preemptable frame ends about 350 byte times after
-its gate closes. The MAC itself does not gate starts or bytes by the gate states, so the rule
-rests on the permit alone.
+its gate closes. This needs no preemption, so it can occur at the top level today. The MAC itself
+does not gate starts or bytes by the gate states, so the rule rests on the permit alone.
 
 Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
 flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, and the
