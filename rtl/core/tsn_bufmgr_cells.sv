@@ -124,17 +124,42 @@ module tsn_bufmgr_cells #(
   assign alloc_cell = CellIdW'(pool_cell);
   assign cell_wr_ready = (phase_q == WriteSlot) && alloc_valid;
   assign wr_fire = cell_wr_valid && cell_wr_ready;
-  assign rd_ready = (phase_q == ReadSlot) && !walk;
 
+  // A read request is copied into one register per bank and one for the link RAM in the cycle
+  // before its read slot, and the RAMs take the copies. The scheduler's request register alone
+  // would drive the address pins of every macro. A request that first appears in a read slot
+  // waits for the next one.
+  logic rd_held_q;
+  logic [NumBanks-1:0][AddrW-1:0] rd_bank_cell_q;
+  logic [NumBanks-1:0] rd_bank_data_q;
+  logic [AddrW-1:0] rd_link_cell_q;
+  logic rd_data_q;
   logic rd_fire;
-  logic [AddrW-1:0] rd_cell;
+  logic rd_slot;
 
-  assign rd_fire = rd_valid && rd_ready;
-  assign rd_cell = rd_req.cell_id[AddrW-1:0];
+  assign rd_ready = (phase_q == ReadSlot) && !walk && rd_held_q;
+  assign rd_fire  = rd_valid && rd_ready;
+  assign rd_slot  = rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_held_q <= 1'b0;
+    end else begin
+      rd_held_q <= rd_valid && !rd_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_bank_cell_q <= {NumBanks{rd_req.cell_id[AddrW-1:0]}};
+    rd_bank_data_q <= {NumBanks{!rd_req.discard}};
+    rd_link_cell_q <= rd_req.cell_id[AddrW-1:0];
+    rd_data_q <= !rd_req.discard;
+  end
 
   // data banks, beat k in bank k
-  logic bank_en;
-  logic [AddrW-1:0] bank_addr;
+  logic [NumBanks-1:0] bank_en;
+  logic [NumBanks-1:0][AddrW-1:0] bank_addr;
+  logic [NumBanks-1:0] bank_read_slot;
   logic [NumBanks-1:0] bank_rd_valid;
   logic [NumBanks-1:0][BeatBits-1:0] bank_rdata;
   logic [NumBanks-1:0][AddrW-1:0] bank_err_addr;
@@ -148,11 +173,26 @@ module tsn_bufmgr_cells #(
 
   logic [CellBits-1:0] bank_wdata;
 
-  assign bank_read = rd_fire && !rd_req.discard;
+  assign bank_read  = rd_slot && rd_data_q;
   assign bank_wdata = walk_we ? '0 : (wr_fire ? cell_wr_data : bank_scrub_wdata);
-  assign bank_en = wr_fire || walk_we || bank_read || bank_scrub_re || bank_scrub_we;
-  assign bank_addr = walk_we ? walk_addr : (wr_fire ? pool_cell : (bank_scrub_we ?
-      bank_scrub_waddr : (bank_scrub_re ? bank_scrub_raddr : rd_cell)));
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      bank_read_slot[k] = rd_slot && rd_bank_data_q[k];
+      bank_en[k] = wr_fire || walk_we || bank_read_slot[k] || bank_scrub_re || bank_scrub_we;
+      if (walk_we) begin
+        bank_addr[k] = walk_addr;
+      end else if (wr_fire) begin
+        bank_addr[k] = pool_cell;
+      end else if (bank_scrub_we) begin
+        bank_addr[k] = bank_scrub_waddr;
+      end else if (bank_scrub_re) begin
+        bank_addr[k] = bank_scrub_raddr;
+      end else begin
+        bank_addr[k] = rd_bank_cell_q[k];
+      end
+    end
+  end
 
   // The banks read in odd and write in even cycles, so a scrubbed row waits one cycle for its
   // write slot.
@@ -188,9 +228,9 @@ module tsn_bufmgr_cells #(
     ) u_bank (
         .clk       (clk),
         .rst_n     (rst_n),
-        .en        (bank_en),
+        .en        (bank_en[k]),
         .we        (wr_fire || walk_we || bank_scrub_we),
-        .addr      (bank_addr),
+        .addr      (bank_addr[k]),
         .wdata     (bank_wdata[k*BeatBits+:BeatBits]),
         .inject    (2'b00),
         .rd_valid  (bank_rd_valid[k]),
@@ -226,7 +266,8 @@ module tsn_bufmgr_cells #(
   assign link_waddr = walk_we ? walk_addr : (link_we ? cell_wr_link_prev[AddrW-1:0] :
       link_scrub_waddr);
   assign link_wdata = walk_we ? '0 : (link_we ? pool_cell : link_scrub_wdata);
-  assign link_raddr = rd_fire ? rd_cell : (release_link_re ? release_link_addr : link_scrub_raddr);
+  assign link_raddr = rd_slot ? rd_link_cell_q : (release_link_re ? release_link_addr :
+      link_scrub_raddr);
 
   // Cell reads can take every read slot and release walks every write slot. A link scrub that
   // has waited 16 cycles holds back the start of the next release walk to get its slot.
@@ -258,7 +299,7 @@ module tsn_bufmgr_cells #(
       .waddr     (link_waddr),
       .wdata     (link_wdata),
       .inject    (2'b00),
-      .re        (rd_fire || release_link_re || link_scrub_re),
+      .re        (rd_slot || release_link_re || link_scrub_re),
       .raddr     (link_raddr),
       .rd_valid  (link_rd_valid),
       .rdata     (link_next),
@@ -277,7 +318,7 @@ module tsn_bufmgr_cells #(
       .req_addr    (scrub_row),
       .done        (scrub_done[ScrubLink]),
       .cancel      (scrub_cancel[ScrubLink]),
-      .read_free   (!rd_fire && !release_link_re && !walk),
+      .read_free   (!rd_slot && !release_link_re && !walk),
       .re          (link_scrub_re),
       .raddr       (link_scrub_raddr),
       .rdata       (link_next),
@@ -309,7 +350,7 @@ module tsn_bufmgr_cells #(
   always_ff @(posedge clk) begin
     stage1_q <= '{
         context_id: rd_req.context_id,
-        cell_id: rd_cell,
+        cell_id: rd_link_cell_q,
         discard: rd_req.discard,
         last: rd_req.last
     };
@@ -419,6 +460,7 @@ module tsn_bufmgr_cells #(
                    rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_req
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_slot |-> rd_fire);
   assert property (@(posedge clk) disable iff (!rst_n)
                    cell_wr_valid && !cell_wr_ready |=> cell_wr_valid);
 
