@@ -53,6 +53,8 @@ rtl/core/tsn_egress_sched_cfg.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
+rtl/core/tsn_egress_contexts.sv
+rtl/core/tsn_egress_macs.sv
 rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_frer_recover.sv
 rtl/core/tsn_frer_pipe.sv

@@ -91,36 +91,14 @@ module tsn_egress_sched #(
 
   localparam int unsigned NL = line_ports(Cfg);
   localparam int unsigned NC = num_sources(Cfg);
-  localparam int unsigned CtxW = ContextW;
   localparam int unsigned CtxIdxW = $clog2(NC);
   localparam int unsigned WireW = 16;
   localparam int unsigned LeadCycles = 512;
-  localparam int unsigned CreditW = $clog2(EditDepth + 1);
-  localparam int unsigned WriteLag = 3;
   localparam int unsigned MarginW = 8;
   localparam int unsigned LeadW = 10;
   localparam int unsigned SlopeW = 20;
   localparam int unsigned BoundW = 16;
   localparam int unsigned ShaperCreditW = 34;
-  localparam int unsigned AheadW = 4;
-  localparam int unsigned ResumeWaitW = 4;
-
-  // beats the transmit MAC waits for before it starts a frame, as in tsn_tx_mac
-  function automatic int unsigned start_beats(input int unsigned port);
-    return (port < Cfg.num_xg || port >= NL) ? 2 * CellBeats : 2 * CellBeats - 1;
-  endfunction
-
-  typedef enum logic [1:0] {
-    CtxIdle,
-    CtxDeq,
-    CtxInfo,
-    CtxActive
-  } ctx_state_e;
-
-  typedef enum logic {
-    ReadData,
-    ReadDiscard
-  } read_kind_e;
 
   // input registers
   logic [NQ-1:0] nonempty_q;
@@ -191,78 +169,31 @@ module tsn_egress_sched #(
     end
   end
 
-  // context state
-  ctx_state_e [NC-1:0] st_q, st_d;
-  logic [NC-1:0] flush_q, flush_d;
-  logic [NC-1:0] flush_due_q, flush_due_d;
-  logic [NC-1:0] outst_q, outst_d;
-  logic [NC-1:0] known_q, known_d;
-  logic [NC-1:0] deq_flush_q, deq_flush_d;
-  read_kind_e [NC-1:0] kind_q, kind_d;
-  logic [NC-1:0][ClassW-1:0] class_q, class_d;
-  logic [NC-1:0][CellIdW-1:0] cell_q, cell_d;
-  logic [NC-1:0][3:0] cells_q, cells_d;
-  logic [NC-1:0][3:0] issued_q, issued_d;
-  logic [NC-1:0][3:0] copies_q, copies_d;
-  edit_desc_t [NC-1:0] frame_q, frame_d;
-  logic [NC-1:0][BeatCountW-1:0] resv_q, resv_d;
-  logic [NC-1:0][2:0] last_resv_q, last_resv_d;
-  logic [NC-1:0][InflightW-1:0] inflight_q, inflight_d;
 
-  // per MAC state
-  logic [NP-1:0][1:0] pending_q, pending_d;
-  logic [NP-1:0][1:0] pending_sof_q, pending_sof_d;
-  logic [NP-1:0][1:0][ClassW-1:0] pending_class_q, pending_class_d;
-  logic [NP-1:0][1:0][FrameLenW-1:0] pending_length_q, pending_length_d;
-  logic [NP-1:0][1:0][BeatCountW-1:0] pending_beats_q, pending_beats_d;
-  logic [NP-1:0][1:0][BeatCountW-1:0] written_q, written_d;
-  logic [NP-1:0][1:0] fits;
-  logic [NP-1:0][1:0][1:0] tokens_q, tokens_d;
-  logic [NP-1:0][1:0] permit_d;
-  logic [NP-1:0][1:0] window_q, window_d;
-  logic [NP-1:0][1:0] withdraw_d;
-  logic [NP-1:0][1:0] withdraw_out_q, withdraw_out_d;
-  logic [NP-1:0][1:0] back_q, back_d;
-  logic [NP-1:0][1:0][ClassW-1:0] back_class_q, back_class_d;
-  logic [NP-1:0][1:0][WireW-1:0] pending_wire_q, pending_wire_d;
-  logic [NP-1:0][1:0][WireW-1:0] est_sub_q, est_sub_d;
-  logic [NP-1:0][1:0][AheadW-1:0] ahead_q, ahead_d;
-  logic [NP-1:0][1:0] recover_q, recover_d;
-  logic [NP-1:0][1:0] resume_d;
-  logic [NP-1:0][1:0][ResumeWaitW-1:0] resume_wait_q, resume_wait_d;
-  logic [NP-1:0][1:0] mac_blocked;
-  logic [NC-1:0] ctx_recover;
+  // context and MAC state
   logic [NC-1:0] ctx_read_idle;
-  logic [NP-1:0][1:0][WireW-1:0] est_q, est_d;
-  logic [NP-1:0][1:0][WireW-1:0] est_add_q, est_add_d;
-  logic [NP-1:0] deq_busy_q, deq_busy_d;
-  logic [NP-1:0][1:0] holdoff_q, holdoff_d;
-
-  // editor credits
-  logic [CreditW-1:0] credit_q, credit_d;
-
-  // wire estimate per MAC: remaining cycles until the MAC is idle
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned m = 0; m < 2; m++) begin
-        logic [WireW:0] sum;
-        sum = {1'b0, est_q[p][m]} + {1'b0, est_add_q[p][m]};
-        // a withdrawn frame gives back its wire time
-        if (sum > {1'b0, est_sub_q[p][m]}) begin
-          sum = sum - {1'b0, est_sub_q[p][m]};
-        end else begin
-          sum = '0;
-        end
-        if (sum[WireW]) begin
-          est_d[p][m] = '1;
-        end else if (sum[WireW-1:0] != '0) begin
-          est_d[p][m] = sum[WireW-1:0] - WireW'(1);
-        end else begin
-          est_d[p][m] = '0;
-        end
-      end
-    end
-  end
+  logic [NC-1:0] ctx_active;
+  logic [NC-1:0] flush_q;
+  logic [NC-1:0] flush_due_q;
+  logic [NC-1:0] outst_q;
+  logic [NC-1:0] known_q;
+  logic [NC-1:0] deq_flush_q;
+  logic [NC-1:0][ClassW-1:0] class_q;
+  logic [NC-1:0][CellIdW-1:0] cell_q;
+  logic [NC-1:0][3:0] cells_q;
+  logic [NC-1:0][3:0] issued_q;
+  logic [NC-1:0][3:0] copies_q;
+  logic [NC-1:0][BeatCountW-1:0] ctx_out_beats;
+  logic [NC-1:0][BeatCountW-1:0] resv_q;
+  logic [NC-1:0][InflightW-1:0] inflight_q;
+  logic credit_any;
+  logic [NC-1:0] ctx_recover;
+  logic [NP-1:0][1:0] fits;
+  logic [NP-1:0][1:0] mac_blocked;
+  logic [NP-1:0][1:0][WireW-1:0] est_q;
+  logic [NP-1:0] deq_busy_q;
+  logic [NP-1:0][1:0] holdoff_q;
+  logic [NQ-1:0] queue_back;
 
   // dequeue selection
   logic [NP-1:0][7:0] opens_soon;
@@ -276,29 +207,10 @@ module tsn_egress_sched #(
   logic [NC-1:0] ctx_idle;
   logic [NC-1:0] copy_room;
   logic [NC-1:0] copy_holding;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      ctx_idle[c] = (st_q[c] == CtxIdle) && copy_room[c];
-    end
-  end
-
-  // a queue whose withdrawn copy has not yet returned to its head is not dequeued, so that no
-  // copy behind it leaves first
-  logic [NQ-1:0] queue_back;
   logic [NQ-1:0] select_nonempty;
 
-  always_comb begin
-    queue_back = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned m = 0; m < 2; m++) begin
-        if (back_q[p][m]) begin
-          queue_back[p*NumClasses+32'(back_class_q[p][m])] = 1'b1;
-        end
-      end
-    end
-    select_nonempty = nonempty_q & ~queue_back;
-  end
+  assign ctx_idle = ctx_read_idle & copy_room;
+  assign select_nonempty = nonempty_q & ~queue_back;
 
   tsn_egress_select #(
       .Cfg       (Cfg),
@@ -312,7 +224,7 @@ module tsn_egress_sched #(
       .shaper       (shaper_own),
       .preempt      (preempt_q),
       .down         (down),
-      .pending      (pending_q | mac_blocked),
+      .pending      (mac_blocked),
       .estimate     (est_q),
       .busy         (deq_busy_q),
       .holdoff      (holdoff_q),
@@ -362,11 +274,9 @@ module tsn_egress_sched #(
   );
 
   logic d5_flush;
-  int unsigned d5_port;
-  int unsigned d5_mac;
+  logic [PortW-1:0] d5_port;
 
-  assign d5_port  = ctx_port(32'(d5_ctx_q));
-  assign d5_mac   = ctx_mac(32'(d5_ctx_q));
+  assign d5_port  = PortW'(ctx_port(32'(d5_ctx_q)));
   assign d5_flush = deq_flush_q[d5_ctx_q] || down[d5_port];
 
   // read slot arbitration
@@ -374,15 +284,6 @@ module tsn_egress_sched #(
   logic [CtxIdxW-1:0] rd_grant_idx;
   logic load_discard;
   logic [2:0] load_resv;
-  logic [NC-1:0] ctx_active;
-  logic [NC-1:0][BeatCountW-1:0] ctx_out_beats;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      ctx_active[c] = (st_q[c] == CtxActive);
-      ctx_out_beats[c] = frame_q[c].out_beats;
-    end
-  end
 
   tsn_egress_read_arb #(
       .Cfg(Cfg)
@@ -401,7 +302,7 @@ module tsn_egress_sched #(
       .resv        (resv_q),
       .inflight    (inflight_q),
       .space       (space_q),
-      .credit_any  (credit_q != '0),
+      .credit_any  (credit_any),
       .rd_valid    (rd_valid),
       .rd_ready    (rd_ready),
       .rd_req      (rd_req),
@@ -411,65 +312,70 @@ module tsn_egress_sched #(
       .load_resv   (load_resv)
   );
 
-  // read responses: link to the next cell, record to the editor
+  // read contexts and editor records
   logic rsp_ok;
   logic [CtxIdxW-1:0] rsp_ctx;
-  logic rsp_done;
-  logic edit_valid_q;
-  edit_desc_t edit_desc_q;
-
-  assign rsp_ctx  = CtxIdxW'(rd_rsp.context_id);
-  assign rsp_ok   = rd_rsp_valid && (32'(rd_rsp.context_id) < NC) && outst_q[rsp_ctx];
-  assign rsp_done = rsp_ok && (issued_q[rsp_ctx] == cells_q[rsp_ctx]);
-
-  // flush marker: an editor record without a cell, sent in a cycle without a returned cell once
-  // the context has no read in flight; it needs no fifo room because the MAC holds it
   logic rsp_edit;
-  logic mark_go;
-  logic [CtxIdxW-1:0] mark_ctx;
+  logic rsp_done;
+  logic inflight_err;
 
-  assign rsp_edit = rsp_ok && (kind_q[rsp_ctx] == ReadData);
-
-  always_comb begin
-    mark_go  = 1'b0;
-    mark_ctx = '0;
-    for (int c = NC - 1; c >= 0; c--) begin
-      if (flush_due_q[c] && !outst_q[c]) begin
-        mark_go  = 1'b1;
-        mark_ctx = CtxIdxW'(c);
-      end
-    end
-    // one credit stays back for a read slot granted on the same cycle
-    if (rsp_edit || credit_q < CreditW'(2)) begin
-      mark_go = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edit_valid_q <= 1'b0;
-      edit_desc_q  <= '0;
-    end else begin
-      edit_valid_q <= rsp_edit || mark_go;
-      if (mark_go) begin
-        edit_desc_q <= '0;
-        edit_desc_q.context_id <= CtxW'(mark_ctx);
-        edit_desc_q.close <= 1'b1;
-        edit_desc_q.resv <= 3'd1;
-      end
-      if (rsp_ok) begin
-        edit_desc_q <= frame_q[rsp_ctx];
-        edit_desc_q.context_id <= CtxW'(rsp_ctx);
-        edit_desc_q.close <= 1'b0;
-        edit_desc_q.cell_index <= issued_q[rsp_ctx] - 4'd1;
-        edit_desc_q.last_cell <= (issued_q[rsp_ctx] == cells_q[rsp_ctx]);
-        edit_desc_q.resv <= last_resv_q[rsp_ctx];
-      end
-    end
-  end
-
-  assign edit_valid = edit_valid_q;
-  assign edit_desc  = edit_desc_q;
+  tsn_egress_contexts #(
+      .Cfg(Cfg)
+  ) u_contexts (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .deq_load    (deq_load),
+      .deq_ctx     (deq_grant_idx),
+      .deq_flush   (deq_load_flush),
+      .deq_class   (deq_load_class),
+      .info_valid  (d1_valid_q),
+      .info_ctx    (d1_ctx_q),
+      .frame_valid (d5_valid_q),
+      .frame_ctx   (d5_ctx_q),
+      .frame_flush (d5_flush),
+      .frame_head  (d5_rsp_q.head_cell),
+      .frame_cells (d5_rsp_q.frame.num_cells),
+      .frame_copies(d5_rsp_q.frame.copy_count),
+      .frame_desc  (d5_desc_q),
+      .down        (down),
+      .flush_event (flush_event),
+      .rd_load     (rd_load),
+      .rd_ctx      (rd_grant_idx),
+      .rd_discard  (load_discard),
+      .rd_resv     (load_resv),
+      .rsp_valid   (rd_rsp_valid),
+      .rsp_context (rd_rsp.context_id),
+      .rsp_next    (rd_rsp.next_cell),
+      .tx_valid    (tx_valid),
+      .tx_context  (tx_context),
+      .fin_valid   (edit_fin_valid),
+      .fin_context (edit_fin.context_id),
+      .fin_refund  (edit_fin.refund),
+      .edit_credit (edit_credit),
+      .edit_valid  (edit_valid),
+      .edit_desc   (edit_desc),
+      .idle        (ctx_read_idle),
+      .active      (ctx_active),
+      .flush       (flush_q),
+      .flush_due   (flush_due_q),
+      .outst       (outst_q),
+      .known       (known_q),
+      .deq_flushed (deq_flush_q),
+      .ctx_class   (class_q),
+      .cell_id     (cell_q),
+      .cells       (cells_q),
+      .issued      (issued_q),
+      .copies      (copies_q),
+      .out_beats   (ctx_out_beats),
+      .resv        (resv_q),
+      .inflight    (inflight_q),
+      .credit_any  (credit_any),
+      .rsp_ok      (rsp_ok),
+      .rsp_ctx     (rsp_ctx),
+      .rsp_edit    (rsp_edit),
+      .rsp_done    (rsp_done),
+      .inflight_err(inflight_err)
+  );
 
   // copies held until their MAC reports them, one release request each
   tsn_egress_copies #(
@@ -508,402 +414,64 @@ module tsn_egress_sched #(
       .holding        (copy_holding)
   );
 
-  // editor writes, seen in tx_space after a few cycles
-  logic [WriteLag-1:0] wr_lag_valid_q;
-  logic [WriteLag-1:0][CtxW-1:0] wr_lag_ctx_q;
+  // permits, withdrawals and wire estimates per MAC
+  logic [NP-1:0][1:0] head_waiting;
+  logic [NP-1:0][1:0] head_ready;
+  logic [NP-1:0][1:0][ClassW-1:0] pending_class_q;
+  logic [NP-1:0][1:0][FrameLenW-1:0] pending_length_q;
+  logic [NP-1:0][1:0] permit_issue;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_lag_valid_q <= '0;
-      wr_lag_ctx_q   <= '0;
-    end else begin
-      wr_lag_valid_q <= {wr_lag_valid_q[WriteLag-2:0], tx_valid};
-      wr_lag_ctx_q   <= {wr_lag_ctx_q[WriteLag-2:0], tx_context};
-    end
-  end
-
-  // next state
-  logic inflight_err;
-  logic [PortW-1:0] fin_port;
-  logic fin_mac;
-
-  always_comb begin
-    st_d = st_q;
-    flush_d = flush_q;
-    flush_due_d = flush_due_q;
-    outst_d = outst_q;
-    known_d = known_q;
-    deq_flush_d = deq_flush_q;
-    kind_d = kind_q;
-    class_d = class_q;
-    cell_d = cell_q;
-    cells_d = cells_q;
-    issued_d = issued_q;
-    copies_d = copies_q;
-    frame_d = frame_q;
-    resv_d = resv_q;
-    last_resv_d = last_resv_q;
-    inflight_d = inflight_q;
-    pending_d = pending_q;
-    pending_sof_d = pending_sof_q;
-    pending_class_d = pending_class_q;
-    pending_length_d = pending_length_q;
-    pending_beats_d = pending_beats_q;
-    written_d = written_q;
-    tokens_d = tokens_q;
-    permit_d = '0;
-    window_d = window_q;
-    withdraw_d = '0;
-    withdraw_out_d = withdraw_out_q;
-    back_d = back_q;
-    back_class_d = back_class_q;
-    pending_wire_d = pending_wire_q;
-    est_sub_d = '0;
-    ahead_d = ahead_q;
-    recover_d = recover_q;
-    resume_d = '0;
-    resume_wait_d = resume_wait_q;
-    est_add_d = '0;
-    deq_busy_d = deq_busy_q;
-    holdoff_d = holdoff_q;
-    credit_d = credit_q;
-    inflight_err = 1'b0;
-
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (holdoff_q[p] != '0) begin
-        holdoff_d[p] = holdoff_q[p] - 2'd1;
-      end
-    end
-
-    // dequeue issued
-    if (deq_load) begin
-      st_d[deq_grant_idx] = CtxDeq;
-      deq_flush_d[deq_grant_idx] = deq_load_flush;
-      class_d[deq_grant_idx] = deq_load_class;
-      deq_busy_d[ctx_port(32'(deq_grant_idx))] = 1'b1;
-    end
-
-    // dequeue response handed to the length pipeline
-    if (d1_valid_q) begin
-      st_d[d1_ctx_q] = CtxInfo;
-    end
-
-    // frame ready to read
-    if (d5_valid_q) begin
-      st_d[d5_ctx_q] = CtxActive;
-      flush_d[d5_ctx_q] = d5_flush;
-      outst_d[d5_ctx_q] = 1'b0;
-      known_d[d5_ctx_q] = 1'b1;
-      cell_d[d5_ctx_q] = d5_rsp_q.head_cell;
-      cells_d[d5_ctx_q] = d5_rsp_q.frame.num_cells;
-      issued_d[d5_ctx_q] = '0;
-      copies_d[d5_ctx_q] = d5_rsp_q.frame.copy_count;
-      frame_d[d5_ctx_q] = d5_desc_q;
-      resv_d[d5_ctx_q] = '0;
-      deq_busy_d[d5_port] = 1'b0;
-      holdoff_d[d5_port] = 2'd2;
-      if (!d5_flush) begin
-        pending_d[d5_port][d5_mac] = 1'b1;
-        pending_sof_d[d5_port][d5_mac] = 1'b0;
-        pending_class_d[d5_port][d5_mac] = class_q[d5_ctx_q];
-        pending_length_d[d5_port][d5_mac] = d5_out_len_q;
-        pending_beats_d[d5_port][d5_mac] = d5_desc_q.out_beats;
-        pending_wire_d[d5_port][d5_mac] = d5_wire_q;
-        window_d[d5_port][d5_mac] = 1'b0;
-        est_add_d[d5_port][d5_mac] = d5_wire_q;
-        if (d5_mac == 0) begin
-          est_add_d[d5_port][1] = d5_wire_q;
-        end else if (active_q[d5_port] && d5_wire_q > d5_frag_q) begin
-          est_add_d[d5_port][0] = d5_frag_q;
-        end else begin
-          est_add_d[d5_port][0] = d5_wire_q;
-        end
-      end
-    end
-
-    // read issued
-    if (rd_load) begin
-      outst_d[rd_grant_idx] = 1'b1;
-      known_d[rd_grant_idx] = 1'b0;
-      issued_d[rd_grant_idx] = issued_q[rd_grant_idx] + 4'd1;
-      kind_d[rd_grant_idx] = load_discard ? ReadDiscard : ReadData;
-      last_resv_d[rd_grant_idx] = load_resv;
-      if (!load_discard) begin
-        resv_d[rd_grant_idx] = resv_q[rd_grant_idx] + BeatCountW'(load_resv);
-      end
-      inflight_d[rd_grant_idx] = inflight_q[rd_grant_idx] + InflightW'(load_resv);
-    end
-
-    // flush marker sent
-    if (mark_go) begin
-      flush_due_d[mark_ctx] = 1'b0;
-      inflight_d[mark_ctx]  = inflight_d[mark_ctx] + InflightW'(1);
-    end
-
-    // read returned
-    if (rsp_ok) begin
-      outst_d[rsp_ctx] = 1'b0;
-      known_d[rsp_ctx] = 1'b1;
-      cell_d[rsp_ctx]  = rd_rsp.next_cell;
-      if (rsp_done) begin
-        st_d[rsp_ctx] = CtxIdle;
-        known_d[rsp_ctx] = 1'b0;
-      end
-    end
-
-    // link down: abandon the copy being read, a flush marker follows what the fifo holds
-    for (int unsigned c = 0; c < NC; c++) begin
-      if (down[ctx_port(
-              c
-          )] && (st_q[c] == CtxActive) && !flush_q[c] && (issued_d[c] < cells_q[c])) begin
-        flush_d[c] = 1'b1;
-      end
-      if (flush_event[ctx_port(c)]) begin
-        flush_due_d[c] = 1'b1;
-      end
-    end
-
-    // beats written and refunds
-    for (int unsigned c = 0; c < NC; c++) begin
-      logic [InflightW-1:0] sub;
-      sub = '0;
-      if (wr_lag_valid_q[WriteLag-1] && (wr_lag_ctx_q[WriteLag-1] == CtxW'(c))) begin
-        sub = sub + InflightW'(1);
-      end
-      if (edit_fin_valid && (edit_fin.context_id == CtxW'(c))) begin
-        sub = sub + InflightW'(edit_fin.refund);
-      end
-      if (sub > inflight_d[c]) begin
-        inflight_err  = 1'b1;
-        inflight_d[c] = '0;
-      end else begin
-        inflight_d[c] = inflight_d[c] - sub;
-      end
-    end
-
-    // editor credits
-    if (rd_load && !load_discard) begin
-      credit_d = credit_d - CreditW'(1);
-    end
-    if (mark_go) begin
-      credit_d = credit_d - CreditW'(1);
-    end
-    if (edit_credit) begin
-      credit_d = credit_d + CreditW'(1);
-    end
-
-    // shadow of the tx fifos and permits
-    if (tx_valid && tx_sof && (32'(tx_context) < NC)) begin
-      pending_sof_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] = 1'b1;
-    end
-
-    // beats of the head frame written so far, for the start threshold of the MAC
-    if (tx_valid && (32'(tx_context) < NC)) begin
-      if (tx_sof) begin
-        written_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] = BeatCountW'(1);
-      end else if (pending_sof_q[ctx_port(
-              32'(tx_context)
-          )][ctx_mac(
-              32'(tx_context)
-          )] && written_q[ctx_port(
-              32'(tx_context)
-          )][ctx_mac(
-              32'(tx_context)
-          )] != '1) begin
-        written_d[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] =
-            written_q[ctx_port(32'(tx_context))][ctx_mac(32'(tx_context))] + BeatCountW'(1);
-      end
-    end
-    fin_port = edit_fin.context_id[CtxW-1:1];
-    fin_mac  = edit_fin.context_id[0];
-    if (edit_fin_valid && !edit_fin.sof_written && (32'(edit_fin.context_id) < NC) &&
-        pending_q[fin_port][fin_mac] && !pending_sof_q[fin_port][fin_mac]) begin
-      pending_d[fin_port][fin_mac] = 1'b0;
-    end
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned m = 0; m < 2; m++) begin
-        if (started_q[p][m] && tokens_d[p][m] != '0) begin
-          tokens_d[p][m] = tokens_d[p][m] - 2'd1;
-        end
-        if (pending_q[p][m] && pending_sof_q[p][m] && (tokens_q[p][m] == '0) && !down[p] &&
-            !clear_q[p] && !withdraw_out_q[p][m] && !recover_q[p][m] && fits[p][m] && start_allowed(
-                gate_q[p][pending_class_q[p][m]]
-            )) begin
-          permit_d[p][m]  = 1'b1;
-          pending_d[p][m] = 1'b0;
-          tokens_d[p][m]  = tokens_d[p][m] + 2'd1;
-        end
-
-        // withdrawal: the window of the frame waiting for its permit has closed. It waits for
-        // the permits already sent to be used, so the MAC applies it to this frame, and no
-        // permit follows until the MAC reports the frame withdrawn.
-        if (pending_q[p][m] && gate_q[p][pending_class_q[p][m]]) begin
-          window_d[p][m] = 1'b1;
-        end
-        if (can_withdraw_q[p] && pending_q[p][m] && pending_sof_q[p][m] && window_q[p][m] &&
-            !gate_q[p][pending_class_q[p][m]] && (tokens_q[p][m] == '0) &&
-            !withdraw_out_q[p][m] && !back_q[p][m] && !recover_q[p][m] && !down[p] &&
-            !clear_q[p]) begin
-          withdraw_d[p][m] = 1'b1;
-          pending_d[p][m] = 1'b0;
-          withdraw_out_d[p][m] = 1'b1;
-          back_d[p][m] = 1'b1;
-          back_class_d[p][m] = pending_class_q[p][m];
-          est_sub_d[p][m] = pending_wire_q[p][m];
-        end
-
-        // Reports arrive in FIFO order, so a withdrawn report while permitted frames are still
-        // unreported belongs to a started frame, which the MAC merge abandoned.
-        if (p < NL) begin
-          ahead_d[p][m] = ahead_q[p][m] + AheadW'(permit_d[p][m]);
-        end
-        if (p < NL && tx_report_valid[p][m] && ahead_q[p][m] != '0) begin
-          ahead_d[p][m] = ahead_d[p][m] - AheadW'(1);
-        end
-        if (p < NL && tx_report_valid[p][m] && tx_report[p][m] == ReportWithdrawn) begin
-          if (ahead_q[p][m] != '0) begin
-            recover_d[p][m] = 1'b1;
-            pending_d[p][m] = 1'b0;
-          end else begin
-            withdraw_out_d[p][m] = 1'b0;
-          end
-        end
-
-        // recovery ends once every copy of the context is back in its queue or released
-        if (resume_wait_q[p][m] != '0) begin
-          resume_wait_d[p][m] = resume_wait_q[p][m] - ResumeWaitW'(1);
-        end
-        if (p < NL && recover_q[p][m] && !copy_holding[2*p+m] && st_q[2*p+m] == CtxIdle &&
-            !requeue_valid) begin
-          recover_d[p][m] = 1'b0;
-          resume_d[p][m] = 1'b1;
-          resume_wait_d[p][m] = '1;
-          tokens_d[p][m] = '0;
-          ahead_d[p][m] = '0;
-          pending_d[p][m] = 1'b0;
-          withdraw_out_d[p][m] = 1'b0;
-        end
-        if (back_q[p][m] && requeue_valid && requeue_ready &&
-            requeue_req.queue == QueueW'({PortW'(p), back_class_q[p][m]})) begin
-          back_d[p][m] = 1'b0;
-        end
-
-        // the flush marker discards whatever the fifo holds, permitted or not
-        if (down[p]) begin
-          tokens_d[p][m] = '0;
-          pending_d[p][m] = 1'b0;
-          pending_sof_d[p][m] = 1'b0;
-          withdraw_out_d[p][m] = 1'b0;
-          back_d[p][m] = 1'b0;
-          ahead_d[p][m] = '0;
-          recover_d[p][m] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // New frames wait until the resume pulse has reached the MAC, which would otherwise withdraw
-  // them as well. The wait of 15 cycles exceeds the pulse crossing into the slowest port clock.
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned m = 0; m < 2; m++) begin
-        mac_blocked[p][m] = recover_q[p][m] || resume_wait_q[p][m] != '0;
-      end
-    end
-    for (int unsigned c = 0; c < NC; c++) begin
-      ctx_recover[c] = recover_q[ctx_port(c)][ctx_mac(c)];
-      ctx_read_idle[c] = st_q[c] == CtxIdle;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_q <= '{default: CtxIdle};
-      flush_q <= '0;
-      flush_due_q <= '0;
-      outst_q <= '0;
-      known_q <= '0;
-      deq_flush_q <= '0;
-      kind_q <= '{default: ReadData};
-      class_q <= '0;
-      cell_q <= '0;
-      cells_q <= '0;
-      issued_q <= '0;
-      copies_q <= '0;
-      frame_q <= '0;
-      resv_q <= '0;
-      last_resv_q <= '0;
-      inflight_q <= '0;
-      pending_q <= '0;
-      pending_sof_q <= '0;
-      pending_class_q <= '0;
-      pending_length_q <= '0;
-      pending_beats_q <= '0;
-      written_q <= '0;
-      tokens_q <= '0;
-      tx_permit <= '0;
-      window_q <= '0;
-      withdraw_out_q <= '0;
-      back_q <= '0;
-      back_class_q <= '0;
-      pending_wire_q <= '0;
-      est_sub_q <= '0;
-      tx_withdraw <= '0;
-      ahead_q <= '0;
-      recover_q <= '0;
-      resume_wait_q <= '0;
-      tx_resume <= '0;
-      est_q <= '0;
-      est_add_q <= '0;
-      deq_busy_q <= '0;
-      holdoff_q <= '0;
-      credit_q <= CreditW'(EditDepth);
-    end else begin
-      st_q <= st_d;
-      flush_q <= flush_d;
-      flush_due_q <= flush_due_d;
-      outst_q <= outst_d;
-      known_q <= known_d;
-      deq_flush_q <= deq_flush_d;
-      kind_q <= kind_d;
-      class_q <= class_d;
-      cell_q <= cell_d;
-      cells_q <= cells_d;
-      issued_q <= issued_d;
-      copies_q <= copies_d;
-      frame_q <= frame_d;
-      resv_q <= resv_d;
-      last_resv_q <= last_resv_d;
-      inflight_q <= inflight_d;
-      pending_q <= pending_d;
-      pending_sof_q <= pending_sof_d;
-      pending_class_q <= pending_class_d;
-      pending_length_q <= pending_length_d;
-      pending_beats_q <= pending_beats_d;
-      written_q <= written_d;
-      tokens_q <= tokens_d;
-      tx_permit <= permit_d;
-      window_q <= window_d;
-      withdraw_out_q <= withdraw_out_d;
-      back_q <= back_d;
-      back_class_q <= back_class_d;
-      pending_wire_q <= pending_wire_d;
-      est_sub_q <= est_sub_d;
-      tx_withdraw <= withdraw_d;
-      ahead_q <= ahead_d;
-      recover_q <= recover_d;
-      resume_wait_q <= resume_wait_d;
-      tx_resume <= resume_d;
-      est_q <= est_d;
-      est_add_q <= est_add_d;
-      deq_busy_q <= deq_busy_d;
-      holdoff_q <= holdoff_d;
-      credit_q <= credit_d;
-      tx_permit[NL][1] <= 1'b0;
-      tx_withdraw[NL] <= '0;
-      tx_resume[NL] <= '0;
-    end
-  end
+  tsn_egress_macs #(
+      .Cfg  (Cfg),
+      .WireW(WireW)
+  ) u_macs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .down           (down),
+      .clear          (clear_q),
+      .active         (active_q),
+      .can_withdraw   (can_withdraw_q),
+      .started        (started_q),
+      .gate           (gate_q),
+      .fits           (fits),
+      .deq_load       (deq_load),
+      .deq_ctx        (deq_grant_idx),
+      .frame_valid    (d5_valid_q),
+      .frame_ctx      (d5_ctx_q),
+      .frame_flush    (d5_flush),
+      .frame_class    (class_q[d5_ctx_q]),
+      .frame_length   (d5_out_len_q),
+      .frame_beats    (d5_desc_q.out_beats),
+      .frame_wire     (d5_wire_q),
+      .frame_frag     (d5_frag_q),
+      .tx_valid       (tx_valid),
+      .tx_context     (tx_context),
+      .tx_sof         (tx_sof),
+      .fin_valid      (edit_fin_valid),
+      .fin_context    (edit_fin.context_id),
+      .fin_sof_written(edit_fin.sof_written),
+      .tx_report_valid(tx_report_valid),
+      .tx_report      (tx_report),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (requeue_ready),
+      .requeue_queue  (requeue_req.queue),
+      .copy_holding   (copy_holding),
+      .ctx_idle       (ctx_read_idle),
+      .tx_permit      (tx_permit),
+      .tx_withdraw    (tx_withdraw),
+      .tx_resume      (tx_resume),
+      .head_waiting   (head_waiting),
+      .head_ready     (head_ready),
+      .pending_class  (pending_class_q),
+      .pending_length (pending_length_q),
+      .permit_issue   (permit_issue),
+      .blocked        (mac_blocked),
+      .estimate       (est_q),
+      .deq_busy       (deq_busy_q),
+      .holdoff        (holdoff_q),
+      .queue_back     (queue_back),
+      .ctx_recover    (ctx_recover)
+  );
 
   // port drain: set while down, cleared once the port is up with nothing queued or in flight
   logic [NP-1:0] drain_busy;
@@ -912,7 +480,7 @@ module tsn_egress_sched #(
     for (int unsigned p = 0; p < NP; p++) begin
       drain_busy[p] = (nonempty_q[p*NumClasses+:NumClasses] != '0) || deq_busy_q[p];
       for (int unsigned c = 2 * p; c < 2 * p + 2 && c < NC; c++) begin
-        drain_busy[p] = drain_busy[p] || (st_q[c] != CtxIdle) || flush_due_q[c] ||
+        drain_busy[p] = drain_busy[p] || !ctx_read_idle[c] || flush_due_q[c] ||
             (inflight_q[c] != '0) || copy_holding[c];
       end
     end
@@ -933,22 +501,9 @@ module tsn_egress_sched #(
   end
 
   // guard band, permit timing and hold
-  logic [NP-1:0][1:0] head_waiting;
-  logic [NP-1:0][1:0] head_ready;
-  logic [NP-1:0][1:0] permit_issue;
   logic [NP-1:0][MarginW-1:0] permit_margin;
-  logic [NP-1:0][LeadW-1:0] hold_lead;
+  logic [NP-1:0][  LeadW-1:0] hold_lead;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned m = 0; m < 2; m++) begin
-        head_waiting[p][m] = pending_q[p][m] && pending_sof_q[p][m];
-        head_ready[p][m] = (written_q[p][m] >= pending_beats_q[p][m]) ||
-            (written_q[p][m] >= BeatCountW'(start_beats(p)));
-        permit_issue[p][m] = permit_d[p][m];
-      end
-    end
-  end
 
   tsn_egress_permit #(
       .Cfg      (Cfg),
@@ -987,7 +542,7 @@ module tsn_egress_sched #(
       sent_wire   <= '0;
     end else begin
       sent_valid  <= d5_valid_q && !d5_flush;
-      sent_port   <= PortW'(d5_port);
+      sent_port   <= d5_port;
       sent_class  <= class_q[d5_ctx_q];
       sent_length <= d5_out_len_q;
       sent_wire   <= d5_wire_q;
@@ -1060,6 +615,10 @@ module tsn_egress_sched #(
   );
 
   // per port counters
+  logic [PortW-1:0] fin_port;
+
+  assign fin_port = edit_fin.context_id[ContextW-1:1];
+
   tsn_egress_counters #(
       .Cfg  (Cfg),
       .req_t(req_t),
@@ -1092,23 +651,6 @@ module tsn_egress_sched #(
       end else if (inflight_err) begin
         fault.valid <= 1'b1;
         fault.index <= 16'h0300;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> rsp_ok);
-  assert property (@(posedge clk) disable iff (!rst_n) !inflight_err);
-  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(EditDepth));
-
-  for (genvar p = 0; p < NP; p++) begin : g_check
-    for (genvar m = 0; m < 2; m++) begin : g_mac
-      assert property (@(posedge clk) disable iff (!rst_n) !(permit_d[p][m] && withdraw_d[p][m]));
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       withdraw_d[p][m] |-> tokens_q[p][m] == '0 && !withdraw_out_q[p][m]);
-      if (p < NL) begin : g_line
-        assert property (@(posedge clk) disable iff (!rst_n)
-                         tx_report_valid[p][m] && tx_report[p][m] == ReportWithdrawn &&
-            ahead_q[p][m] == '0 |-> withdraw_out_q[p][m] || recover_q[p][m]);
       end
     end
   end

@@ -20,5 +20,7 @@ rtl/core/tsn_egress_sched_cfg.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
+rtl/core/tsn_egress_contexts.sv
+rtl/core/tsn_egress_macs.sv
 rtl/core/tsn_egress_sched.sv
 dv/unit/egress/tb_egress.sv

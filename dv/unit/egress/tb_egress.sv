@@ -1055,13 +1055,13 @@ module tb_egress;
           if (fifo[c].size() != 0 || busy[c] || capture_open[c] || ctx_copies[c].size() != 0) begin
             $display("  context %0d: fifo %0d busy %0d open %0d copies %0d tokens %0d st %0d", c,
                      fifo[c].size(), busy[c], capture_open[c], ctx_copies[c].size(), tokens[c],
-                     u_sched.st_q[c]);
+                     u_sched.u_contexts.st_q[c]);
           end
         end
         for (int q = 0; q < NQ; q++) begin
           if (queues[q].size() != 0) begin
             $display("  queue %0d: %0d copies, pending %0d sof %0d est %0d busy %0d close %0d", q,
-                     queues[q].size(), u_sched.pending_q[q/8][0], u_sched.pending_sof_q[q/8][0],
+                     queues[q].size(), u_sched.u_macs.pending_q[q/8][0], u_sched.u_macs.pending_sof_q[q/8][0],
                      u_sched.est_q[q/8][0], u_sched.deq_busy_q[q/8], u_sched.flush_due_q[2*(q/8)]);
           end
         end
@@ -1260,7 +1260,7 @@ module tb_egress;
       cuts_before = mac_cuts[2] + underruns[2];
       mac_hold[4] = (round == 1);
       for (int n = 0; n < 12; n++) send($urandom_range(1100, 1522), 1, -1, '{2}, n % 8, '0, '0);
-      while (!(u_sched.st_q[4] == 2'd3 && !u_sched.flush_q[4] && u_sched.issued_q[4] >= 3 &&
+      while (!(u_sched.u_contexts.st_q[4] == 2'd3 && !u_sched.flush_q[4] && u_sched.issued_q[4] >= 3 &&
                u_sched.issued_q[4] + 2 < u_sched.cells_q[4] && (busy[4] || round == 1))) begin
         @(negedge clk);
       end
