@@ -182,6 +182,25 @@ module tsn_egress_contexts #(
     end
   end
 
+  // The beats a read reserves are added to the context's in-flight count a cycle after the
+  // grant, which keeps the read-slot arbiter out of the in-flight check. The context waits for
+  // its response meanwhile, and the arbiter reads the count only once the response is back.
+  logic add_valid_q;
+  logic [CtxIdxW-1:0] add_ctx_q;
+  logic [2:0] add_resv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid_q <= 1'b0;
+      add_ctx_q   <= '0;
+      add_resv_q  <= '0;
+    end else begin
+      add_valid_q <= rd_load;
+      add_ctx_q   <= rd_ctx;
+      add_resv_q  <= rd_resv;
+    end
+  end
+
   // next state
   always_comb begin
     st_d = st_q;
@@ -239,7 +258,9 @@ module tsn_egress_contexts #(
       if (!rd_discard) begin
         resv_d[rd_ctx] = resv_q[rd_ctx] + BeatCountW'(rd_resv);
       end
-      inflight_d[rd_ctx] = inflight_q[rd_ctx] + InflightW'(rd_resv);
+    end
+    if (add_valid_q) begin
+      inflight_d[add_ctx_q] = inflight_q[add_ctx_q] + InflightW'(add_resv_q);
     end
 
     // flush marker sent
