@@ -114,9 +114,24 @@ module tsn_egress_copies #(
   entry_t [NC-1:0] tail_entry;
   entry_t [NC-1:0] sel_entry;
 
+  // written frames are counted by an adder tree, because a chain of increments sets the depth
+  // of the release pick
+  function automatic logic [CountW-1:0] count_ones(input logic [Depth-1:0] bits);
+    logic [Depth-1:0][CountW-1:0] sum;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      sum[k] = CountW'(bits[k]);
+    end
+    for (int unsigned step = 1; step < Depth; step = 2 * step) begin
+      for (int unsigned k = 0; k + step < Depth; k += 2 * step) begin
+        sum[k] = sum[k] + sum[k+step];
+      end
+    end
+    return sum[0];
+  endfunction
+
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      logic [CountW-1:0] written;
+      logic [Depth-1:0] written;
       written = '0;
       settled[c] = 1'b1;
       for (int unsigned k = 0; k < Depth; k++) begin
@@ -126,12 +141,10 @@ module tsn_egress_copies #(
           if (entry_q[c][i].reading || (entry_q[c][i].data && !entry_q[c][i].fin)) begin
             settled[c] = 1'b0;
           end
-          if (entry_q[c][i].fin_sof && !entry_q[c][i].lost) begin
-            written = written + CountW'(1);
-          end
+          written[k] = entry_q[c][i].fin_sof && !entry_q[c][i].lost;
         end
       end
-      settled[c] = settled[c] && written == owed_q[c];
+      settled[c] = settled[c] && count_ones(written) == owed_q[c];
 
       head_entry[c] = entry_q[c][head_q[c]];
       tail_entry[c] = entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))];
@@ -145,19 +158,31 @@ module tsn_egress_copies #(
           (!head_entry[c].fin_sof || head_entry[c].lost || ctx_lost[c] || owed_q[c] != '0) &&
           !(recover[c] && head_back[c] && !ctx_lost[c]));
     end
-    pick_valid = 1'b0;
+  end
+
+  // lowest ready context, selected one-hot
+  logic [NC-1:0] pick_onehot;
+  logic [NC-1:0] ctx_back;
+  entry_t pick_entry;
+
+  assign pick_onehot = ready & (~ready + NC'(1));
+  assign pick_valid  = ready != '0;
+
+  // a copy whose report says withdrawn goes back to its queue instead of being released
+  always_comb begin
     pick = '0;
-    for (int c = NC - 1; c >= 0; c--) begin
-      if (ready[c]) begin
-        pick_valid = 1'b1;
-        pick = CtxIdxW'(c);
+    pick_entry = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      ctx_back[c] = sel_entry[c].fin_sof && !sel_entry[c].lost && !ctx_lost[c] &&
+          owed_q[c] != '0 && sel_back[c];
+      if (pick_onehot[c]) begin
+        pick = pick | CtxIdxW'(c);
+        pick_entry = pick_entry | sel_entry[c];
       end
     end
   end
 
-  // a copy whose report says withdrawn goes back to its queue instead of being released
-  assign pick_back = sel_entry[pick].fin_sof && !sel_entry[pick].lost && !ctx_lost[pick] &&
-      owed_q[pick] != '0 && sel_back[pick];
+  assign pick_back = (pick_onehot & ctx_back) != '0;
   assign take = pick_valid &&
       (pick_back ? (!requeue_valid || requeue_ready) : (!release_valid || release_ready));
 
@@ -168,11 +193,11 @@ module tsn_egress_copies #(
     end else if (take && pick_back) begin
       requeue_valid <= 1'b1;
       requeue_req <= '{
-          copy: sel_entry[pick].copy,
-          queue: QueueW'({ctx_port(32'(pick)), sel_entry[pick].tclass}),
-          head_cell: sel_entry[pick].head,
-          num_cells: sel_entry[pick].cells,
-          copy_count: sel_entry[pick].copies
+          copy: pick_entry.copy,
+          queue: QueueW'({ctx_port(32'(pick)), pick_entry.tclass}),
+          head_cell: pick_entry.head,
+          num_cells: pick_entry.cells,
+          copy_count: pick_entry.copies
       };
     end else if (requeue_ready) begin
       requeue_valid <= 1'b0;
@@ -186,11 +211,11 @@ module tsn_egress_copies #(
     end else if (take && !pick_back) begin
       release_valid <= 1'b1;
       release_req <= '{
-          copy: sel_entry[pick].copy,
-          queue: QueueW'({ctx_port(32'(pick)), sel_entry[pick].tclass}),
-          head_cell: sel_entry[pick].head,
-          num_cells: sel_entry[pick].cells,
-          copy_count: sel_entry[pick].copies
+          copy: pick_entry.copy,
+          queue: QueueW'({ctx_port(32'(pick)), pick_entry.tclass}),
+          head_cell: pick_entry.head,
+          num_cells: pick_entry.cells,
+          copy_count: pick_entry.copies
       };
     end else if (release_ready) begin
       release_valid <= 1'b0;
@@ -246,13 +271,13 @@ module tsn_egress_copies #(
       end
 
       // released head, or tail in recovery
-      if (take && pick == CtxIdxW'(c) && from_tail[c]) begin
+      if (take && pick_onehot[c] && from_tail[c]) begin
         if (tail_entry[c].fin_sof && !tail_entry[c].lost) begin
           owed_d[c] = owed_d[c] - CountW'(1);
           back_d[c][owed_d[c][IdxW-1:0]] = 1'b0;
         end
         count_d[c] = count_d[c] - CountW'(1);
-      end else if (take && pick == CtxIdxW'(c)) begin
+      end else if (take && pick_onehot[c]) begin
         if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
           owed_d[c] = owed_d[c] - CountW'(1);
           back_d[c] = back_q[c] >> 1;
