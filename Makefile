@@ -57,7 +57,7 @@ cov_file = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 $(shell mkdir -p $(COV_DIR))
 endif
 
-.PHONY: all lint elab test unit top model mutants formal coverage clean measure measure-throughput measure-upsets measure-timestamps \
+.PHONY: all lint elab test unit top model mutants formal coverage clean pnr measure measure-throughput measure-upsets measure-timestamps \
 	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -168,6 +168,17 @@ formal-%:
 # gate-level synthesis and timing on ASAP7, outside CI
 synth: ; syn/run.sh $(BUILD)/synth
 synth-%: ; syn/run.sh $(BUILD)/synth $*
+
+# layout of each unit at the layout configuration with the OpenROAD flow, outside CI
+PNR_UNITS ?= safety csr host_ts host_rx host_tx gate psfp frer time fwd stream_id ingress_arb \
+	egress_sched egress_editor bufmgr port_g port_xg
+PNR_DIR := $(abspath $(BUILD))/pnr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk TSN_UNIT=$* WORK_HOME=$(PNR_DIR)
+	pnr/check_reports.py $(PNR_DIR) $*
 
 # models of the buffer release path, the MAC merge link and FRER recovery, outside CI
 model:

@@ -1,0 +1,42 @@
+# one unit of the layout build per run, named by its module without the prefix
+TSN_UNIT ?= safety
+TSN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TSN_PLATFORM := $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+export DESIGN_NAME = tsn_$(TSN_UNIT)
+export DESIGN_NICKNAME = $(TSN_UNIT)
+
+# sources of the full build, elaborated at the layout configuration
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(TSN_ROOT)/,$(filter %.sv,$(shell cat $(TSN_ROOT)/rtl/full.f)))
+export VERILOG_INCLUDE_DIRS = $(TSN_ROOT)/rtl/common
+export VERILOG_DEFINES = -D TSN_CFG_LAYOUT
+export SYNTH_SLANG_ARGS = -y $(TSN_ROOT)/rtl/macros
+export SYNTH_ARGS = -noabc
+export SDC_FILE = $(TSN_ROOT)/pnr/constraint.sdc
+
+# The 10G receive FIFO holds 16 x 265 bits in flip-flops, because the macros have one clock, so
+# the limit is raised to that array.
+export SYNTH_MEMORY_MAX_BITS = 4240
+
+# Adders are left to the Kogge-Stone map of the synthesis step, as in make synth.
+export ADDER_MAP_FILE =
+
+# macros the RAM wrappers can place
+TSN_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram_512x8 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner for optimization, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
