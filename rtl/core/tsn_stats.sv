@@ -170,19 +170,24 @@ module tsn_stats #(
     end
   end
 
-  // parity is checked on every update and every read
+  // Parity is checked on every update and every read. The lowest failing counter is found
+  // one-hot, because a priority chain over every counter takes more than a cycle.
+  logic [NumPorts*UsedKinds-1:0] update_hits;
+  logic [NumPorts*UsedKinds-1:0] update_first;
   logic update_bad;
   logic [15:0] update_index;
   logic read_bad;
 
+  assign update_hits  = bump & bad;
+  assign update_first = update_hits & (~update_hits + 1'b1);
+  assign update_bad   = update_hits != '0;
+
   always_comb begin
-    update_bad   = 1'b0;
     update_index = '0;
-    for (int port = NumPorts - 1; port >= 0; port--) begin
-      for (int kind = UsedKinds - 1; kind >= 0; kind--) begin
-        if (bump[port][kind] && bad[port][kind]) begin
-          update_bad   = 1'b1;
-          update_index = 16'(port * Kinds + kind);
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int kind = 0; kind < UsedKinds; kind++) begin
+        if (update_first[port*UsedKinds+kind]) begin
+          update_index = update_index | 16'(port * Kinds + kind);
         end
       end
     end
