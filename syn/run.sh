@@ -36,21 +36,36 @@ synth_unit() {
   if [ -f "$dir/buffered.v" ] && [ "$dir/buffered.v" -nt "$dir/netlist.v" ] &&
     [ "$dir/buffered.v" -nt "$syn_dir/buffer.tcl" ]; then
     echo "up to date $unit"
+  else
+    if ! TSN_SYN_UNIT=$unit TSN_SYN_BUILD=$build openroad -no_init -no_splash -exit \
+      "$syn_dir/buffer.tcl" >"$dir/buffer.log" 2>&1; then
+      tail -20 "$dir/buffer.log"
+      echo "FAIL  synth-$unit (buffering)"
+      return 1
+    fi
+    echo "synthesized $unit"
+  fi
+
+  # the glue has no clock of its own to time it alone
+  if [ "$unit" = top ]; then
     return 0
   fi
-  if ! TSN_SYN_UNIT=$unit TSN_SYN_BUILD=$build openroad -no_init -no_splash -exit \
-    "$syn_dir/buffer.tcl" >"$dir/buffer.log" 2>&1; then
-    tail -20 "$dir/buffer.log"
-    echo "FAIL  synth-$unit (buffering)"
+  if ! TSN_SYN_UNIT=$unit TSN_SYN_BUILD=$build sta -no_init -no_splash -exit \
+    "$syn_dir/unit_sta.tcl" >"$dir/unit_sta.log" 2>&1 || [ ! -s "$dir/unit_timing.txt" ]; then
+    tail -20 "$dir/unit_sta.log"
+    echo "FAIL  synth-$unit (unit timing)"
     return 1
   fi
-  echo "synthesized $unit"
+  cat "$dir/unit_timing.txt"
 }
 export -f synth_unit
 export build syn_dir
 printf '%s\n' "${units[@]}" | xargs -P 2 -I{} bash -c 'synth_unit "$@"' _ {}
 
-# timing of the whole design once every netlist is present
+# timing of the whole design once every netlist is present; a single unit is timed alone
+if [ $# -gt 0 ]; then
+  exit 0
+fi
 for unit in "${own[@]}"; do
   if [ ! -f "$build/$unit/buffered.v" ]; then
     echo "FAIL  synth ($unit has no netlist, timing not run)"

@@ -1,6 +1,7 @@
 set build_dir $::env(TSN_SYN_BUILD)
 set syn_dir [file dirname [info script]]
 source [file join $syn_dir asap7.tcl]
+source [file join $syn_dir levels.tcl]
 
 # design
 foreach lib [concat $std_libs $macro_libs] {
@@ -24,24 +25,6 @@ report_checks -path_delay max -group_path_count 20 -fields {fanout cap slew} -di
 check_setup -verbose > [file join $build_dir check_setup.txt]
 report_tns > [file join $build_dir tns.txt]
 report_wns >> [file join $build_dir tns.txt]
-
-# logic cells between the launching and the capturing pin, buffers left out
-proc path_levels {path_end} {
-  set levels 0
-  set pins [[$path_end path] pins]
-  set start [get_property $path_end startpoint]
-  set launch [expr {[$start is_top_level_port] ? "" : [get_full_name [$start instance]]}]
-  foreach pin $pins {
-    if {[$pin is_driver] && ![$pin is_top_level_port] && \
-        [get_full_name [$pin instance]] ne $launch} {
-      set cell [get_property [$pin instance] ref_name]
-      if {![string match BUF* $cell] && ![string match HB* $cell]} {
-        incr levels
-      }
-    }
-  }
-  return $levels
-}
 
 # instance names hold brackets, so units are found by walking the top level, not by pattern
 proc unit_cells {path} {
