@@ -146,6 +146,32 @@ module tsn_stats #(
     end
   end
 
+  // The parity after an update is taken from the low part, which adds the amount, and the high
+  // part, which adds at most the carry. A carry flips the high part's parity when the high part
+  // ends in an even number of ones, so no parity waits for the full-width sum.
+  localparam int unsigned HighW = CountW - LenW;
+
+  function automatic logic [HighW-1:0] even_bits();
+    logic [HighW-1:0] bits;
+    for (int unsigned i = 0; i < HighW; i++) begin
+      bits[i] = (i % 2) == 0;
+    end
+    return bits;
+  endfunction
+
+  function automatic logic updated_parity(input logic [CountW-1:0] count,
+                                          input logic [LenW-1:0] added);
+    logic [LenW:0] low;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] first_zero;
+    logic carry_flip;
+    low = {1'b0, count[LenW-1:0]} + {1'b0, added};
+    high = count[CountW-1:LenW];
+    first_zero = ~high & (high + 1'b1);
+    carry_flip = (first_zero == '0) ? 1'(HighW % 2) : ((first_zero & even_bits()) != '0);
+    return (^low[LenW-1:0]) ^ (^high) ^ (low[LenW] & carry_flip);
+  endfunction
+
   // injection flips counter bit 0, and bit 1 as well for a double error
   assign wr_count = tbl_req.wdata[CountW-1:0] ^
       CountW'({tbl_req.wdata[InjectLsb+1], |tbl_req.wdata[InjectLsb+:2]});
@@ -163,7 +189,7 @@ module tsn_stats #(
             parity_q[port][kind] <= wr_parity;
           end else if (bump[port][kind]) begin
             count_q[port][kind]  <= count_q[port][kind] + CountW'(amount[port][kind]);
-            parity_q[port][kind] <= ^(count_q[port][kind] + CountW'(amount[port][kind]));
+            parity_q[port][kind] <= updated_parity(count_q[port][kind], amount[port][kind]);
           end
         end
       end
