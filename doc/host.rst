@@ -125,7 +125,9 @@ Table port 11
 A read of select 0 takes the oldest record from the FIFO. When the FIFO is empty the read returns
 zero. A write to select 0 gets an error response. An error in the record RAM is reported as a
 fault of unit 13 with the record address as index, and an uncorrectable one also gives an error
-response.
+response. The record RAM is scrubbed through scrub owner ``ScrubHost`` in the same way as the
+record RAM of the time unit (Safety monitors, Scrub owners). A scrub reads only records held in
+the FIFO, and what it finds is reported with the same class and index as a read.
 
 .. list-table:: Timestamp record, select 0
    :header-rows: 1

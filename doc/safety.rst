@@ -218,9 +218,11 @@ figure is computed and was not measured. With an interval of 1 the same pass tak
 229,584 cycles, and ``make top-safety_scrub_pass`` measured 236,165 cycles with traffic in
 its first 30 µs, from random initial state. Both are below the limit of 2^20 = 1,048,576 cycles.
 
-``unscrubbed`` has one bit per scrub owner, numbered as the ports above. A bit would be set while
-the owner had a protected table that takes no scrub requests, and it reads 0 because every owner
-has all of its tables on its port. The record FIFO is not scrubbed because every record is
+``unscrubbed`` has one bit per scrub owner, numbered as the ports. The ports are numbered in the
+order ``ScrubStream``, ``ScrubFwd``, ``ScrubBufmgr``, ``ScrubArb``, ``ScrubEditor``,
+``ScrubTime``, ``ScrubSafety``, ``ScrubGate``, ``ScrubPsfp``, ``ScrubFrer``, ``ScrubCsr`` and
+``ScrubHost`` (0 to 11). A bit would be set while the owner had a protected table that takes no
+scrub requests, and it reads 0 because every owner has all of its tables on its port. The record FIFO is not scrubbed because every record is
 written before it is read, and the mark words are corrected as they are decoded.
 
 .. list-table:: Scrubber, select 5, index 0
@@ -367,6 +369,11 @@ clears it. The owners report what a scrub finds with the fault indexes of their 
      - 2
    * - ``ScrubTime``
      - transmit timestamp records
+     - 0
+     - 64 records (record address)
+     - 3
+   * - ``ScrubHost``
+     - host timestamp records
      - 0
      - 64 records (record address)
      - 3

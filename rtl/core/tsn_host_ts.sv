@@ -5,31 +5,34 @@ module tsn_host_ts #(
     parameter int unsigned NumEvents = 11,
     localparam int unsigned NL = tsn_pkg::line_ports(Cfg)
 ) (
-    input  logic                                       clk,
+    input  logic                                        clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                       rst_n,
+    input  logic                                        rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic               [    tsn_pkg::PtpW-1:0] ptp_now,
+    input  logic                [    tsn_pkg::PtpW-1:0] ptp_now,
     // editor beats toward the line ports
-    input  logic                                       beat_valid,
-    input  logic               [tsn_pkg::ContextW-1:0] beat_context,
-    input  logic                                       beat_sof,
-    input  logic                                       beat_eof,
-    input  logic                                       beat_err,
-    input  logic                                       beat_ts_req,
-    output logic               [    tsn_pkg::TagW-1:0] beat_tag,
-    input  logic               [               NL-1:0] tx_in_reset,
-    input  logic               [               NL-1:0] tx_sfd_valid,
-    input  tsn_pkg::ts_event_t [               NL-1:0] tx_sfd_event,
+    input  logic                                        beat_valid,
+    input  logic                [tsn_pkg::ContextW-1:0] beat_context,
+    input  logic                                        beat_sof,
+    input  logic                                        beat_eof,
+    input  logic                                        beat_err,
+    input  logic                                        beat_ts_req,
+    output logic                [    tsn_pkg::TagW-1:0] beat_tag,
+    input  logic                [               NL-1:0] tx_in_reset,
+    input  logic                [               NL-1:0] tx_sfd_valid,
+    input  tsn_pkg::ts_event_t  [               NL-1:0] tx_sfd_event,
     // adapter counts
-    input  logic               [        NumEvents-1:0] events,
+    input  logic                [        NumEvents-1:0] events,
     // verilator lint_off UNUSEDSIGNAL
     // nothing here takes write data
-    input  req_t                                       tbl_req,
+    input  req_t                                        tbl_req,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t                                       tbl_rsp,
-    output tsn_pkg::fault_t                            fault
+    output rsp_t                                        tbl_rsp,
+    output tsn_pkg::fault_t                             fault,
+    // scrubbing of the record RAM
+    input  tsn_pkg::scrub_req_t                         scrub_req,
+    output tsn_pkg::scrub_rsp_t                         scrub_rsp
 );
 
   import tsn_pkg::*;
@@ -107,6 +110,9 @@ module tsn_host_ts #(
   logic [LineW:0] hold_dropped;
   logic fifo_dropped;
   logic record_written;
+  logic scrub_single;
+  logic scrub_double;
+  logic [5:0] scrub_addr;
 
   tsn_time_tx_record #(
       .Cfg(Cfg)
@@ -125,14 +131,11 @@ module tsn_host_ts #(
       .level           (record_level),
       .hold_dropped    (hold_dropped),
       .fifo_dropped    (fifo_dropped),
-      .scrub_req       ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // the scrubber serves the record RAM of the time unit only
-      .scrub_rsp       (),
-      .scrub_single_err(),
-      .scrub_double_err(),
-      .scrub_addr      ()
-      // verilator lint_on PINCONNECTEMPTY
+      .scrub_req       (scrub_req),
+      .scrub_rsp       (scrub_rsp),
+      .scrub_single_err(scrub_single),
+      .scrub_double_err(scrub_double),
+      .scrub_addr      (scrub_addr)
   );
 
   // a record enters the fifo when its level rises or stays level across a read
@@ -279,15 +282,18 @@ module tsn_host_ts #(
     tbl_rsp.rdata = rsp_rdata_q;
   end
 
-  // record ram errors, the index is the record address
+  // Record RAM errors, with the record address as index. A record read and a scrub read never
+  // return in the same cycle, because the record RAM takes a scrub only when no read is issued.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault <= '0;
     end else begin
-      fault.valid <= record_valid && (record_single || record_double);
-      fault.fault_class <= record_double ? FaultUncorrectable : FaultCorrected;
+      fault.valid <= (record_valid && (record_single || record_double)) || scrub_single ||
+          scrub_double;
+      fault.fault_class <= (record_valid ? record_double : scrub_double) ?
+          FaultUncorrectable : FaultCorrected;
       fault.unit <= UnitHost;
-      fault.index <= 16'(record_addr_q - 1'b1);
+      fault.index <= record_valid ? 16'(record_addr_q - 1'b1) : 16'(scrub_addr);
     end
   end
 
@@ -295,5 +301,7 @@ module tsn_host_ts #(
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |=> !tbl_req.valid);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |-> !record_wait_q);
   assert property (@(posedge clk) disable iff (!rst_n) record_read |-> ##2 record_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(record_valid && (scrub_single ||
+                   scrub_double)));
 
 endmodule

@@ -130,8 +130,9 @@ module tsn_safety #(
     // editor input RAM, a word per beat
     last[tsn_pkg::ScrubEditor][0] = 16'(4 * tsn_egress_pkg::EditDepth - 1);
 
-    // transmit timestamp records
+    // transmit timestamp records of the time unit and of the host port
     last[tsn_pkg::ScrubTime][0] = 16'(64 - 1);
+    last[tsn_pkg::ScrubHost][0] = 16'(64 - 1);
 
     // residence thresholds
     last[tsn_pkg::ScrubSafety][0] = 16'(NumQueues - 1);

@@ -396,10 +396,11 @@ package tsn_pkg;
     ScrubGate = 4'd7,
     ScrubPsfp = 4'd8,
     ScrubFrer = 4'd9,
-    ScrubCsr = 4'd10
+    ScrubCsr = 4'd10,
+    ScrubHost = 4'd11
   } scrub_owner_e;
 
-  localparam int unsigned NumScrubOwners = 11;
+  localparam int unsigned NumScrubOwners = 12;
 
   // fault events
   typedef enum logic [2:0] {

@@ -857,7 +857,9 @@ module tsn_switch_top
       .events      (host_events),
       .tbl_req     (tbl_req[TblHost]),
       .tbl_rsp     (tbl_rsp[TblHost]),
-      .fault       (fault[UnitHost])
+      .fault       (fault[UnitHost]),
+      .scrub_req   (scrub_req[ScrubHost]),
+      .scrub_rsp   (scrub_rsp[ScrubHost])
   );
 
   // safety
