@@ -2,22 +2,25 @@
 # usage: run_test.sh NAME LOG CMD...
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
 # Tests named in dv/known_issues.txt are run and reported but do not fail the suite. A run that
-# reaches its wall-clock limit (TEST_TIMEOUT seconds, 480 by default) is never a pass.
+# reaches its limit of processor time (TEST_TIMEOUT seconds, 480 by default) or of wall-clock time
+# (four times as long) is never a pass. The limit is on processor time, so that a loaded machine
+# does not stop a test that would pass, while a hung simulation still ends at the same cost.
 set -u
 name=$1
 log=$2
 shift 2
 limit=${TEST_TIMEOUT:-480}
+wall=$((4 * limit))
 mkdir -p "$(dirname "$log")"
 start=$(date +%s)
 cpu_file=$(mktemp)
 TIMEFORMAT='%U %S'
-{ time timeout "$limit" "$@" >"$log" 2>&1; } 2>"$cpu_file"
+{ time (ulimit -t "$limit" && timeout "$wall" "$@" >"$log" 2>&1); } 2>"$cpu_file"
 status=$?
 secs=$(( $(date +%s) - start ))
 
 # user and system time of the run, and the simulated time of Verilator's report
-cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$cpu_file")
+cpu=$(awk 'END { printf "%.0f", $1 + $2 }' "$cpu_file")
 rm -f "$cpu_file"
 simulated=$(grep -oE 'finish at [0-9.]+ ?[munpf]?s' "$log" | tail -1 | sed -E 's/finish at //; s/([0-9])([munpf]?s)$/\1 \2/')
 figures="${secs}s wall, ${cpu}s cpu, ${simulated:-no} simulated"
@@ -34,7 +37,8 @@ if [ "$status" -eq 0 ] && [ "$passes" -eq 1 ] && [ "$fails" -eq 0 ]; then
   exit 0
 fi
 grep -E '^(FAIL|%Error|%Fatal)|ssertion' "$log" | head -5
-[ "$status" -eq 124 ] && echo "$name reached its wall-clock limit of ${limit}s"
+[ "$status" -eq 124 ] && echo "$name reached its wall-clock limit of ${wall}s"
+[ "$status" -eq 152 ] || [ "$status" -eq 137 ] && echo "$name reached its processor time limit of ${limit}s"
 if [ "$known" -eq 1 ]; then
   echo "KNOWN $name fails (listed in dv/known_issues.txt, $figures, exit $status)"
   exit 0
