@@ -7,27 +7,30 @@ Synthesis
 The full build (``rtl/full.f``, top ``tsn_switch_top``) is synthesized with Yosys and its slang
 front end for ASAP7, with the regular threshold voltage standard cells of the slow corner (SS
 Liberty), and timed with OpenSTA at the same corner. ``make synth`` runs the whole flow into
-``$(BUILD)/synth`` and prints the summary table. ``make synth-<unit>`` synthesizes one unit again
-and retimes the design. Neither target runs in CI. The PDK is read from
-``$FLOW_HOME/platforms/asap7``.
+``$(BUILD)/synth`` and prints the summary table. ``make synth-<unit>`` synthesizes one unit and
+times it alone. Neither target runs in CI. The PDK is read from ``$FLOW_HOME/platforms/asap7``.
 
-The design is synthesized unit by unit from one script (``syn/synth.tcl``). It holds about 1.6
-million cells, and split into units it can be mapped two runs at a time and one unit can be
-mapped again alone. A flat run was not tried. The hierarchy is kept through elaboration, and each
-unit under the top level is then flattened and mapped in a Yosys run of its own. The top-level
-glue is mapped last with the units as black boxes. The eight 10G ports and the four 1G
-ports have no parameters, so one port of each kind is synthesized and instantiated for all of
-them. Adders are mapped as Kogge-Stone prefix trees (the OpenROAD flow's ``lcu_kogge_stone.v``)
-and abc maps for delay against the core period.
+The design is synthesized unit by unit from one script (``syn/synth.tcl``), because split into
+units it can be mapped two runs at a time and one unit can be mapped again alone. A flat run was
+not tried. The hierarchy is kept through elaboration, and each unit under the top level
+(``syn/units.txt``) is then flattened and mapped in a Yosys run of its own. The top-level glue is
+mapped last with the units as black boxes. The eight 10G ports and the four 1G ports have no
+parameters, so one port of each kind is synthesized and instantiated for all of them. Adders are
+mapped as Kogge-Stone prefix trees (the OpenROAD flow's ``lcu_kogge_stone.v``) and abc maps for
+delay against the core period.
 
 Each unit netlist is then buffered by OpenROAD (``repair_design -buffer_gain``) with its inputs
 driven by a ``BUFx2``, because abc sizes every net for a nominal load and does not see the macro
 pins. Without this step the nets to tiled macros have slews of several nanoseconds. The top-level
 glue is not buffered, and a unit's outputs are not buffered for the loads they meet in other
-units. OpenSTA then links the buffered netlists into the full hierarchy and times
-it against ``syn/tsn_switch_top.sdc``. A unit is synthesized again only when a source or a
-synthesis script is newer than its netlist. The whole run took about an hour on the shared
-machine, and the buffer manager alone about 20 minutes.
+units. A unit is synthesized again only when a source or a synthesis script is newer than its
+netlist.
+
+Every unit but the glue is then timed alone (``syn/unit_sta.tcl``) against the layout
+constraints (``pnr/constraint.sdc``, see Layout), which give each unit port its own delays, and
+its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. Once every netlist is present,
+``make synth`` links the buffered netlists into the full hierarchy and times it against
+``syn/tsn_switch_top.sdc``, which covers the paths between units.
 
 Memories
 ~~~~~~~~
@@ -100,7 +103,8 @@ against the real macro before tape-out.
 
 The clock-crossing FIFOs keep their arrays in flip-flops because the macros have one clock. Two
 of them exceed 4,096 bits (16 x 265 in the 10G receive path and 4 x 1,040 in the transmit path),
-so the OpenROAD flow refuses them unless its memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised.
+so the layout configuration raises the OpenROAD flow's memory limit (``SYNTH_MEMORY_MAX_BITS``)
+for them.
 
 Constraints
 ~~~~~~~~~~~
@@ -138,9 +142,12 @@ clock skew and the wire delay of a placed design.
 Results
 ~~~~~~~
 
-Measured by ``make synth``. Area is the standard cell and macro area in square micrometres after
-buffering. The slack is the worst setup slack of a path that ends in the unit, and levels count
-the logic cells between the launching and the capturing flip-flop, with buffers left out.
+Measured by ``make synth-<unit>``, one unit at a time, on the final RTL. Area is the standard
+cell and macro area in square micrometres after buffering. The slack is the worst setup slack
+between two flip-flops of the unit, and levels count the logic cells between them, with buffers
+left out. Paths from and to the unit's ports are in ``unit_timing.txt`` but not in the table,
+because their slack there follows from the 30% budget of the constraints and not from the
+neighbouring unit.
 
 .. list-table::
    :header-rows: 1
@@ -152,116 +159,173 @@ the logic cells between the launching and the capturing flip-flop, with buffers 
      - Slack (ps)
      - Levels
      - Worst path
-   * - ``u_bufmgr``
-     - 183,157
-     - 690,471
-     - 960
-     - -3,277
-     - 2
-     - ``u_egress_sched/rd_req_q[10]`` to the address of a cell buffer macro (``g_bank[0]``)
-   * - ``u_egress_sched``
-     - 47,664
-     - 7,113
-     - 0
-     - -353
-     - 32
-     - ``masked_q[14]`` (read-slot arbiter) to ``fault[24]``
-   * - ``u_time``
-     - 61,618
-     - 9,778
-     - 2
-     - +236
-     - 23
-     - ``u_tx_record.last_q[1]`` to ``u_tx_record.u_adjust.stage1_offset_ns_q[1]``
-   * - top-level glue
-     - 5,533
-     - 947
-     - 0
-     - -780
-     - 2
-     - ``u_admitted_reg.main_q[655]`` to itself (load enable)
    * - ``u_safety``
-     - 10,393
-     - 2,086
+     - 185,738
+     - 25,899
      - 2
-     - 249
+     - -186
+     - 26
+     - ``u_marks.code_q[707]`` to ``u_marks.code_q[573]``
+   * - ``u_egress_sched``
+     - 235,236
+     - 33,876
+     - 0
+     - -178
+     - 27
+     - ``u_copies.head_q[6]`` to ``u_copies.back_q[71]``
+   * - ``u_psfp``
+     - 69,776
+     - 19,639
+     - 34
+     - -173
+     - 28
+     - ``u_meter.op4[18]`` to ``u_meter.tbl_rdata[55]``
+   * - ``u_bufmgr``
+     - 266,472
+     - 700,132
+     - 960
+     - -97
+     - 24
+     - ``u_queue.enq_class_q[1]`` to ``u_queue.u_copy_next.g_macro.g_tile_row[119].g_tile_col[0].g_shape.u_macro/wen_in``
+   * - ``u_host_rx``
+     - 37,141
+     - 5,489
+     - 0
+     - +178
+     - 20
+     - ``a_total_q[7]`` to ``crc_q[4]``
+   * - ``u_host_ts``
+     - 16,823
+     - 2,881
+     - 2
+     - +229
      - 21
-     - ``last_q[2]`` to ``lost_q[2]``
-   * - ``u_stream_id``
-     - 134,685
-     - 40,611
-     - 80
-     - 441
-     - 12
-     - ``g_way[3].u_full`` read row to ``err_double``
-   * - ``u_ingress_arb``
-     - 91,216
-     - 16,147
-     - 11
-     - 494
-     - 15
-     - ``u_counters.upd_valid_q`` to ``count_q[1055]``
-   * - ``u_fwd``
-     - 51,740
-     - 35,141
-     - 98
-     - 501
-     - 10
-     - ``u_fdb`` read row to ``err_double``
-   * - ``u_egress_editor``
-     - 188,458
-     - 27,691
-     - 0
-     - 734
-     - 13
-     - ``u_crc.e_pass_q[41]`` to ``u_crc.f_y_state_q[29]`` (CRC-256)
+     - ``u_record.u_adjust.stage2_sec_q[1]`` to ``u_record.u_adjust.out_time[78]``
+   * - ``u_time``
+     - 62,808
+     - 9,913
+     - 2
+     - +283
+     - 22
+     - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
    * - ``u_csr``
-     - 20,067
-     - 2,803
+     - 21,546
+     - 2,967
      - 0
-     - 973
-     - 13
-     - ``wr_addr_q[11]`` to ``u_regs.code_q[617]``
-   * - 10G port, each of 8
-     - 76,586
-     - 11,393
+     - +754
+     - 17
+     - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
+   * - ``u_host_tx``
+     - 32,052
+     - 4,732
      - 0
-     - 1,114
-     - 5
-     - ``u_egress_editor/tx_eof_q`` to the end FIFO (``clk_core``)
-   * - 1G port, each of 4
-     - 53,354
-     - 8,017
-     - 0
-     - 1,121
-     - 5
-     - ``u_egress_editor/tx_eof_q`` to the end FIFO (``clk_core``)
+     - +1,077
+     - 6
+     - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The whole design holds 1,620,753 cells and 1,153 macros on 956,016 um2, of which the macros take
-about 711,000 um2. The worst negative slack is -3,277 ps and the total negative slack
--6,385,436 ps (``$(BUILD)/synth/tns.txt``). Every path of the 10G and 1G line clocks meets its
-period with more than 4 ns to spare.
+The other units (``u_gate``, ``u_frer``, ``u_fwd``, ``u_ingress_arb``,
+``u_stream_id``, ``u_egress_editor``, the two port wrappers and the top-level glue) were not
+synthesized again on the final RTL, and the whole design was not timed, so the paths between
+units are not measured on it. The gate unit was stopped after 41 minutes in the memory passes of
+Yosys, which its gate list arrays of up to 4,096 bits each keep busy. Every unit in the table
+used less than 3.1 GB of memory and the buffer manager took 19 minutes.
 
-The buffer manager's worst path and the top-level one are nets that cross a unit boundary or
-stay in the unbuffered glue. The cell read address leaves the scheduler on one inverter and
-reaches 130 pins in the buffer manager (4.1 ns on that net alone), and the load enable of the
-pipeline register between admission and enqueue drives the whole register. They need buffering,
-which layout adds, not fewer levels.
-The read-slot arbiter's path (32 levels) is logic depth and misses the core period. Its round robin
-was then split into a first level per group of five contexts, registered on the slot that selects
-the best priority group, and a second level between the groups on the grant slot. The grant order
-and the slot timing are those of the single-level round robin. In ``make synth-egress_sched`` the
-path from ``u_read_arb.upper_any_q[2]`` to ``fault[9]`` then misses by 93 ps (28 levels), of which
-the arbiter takes about 610 ps and the in-flight update and check in the scheduler the rest. That
-run timed the other units from older netlists, and its worst path in the unit is the read request
-register's unbuffered fanout into the buffer manager. The time
-unit's row comes from ``make synth-time`` after its drop counters were given a register
-stage, which took the receive capture from -227 ps (29 levels) to the figure in the table. The
-buffer manager's admission decision was split into three stages with a bypass of the frame that
-commits, which took its path from -191 ps (29 levels) to +835 ps (19 levels) in
-``make synth-bufmgr``. That run leaves the copy-return path into the queue counts at -22 ps, and
-its figures were read with OpenSTA from the run's netlists, not from the summary table. The table
-above is from the first full run and was not regenerated on the final RTL. The CRC-256 meets it, with 734 ps to spare in the
+The following paths were changed for timing. Each slack is between flip-flops, before and after
+the change, from the netlists of the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Change
+   * - cell read request from the scheduler into the cell buffer and link RAM address pins
+     - -3,277 (full design, earlier RTL)
+     - +1,279 from the request port under the 30% input budget, which ends on flip-flops only
+     - ``tsn_bufmgr_cells`` copies the request into one register per data bank and one for the
+       link RAM in the write slot before its read slot, and the RAMs take the copies
+   * - read-slot grant into the in-flight count and the in-flight fault
+     - -222
+     - +285
+     - ``tsn_egress_contexts`` adds a granted read's beats to the in-flight count a cycle later
+   * - release pick of the copy list (``u_copies.head_q`` to ``u_copies.back_q``)
+     - -550
+     - -178
+     - ``tsn_egress_copies`` counts written frames with an adder tree and selects the releasing
+       context one-hot
+   * - statistics parity check into the fault register
+     - -1,216
+     - +190
+     - ``tsn_stats`` finds the lowest failing counter one-hot instead of by a priority chain
+   * - statistics counter update into its parity bit
+     - -506
+     - +696
+     - ``tsn_stats`` takes the new parity from the low part of the sum and the carry into the
+       high part
+
+A cell read request now needs a full cycle before its read slot. The read-slot arbiter loads its
+request register on the odd slots, so the request is always in place a cycle early and the read
+rate is unchanged. A request that first appears in a read slot would wait for the next one. The
+register between admission and enqueue of the earlier RTL is the third admission stage of
+``tsn_bufmgr_adm`` now, and its load enable is buffered inside the buffer manager. From the
+FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
+input budget, so it was left unchanged. The copy list's release pick still misses after one
+change. The buffer manager has an internal miss from the enqueue class register to the write
+enable of the copy link RAM, and the PSFP unit one in its meter from the stage 4 operation to the
+table read data. Neither was worked on. The copy-return path into the queue counts enters the buffer
+manager at ``requeue_req`` and ``deq_req``, and its slack in the whole design was not measured.
+
+The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
 editor and 751 ps for the module alone between flip-flops (16 levels), so it is not pipelined.
-The table lists only the worst path per unit, which hides other failing paths behind these, and
-``$(BUILD)/synth/worst_paths.txt`` holds the worst 20 in full.
+
+Layout
+------
+
+``make pnr`` takes every unit through the stock OpenROAD flow in ``$FLOW_HOME`` on ASAP7, from
+synthesis to a routed layout, one flow run per unit. ``make pnr-<unit>`` runs one unit, named by
+its module without the ``tsn_`` prefix (``pnr-host_ts`` for ``tsn_host_ts``). Every run reads the
+sources of ``rtl/full.f`` with ``TSN_CFG_LAYOUT`` defined, which selects the layout configuration
+of ``rtl/layout.f``, and all units share one configuration (``pnr/config.mk``) and one constraint
+file (``pnr/constraint.sdc``). The results go to ``$(BUILD)/pnr``. The target does not run in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Front end
+     - slang (``SYNTH_HDL_FRONTEND``), ``SYNTH_ARGS = -noabc``, empty ``ADDER_MAP_FILE``
+   * - Corners
+     - ``WC`` for optimization, ``WC`` and ``BC`` for timing (``CORNERS``)
+   * - Macros
+     - the fakeram and fakeregfile LEF and Liberty views that the RAM wrappers can place
+       (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), ``MACRO_PLACE_HALO = 2 2``,
+       ``GDS_ALLOW_EMPTY = fake.*``
+   * - Memory limit
+     - ``SYNTH_MEMORY_MAX_BITS = 4240``, the 10G receive FIFO
+   * - Floorplan
+     - 40% core utilization, placement density 0.60
+
+The constraint file names the clocks by port. The core units have one clock (``clk``), and the
+port wrappers have ``clk_core``, ``clk_rx`` and ``clk_tx``, with the line period chosen by the
+presence of XGMII ports. Every other port has a maximum delay of 30% of its clock's period and a
+minimum delay of 0 against the clock of its side, so each unit may use 70% of the period between
+its port and its first or last flip-flop, and hold is checked for a driving flip-flop with no
+clock-to-output delay. Inputs are driven by a ``BUFx2`` and outputs carry 3.9 fF. The core reset
+(``rst_n`` or ``rst_core_n``) comes from the reset synchronizer of the top level and is timed
+like data, so its recovery and removal checks are part of the run. The exceptions are:
+
+* The three clocks of a port wrapper form asynchronous groups, because data crosses between them
+  only through the gray-coded FIFOs and the synchronizers.
+* The line resets (``rst_rx_n``, ``rst_tx_n``) are false paths, because they enter only the
+  reset synchronizers of the port wrapper.
+
+``pnr/check_reports.py``, which ``make pnr-<unit>`` runs after the flow, reads the metrics of
+global route, detailed route and the final report, the summary sections of the final timing
+report and the router's DRC report. It fails on a missing report or section, on a line of a
+summary section that it cannot parse, and on a run without a final database. The unit passes
+with every net routed (as many nets after detailed route as after global route), no DRC
+violation, and no negative setup or hold slack. OpenSTA reports the worst slack over both
+corners.
+

@@ -66,12 +66,22 @@ make mutants
 | `make formal` | SymbiYosys proofs of the free cell pool and of FRER vector recovery (`dv/formal`), each task a pass or a failure |
 | `make coverage` | line and branch coverage of the RTL merged from a test run with `COVERAGE=1` in the same build folder, against 90% (outside CI) |
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
-| `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit (outside CI) |
+| `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit and of the whole design (outside CI) |
+| `make pnr` | the OpenROAD flow on ASAP7 for each unit at the layout configuration, to a routed layout, and a check of its reports (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make measure` | the throughput tests, the upset campaign and the timestamp sweep at full length (`measure-throughput`, `measure-upsets`, `measure-timestamps`, outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, rumur, tshark and scapy (Python), and for
-`make synth` OpenROAD, OpenSTA and the ASAP7 platform of the OpenROAD flow (`$FLOW_HOME`).
+`make synth` and `make pnr` OpenROAD, OpenSTA and the OpenROAD flow with its ASAP7 platform (`$FLOW_HOME`).
+
+`make pnr` runs every unit on its own (`make pnr-<unit>` for one, named by its module without the
+`tsn_` prefix) from one configuration and one constraint file in `pnr/`, because the whole switch
+is far past the 40,000 cells that one flow run takes in reasonable time and memory. Every unit is
+built from the layout configuration (`rtl/layout.f`), and only the buffer manager is smaller in
+it than in the full build: 512 cells (a 64 KiB buffer) and 1,024 copies instead of 8,192 cells and
+16,384 copies. At full size it has about 266,000 cells and 960 macros, mostly the cell buffer and
+the copy RAMs, and no other unit depends on these two sizes. The other units are laid out at their
+full size, and several of them hold more than 40,000 cells (see `doc/implementation.rst`).
 
 ## Layout
 
@@ -83,6 +93,7 @@ Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, rum
 | `model/` | Murphi models |
 | `sw/` | C register header |
 | `syn/` | elaboration, synthesis and timing scripts, timing constraints |
+| `pnr/` | configuration, constraints and report check of the layout flow |
 
 ## Measured results
 
@@ -103,9 +114,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.90% of the 1,000 upsets drawn by the CI version (946 used, 945 corrected, 1 missed in a gate list RAM, 44 overwritten before a read, 10 never read, all in the record RAM of the host timestamp unit, which takes no scrub requests), no escaped frame, scrubber interval 1 cycle; the full-length run gave 37.65% of 10,000 before the scrubber served every owner and was not rerun since | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | about 29 min on 8 cores, measured in two parts after a repair of the mutant runner: install, build, tests, lint, elab and formal 23 min 30 s, mutants 5 min 14 s; on 2 cores (`taskset -c 6,7`) 96 min 15 s for the tree of an earlier commit with fewer tests, measured while the other six cores ran other builds and tests | `bash .ci/run` |
-| Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
-| Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
-| Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
+| Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: scheduler -178 ps (copy list release pick, 27 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit and register block meet it; the other units were not synthesized again and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The 10,000-frame measurement of the requirement
@@ -128,8 +137,9 @@ print `KNOWN` and do not fail the suite.
 | Fault handling target | 98.90% of the drawn upsets are handled against the 99% required (`make top-fault_campaign`, 1,000 upsets, seed 1); the 10 upsets never read are in the record RAM of `tsn_host_ts`, whose scrub port is tied off, and the one miss is in a gate list RAM; the 10,000-upset run (`make measure-upsets`) was not rerun since every scrub owner was connected |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` has not been run |
-| Timing | after synthesis (`make synth`, slow corner, no layout) the read-issue path from the read-slot arbiter into the scheduler's in-flight check misses the 1.876 ns core period by 93 ps (28 levels, `make synth-egress_sched`), the best of two attempts, after the arbiter's round robin was split into a registered first level per group of five contexts and a second level between the groups, which keeps the grant order and the slot timing of the single-level arbiter, and the cell read address into the buffer manager (-3,277 ps) and the admitted-frame register enable (-780 ps) fail on unbuffered fanout that only layout buffers; the time unit meets timing after its drop counters were registered (`make synth-time`), and the admission decision after its third stage, leaving the copy-return path into the queue counts at -22 ps (`make synth-bufmgr`); the CRC-256 meets timing; a full `make synth` has not been rerun on the final RTL |
-| RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, over the OpenROAD flow's memory limit; no layout target (`make pnr`) exists yet |
+| Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, FRER, forwarding, ingress, stream identification, editor and port units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
+| RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
+| Layout | `make pnr` has taken only the host timestamp unit through the flow; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
 | Withdrawal | a frame whose wire time exceeds every window of its class never gets a permit and holds its queue for good, because no maximum frame size per class is enforced; the MAC merge sublayer does not raise `tx_abandon`, so the abandon path is checked only in `unit-egress`, and the recovery after an abandon relies on the resume pulse reaching the MAC before the next frame does, which the scheduler's wait of 15 core cycles ahead of its next selection covers |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
