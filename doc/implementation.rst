@@ -159,6 +159,13 @@ neighbouring unit.
      - Slack (ps)
      - Levels
      - Worst path
+   * - ``u_frer``
+     - 82,457
+     - 43,631
+     - 112
+     - -717
+     - 40
+     - ``u_pipe.stage_q[2][1053]`` to ``u_pipe.stage_q[3][438]``
    * - ``u_safety``
      - 185,738
      - 25,899
@@ -223,7 +230,7 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The other units (``u_gate``, ``u_frer``, ``u_fwd``, ``u_ingress_arb``,
+The other units (``u_gate``, ``u_fwd``, ``u_ingress_arb``,
 ``u_stream_id``, ``u_egress_editor``, the two port wrappers and the top-level glue) were not
 synthesized again on the final RTL, and the whole design was not timed, so the paths between
 units are not measured on it. The gate unit was stopped after 41 minutes in the memory passes of
@@ -264,6 +271,11 @@ the change, from the netlists of the unit:
      - ``tsn_stats`` takes the new parity from the low part of the sum and the carry into the
        high part
 
+The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
+check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
+and output equal. It left one internal signal of the copy list unproven, the withdrawn flag of
+the picked copy, which the new RTL clears when no context is ready and which is not used then.
+
 A cell read request now needs a full cycle before its read slot. The read-slot arbiter loads its
 request register on the odd slots, so the request is always in place a cycle early and the read
 rate is unchanged. A request that first appears in a read slot would wait for the next one. The
@@ -272,8 +284,9 @@ register between admission and enqueue of the earlier RTL is the third admission
 FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
 input budget, so it was left unchanged. The copy list's release pick still misses after one
 change. The buffer manager has an internal miss from the enqueue class register to the write
-enable of the copy link RAM, and the PSFP unit one in its meter from the stage 4 operation to the
-table read data. Neither was worked on. The copy-return path into the queue counts enters the buffer
+enable of the copy link RAM, the PSFP unit one in its meter from the stage 4 operation to the
+table read data, and the FRER unit one of 40 levels between the third and fourth stages of its
+pipeline. None of these was worked on. The copy-return path into the queue counts enters the buffer
 manager at ``requeue_req`` and ``deq_req``, and its slack in the whole design was not measured.
 
 The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
