@@ -277,7 +277,7 @@ module tsn_egress_sched #(
   logic [PortW-1:0] d5_port;
 
   assign d5_port  = PortW'(ctx_port(32'(d5_ctx_q)));
-  assign d5_flush = deq_flush_q[d5_ctx_q] || down[d5_port];
+  assign d5_flush = deq_flush_q[d5_ctx_q] || down[ctx_port(32'(d5_ctx_q))];
 
   // read slot arbitration
   logic rd_load;
