@@ -149,6 +149,8 @@ module tsn_bufmgr_cells #(
     end
   end
 
+  // keep stops Yosys from merging the copies back into one register
+  (* keep *)
   always_ff @(posedge clk) begin
     rd_bank_cell_q <= {NumBanks{rd_req.cell_id[AddrW-1:0]}};
     rd_bank_data_q <= {NumBanks{!rd_req.discard}};
