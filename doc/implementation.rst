@@ -276,6 +276,11 @@ check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved
 and output equal. It left one internal signal of the copy list unproven, the withdrawn flag of
 the picked copy, which the new RTL clears when no context is ready and which is not used then.
 
+The buffer manager in the table was synthesized before the copies of the cell read request
+carried the ``keep`` attribute, and Yosys had merged them into one register, whose fanout the
+buffering step then spread over a buffer tree. With the attribute the copies stay separate in
+the coarse synthesis of ``tsn_bufmgr_cells``, and the full unit has not been synthesized again.
+
 A cell read request now needs a full cycle before its read slot. The read-slot arbiter loads its
 request register on the odd slots, so the request is always in place a cycle early and the read
 rate is unchanged. A request that first appears in a read slot would wait for the next one. The
