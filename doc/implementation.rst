@@ -215,6 +215,13 @@ neighbouring unit.
      - +283
      - 22
      - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
+   * - ``u_fwd``
+     - 57,217
+     - 35,894
+     - 98
+     - +509
+     - 12
+     - ``u_fdb.g_way[0].u_ram.g_macro.read_row_q[2]`` to ``u_fdb.g_way[0].u_ram.err_double``
    * - ``u_csr``
      - 21,546
      - 2,967
@@ -222,6 +229,20 @@ neighbouring unit.
      - +754
      - 17
      - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
+   * - 1G port, each of 4
+     - 55,770
+     - 8,456
+     - 0
+     - +1,015
+     - 13
+     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
+   * - 10G port, each of 8
+     - 81,460
+     - 12,131
+     - 0
+     - +1,017
+     - 13
+     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
    * - ``u_host_tx``
      - 32,052
      - 4,732
@@ -230,12 +251,11 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The other units (``u_gate``, ``u_fwd``, ``u_ingress_arb``,
-``u_stream_id``, ``u_egress_editor``, the two port wrappers and the top-level glue) were not
-synthesized again on the final RTL, and the whole design was not timed, so the paths between
-units are not measured on it. The gate unit was stopped after 41 minutes in the memory passes of
-Yosys, which its gate list arrays of up to 4,096 bits each keep busy. Every unit in the table
-used less than 3.1 GB of memory and the buffer manager took 19 minutes.
+The other units (``u_gate``, ``u_ingress_arb``, ``u_stream_id``, ``u_egress_editor`` and the
+top-level glue) were not synthesized again on the final RTL, and the whole design was not timed,
+so the paths between units are not measured on it. The gate unit was stopped after 41 minutes in
+the memory passes of Yosys, which its gate list arrays of up to 4,096 bits each keep busy. Every
+unit in the table used less than 3.1 GB of memory, and the buffer manager took 19 minutes.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
 the change, from the netlists of the unit:
