@@ -367,3 +367,30 @@ with every net routed (as many nets after detailed route as after global route),
 violation, and no negative setup or hold slack. OpenSTA reports the worst slack over both
 corners.
 
+Layout results
+~~~~~~~~~~~~~~
+
+The host timestamp unit (``make pnr-host_ts``) was the one unit started in the layout flow, on
+cores shared with synthesis runs. It reached detailed routing, which had not finished when
+these figures were taken, so the unit has no pass from ``pnr/check_reports.py`` yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Figure
+   * - synthesis
+     - 16,866 cells and 2 ``fakeregfile_64x64`` macros, 41 s
+   * - floorplan
+     - die of 7,259 um2 at 41% utilization, macros placed in 3 min 50 s
+   * - placement
+     - setup slack +132 ps, hold slack +19 ps, 17 min
+   * - clock tree
+     - setup slack +147 ps, hold slack +0.014 ps after 2,914 hold buffers, 4 min
+   * - global route
+     - 20,925 nets, setup slack +78 ps, hold slack +0.33 ps, 21 min
+   * - detailed route
+     - 2,632 violations left by the first iteration after about 30 min, with 6.7 GB of memory
+
+A run of the safety unit was stopped in global placement, because Yosys in the flow gave it
+175,303 cells, far more than a single run takes in this time.

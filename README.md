@@ -139,7 +139,7 @@ print `KNOWN` and do not fail the suite.
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` has not been run |
 | Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, ingress, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
-| Layout | `make pnr` has taken only the host timestamp unit through the flow; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
+| Layout | `make pnr` has taken only the host timestamp unit into the flow, which had not finished detailed routing (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
 | Withdrawal | a frame whose wire time exceeds every window of its class never gets a permit and holds its queue for good, because no maximum frame size per class is enforced; the MAC merge sublayer does not raise `tx_abandon`, so the abandon path is checked only in `unit-egress`, and the recovery after an abandon relies on the resume pulse reaching the MAC before the next frame does, which the scheduler's wait of 15 core cycles ahead of its next selection covers |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
