@@ -309,10 +309,11 @@ register between admission and enqueue of the earlier RTL is the third admission
 FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
 input budget, so it was left unchanged. The copy list's release pick still misses after one
 change. The buffer manager has an internal miss from the enqueue class register to the write
-enable of the copy link RAM, the PSFP unit one in its meter from the stage 4 operation to the
-table read data, and the FRER unit one of 40 levels between the third and fourth stages of its
-pipeline. None of these was worked on. The copy-return path into the queue counts enters the buffer
-manager at ``requeue_req`` and ``deq_req``, and its slack in the whole design was not measured.
+enable of the copy link RAM, the safety unit one in the codeword of its fail-safe marks, the
+PSFP unit one in its meter from the stage 4 operation to the table read data, and the FRER unit
+one of 40 levels between the third and fourth stages of its pipeline. None of these was worked
+on. The copy-return path into the queue counts enters the buffer manager at ``requeue_req`` and
+``deq_req``, and its slack in the whole design was not measured.
 
 The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
 editor and 751 ps for the module alone between flip-flops (16 levels), so it is not pipelined.
