@@ -215,6 +215,13 @@ neighbouring unit.
      - +283
      - 22
      - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
+   * - ``u_ingress_arb``
+     - 94,543
+     - 16,547
+     - 11
+     - +495
+     - 15
+     - ``u_counters.upd_valid_q`` to ``u_counters.count_q[1439]``
    * - ``u_fwd``
      - 57,217
      - 35,894
@@ -251,8 +258,7 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The other units (``u_gate``, ``u_ingress_arb``, ``u_stream_id``, ``u_egress_editor`` and the
-top-level glue) were not synthesized again on the final RTL, and the whole design was not timed,
+The other units (``u_gate``, ``u_stream_id``, ``u_egress_editor`` and the top-level glue) were not synthesized again on the final RTL, and the whole design was not timed,
 so the paths between units are not measured on it. The gate unit was stopped after 41 minutes in
 the memory passes of Yosys, which its gate list arrays of up to 4,096 bits each keep busy. Every
 unit in the table used less than 3.1 GB of memory, and the buffer manager took 19 minutes.

@@ -114,7 +114,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.90% of the 1,000 upsets drawn by the CI version (946 used, 945 corrected, 1 missed in a gate list RAM, 44 overwritten before a read, 10 never read, all in the record RAM of the host timestamp unit, which takes no scrub requests), no escaped frame, scrubber interval 1 cycle; the full-length run gave 37.65% of 10,000 before the scrubber served every owner and was not rerun since | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | about 29 min on 8 cores, measured in two parts after a repair of the mutant runner: install, build, tests, lint, elab and formal 23 min 30 s, mutants 5 min 14 s; on 2 cores (`taskset -c 6,7`) 96 min 15 s for the tree of an earlier commit with fewer tests, measured while the other six cores ran other builds and tests | `bash .ci/run` |
-| Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit and port wrappers meet it; the gate, ingress, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
+| Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The 10,000-frame measurement of the requirement
@@ -137,7 +137,7 @@ print `KNOWN` and do not fail the suite.
 | Fault handling target | 98.90% of the drawn upsets are handled against the 99% required (`make top-fault_campaign`, 1,000 upsets, seed 1); the 10 upsets never read are in the record RAM of `tsn_host_ts`, whose scrub port is tied off, and the one miss is in a gate list RAM; the 10,000-upset run (`make measure-upsets`) was not rerun since every scrub owner was connected |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` has not been run |
-| Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, ingress, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
+| Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow, which had not finished detailed routing (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
