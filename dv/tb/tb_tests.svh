@@ -203,8 +203,6 @@ task automatic test_reset_domain(int which);
                    sb.optional_rx));
 endtask
 
-localparam int CoreResetTxGraceNs = 160;
-
 task automatic core_reset_mid_traffic();
   realtime t0;
   bit [31:0] value;
@@ -213,7 +211,13 @@ task automatic core_reset_mid_traffic();
   wait_ns(30);
   for (int p = 0; p < NumLine; p++) pause_port[p] = 1;
   t0 = $realtime;
+
+  // A frame from before the reset can still end whole on a port up to tail_edges transmit edges
+  // later. The model starts its new epoch at once, and the tail sink of each port accepts such a
+  // frame as stale.
+  core_reset_tails(t0);
   rst_core_n = 0;
+  tsn_dpi_core_reset();
   foreach (sb.rx_passed_bytes[p]) sb.rx_passed_bytes[p] = 0;
   sb.core_reset_from = t0;
   sb.core_reset_to = 0;
@@ -222,12 +226,7 @@ task automatic core_reset_mid_traffic();
     sb.err_ok_from[p] = t0 - 20_000_000.0;
     sb.err_ok_to[p] = t0 + 1_000_000.0;
   end
-  // A transmit domain sees the core reset as a synchronous clear at its third clock edge, so a
-  // frame whose last word has left the MAC by then still ends whole on the wire. The model
-  // starts its new epoch once the slowest port has sent such a last word and its FCS.
-  wait_ns(CoreResetTxGraceNs);
-  tsn_dpi_core_reset();
-  wait_ns(200 - CoreResetTxGraceNs);
+  wait_ns(200);
   @(posedge clk_core);
   regs_check_reset_outputs();
   #1 rst_core_n = 1;

@@ -494,13 +494,8 @@ task automatic core_reset_tail_watch(core_reset_tail tail);
   tail.limit = $realtime;
 endtask
 
-// core reset under traffic; the clocks of index list stop before it and run again later
-task automatic core_reset_event(real width_ns, int stopped[$], real stop_ns);
-  realtime t0;
-  for (int p = 0; p < NumLine; p++) pause_port[p] = 1;
-  foreach (stopped[i]) clock_shift[stopped[i]] = int'(stop_ns * 1000.0);
-  wait_ns(20);
-  t0 = $realtime;
+// a tail sink on every line port for a core reset asserted at t0
+task automatic core_reset_tails(realtime t0);
   for (int p = 0; p < NumLine; p++) begin
     automatic core_reset_tail tail = new(tx_sink(p), sb, p, t0);
     set_tx_sink(p, tail);
@@ -508,6 +503,16 @@ task automatic core_reset_event(real width_ns, int stopped[$], real stop_ns);
       core_reset_tail_watch(tail);
     join_none
   end
+endtask
+
+// core reset under traffic; the clocks of index list stop before it and run again later
+task automatic core_reset_event(real width_ns, int stopped[$], real stop_ns);
+  realtime t0;
+  for (int p = 0; p < NumLine; p++) pause_port[p] = 1;
+  foreach (stopped[i]) clock_shift[stopped[i]] = int'(stop_ns * 1000.0);
+  wait_ns(20);
+  t0 = $realtime;
+  core_reset_tails(t0);
   rst_core_n = 0;
   tsn_dpi_core_reset();
   tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);
