@@ -282,7 +282,10 @@ its next use is the following clock edge.
 While every line port carries random line-rate traffic that the model scoreboards, the test
 injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in. The instance,
 word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
-a time. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
+a time. A word that has not been written since reset holds no state and is drawn again. Such
+words are found only in the storage that is written before it is read and is not walked after
+reset (the record FIFOs and the editor input RAM), and the campaign prints how many draws fell on
+them. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
 makes a pass about 2.6 times shorter than at the reset interval of 8. After the last injection the
 traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber comes
 back to every scrubbed word within about one pass, so it keeps running until the time of the last
@@ -294,9 +297,11 @@ An upset is handled in bound when a corrected or uncorrectable record of the uni
 storage has its event at most 64 core cycles after the next use. The event cycle of a record is
 computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
 class line of the first record, and every record must land on a cycle in which its class line is
-high. A record is credited to one upset only, preferably to one whose word address (for a
-register, its byte offset) equals the record index. Every miss is printed with the instance,
-word, bit, the cycle of the next use and the records and lines seen around it, and misses and
+high. A record is credited to one upset only, preferably to one whose expected index equals the
+record index. The expected index is the word address, except for a register (its byte offset)
+and a gate list RAM (its list number, as the gate unit reports it). The misses are printed once
+every record is credited. Each miss gives the instance, word, bit, the cycle of the next use and
+the records and lines seen around it, with the upset that took each record, and misses and
 upsets never read are counted per instance. Frames that the scoreboard finds wrong or corrupt are
 counted as escaped. The target is taken over every upset drawn. An upset counts as handled when
 it was handled in bound at its next use or overwritten before any read, and an upset that was

@@ -7,6 +7,7 @@ typedef struct {
   fault_rec_t rec;
   longint event_cycle;
   bit claimed;
+  int upset;
 } upset_record_t;
 
 upset_record_t upset_records[$];
@@ -37,6 +38,16 @@ function automatic int upset_unit(string path);
   return -1;
 endfunction
 
+// The gate unit reports a list RAM error with the list number, every other RAM with the word
+// address and the register block with the byte offset that the checker gives.
+function automatic int upset_index(string path, int word);
+  string key = ".u_gate.g_ram[";
+  for (int i = 0; i + key.len() <= path.len(); i++)
+    if (path.substr(i, i + key.len() - 1) == key)
+      return path.substr(i + key.len(), path.len() - 1).atoi();
+  return word;
+endfunction
+
 function automatic longint ptp_ns(bit [PtpW-1:0] stamp);
   return longint'(stamp[PtpW-1:32]) * 64'd1_000_000_000 + longint'(stamp[31:0]);
 endfunction
@@ -59,6 +70,7 @@ task automatic upset_monitor();
           r.rec = fault_rec;
           r.event_cycle = -1;
           r.claimed = 0;
+          r.upset = -1;
           upset_records.push_back(r);
         end
       end
@@ -118,9 +130,16 @@ function automatic string upset_seen(int unit, longint used);
     upset_record_t r = upset_records[i];
     if (r.event_cycle < used - 16 || r.event_cycle > used + 4 * UpsetBound) continue;
     if (r.rec.fault_class != FaultCorrected && r.rec.fault_class != FaultUncorrectable) continue;
-    if (n < 4)
-      s = {s, $sformatf(" [class %0d unit %0d index 0x%04h at %0d]", r.rec.fault_class,
+    if (n < 4) begin
+      s = {s, $sformatf(" [class %0d unit %0d index 0x%04h at %0d", r.rec.fault_class,
                         r.rec.unit, r.rec.index, r.event_cycle - used)};
+      if (r.claimed) begin
+        tb_upset_pkg::upset_t other = tb_upset_pkg::upsets[r.upset];
+        s = {s, $sformatf(", credited to %s word %0d used at %0d",
+                          tb_upset_pkg::target_path[other.target], other.word, other.used - used)};
+      end
+      s = {s, "]"};
+    end
     n++;
   end
   if (n == 0) s = " no corrected or uncorrectable record";
@@ -150,7 +169,9 @@ task automatic test_fault_campaign();
   int pending[longint];
   int by_unit[int][$];
   int missed_at[string];
+  int unwritten_draws = 0;
   int order[$];
+  int misses[$];
   real percent;
   real percent_all;
   int never_at[string];
@@ -205,6 +226,13 @@ task automatic test_fault_campaign();
     end
     if (pending.exists(key)) begin
       if (tb_upset_pkg::upsets[pending[key]].state != tb_upset_pkg::UpsetArmed) pending.delete(key);
+      continue;
+    end
+
+    // A word never written since reset holds no state, and the design writes it before any read
+    // (the record FIFOs and the editor input RAM are not walked after reset), so it is drawn again.
+    if (!tb_upset_pkg::written.exists(key)) begin
+      unwritten_draws++;
       continue;
     end
     u.target = t;
@@ -265,6 +293,7 @@ task automatic test_fault_campaign();
     tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[order[j]];
     string path = tb_upset_pkg::target_path[u.target];
     int unit = upset_unit(path);
+    int want = upset_index(path, u.expected_index);
     int found = -1;
     used++;
     if (!by_unit.exists(unit)) by_unit[unit] = {};
@@ -277,23 +306,30 @@ task automatic test_fault_campaign();
       if (r.event_cycle > u.used + UpsetBound) break;
       if (r.claimed || r.event_cycle < u.used) continue;
       if (r.rec.fault_class != FaultCorrected && r.rec.fault_class != FaultUncorrectable) continue;
-      if (found < 0 || (r.rec.index == 16'(u.expected_index) &&
-                        upset_records[found].rec.index != 16'(u.expected_index)))
+      if (found < 0 || (r.rec.index == 16'(want) && upset_records[found].rec.index != 16'(want)))
         found = by_unit[unit][k];
     end
     if (found >= 0) begin
       upset_records[found].claimed = 1;
+      upset_records[found].upset = order[j];
       if (upset_records[found].rec.fault_class == FaultCorrected) corrected++;
       else uncorrectable++;
-      if (upset_records[found].rec.index != 16'(u.expected_index)) index_other++;
+      if (upset_records[found].rec.index != 16'(want)) index_other++;
     end else begin
       missed++;
+      misses.push_back(order[j]);
       if (missed_at.exists(path)) missed_at[path]++;
       else missed_at[path] = 1;
-      $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
-                 path, u.word, u.bit_index, u.injected, u.used,
-                 real'(u.used) * CorePs / 1000.0, upset_seen(unit, u.used));
     end
+  end
+
+  // printed once every record is credited, so that each shows the upset that took it
+  foreach (misses[j]) begin
+    tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[misses[j]];
+    string path = tb_upset_pkg::target_path[u.target];
+    $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
+             path, u.word, u.bit_index, u.injected, u.used, real'(u.used) * CorePs / 1000.0,
+             upset_seen(upset_unit(path), u.used));
   end
   foreach (missed_at[p]) $display("  misses in %s: %0d", p, missed_at[p]);
 
@@ -313,6 +349,7 @@ task automatic test_fault_campaign();
   $display("  %-26s %8.2f %%", "used, handled in bound", percent);
   $display("  %-26s %8.2f %%", "drawn, handled", percent_all);
   foreach (never_at[p]) $display("  never read in %s: %0d", p, never_at[p]);
+  $display("%0d draws fell on words not written since reset and were drawn again", unwritten_draws);
   $display("%0d records with another index; %0d lost frames; %0d of %0d records without their class line",
            index_other, lost, unmatched, upset_records.size());
   safety_status(e);

@@ -28,6 +28,9 @@ package tb_upset_pkg;
   upset_t upsets[$];
   int armed_count;
 
+  // words written since reset, by target << 32 | word
+  bit written[longint];
+
   // core cycle, updated by the test after every rising edge
   longint cycle;
 
@@ -58,6 +61,10 @@ package tb_upset_pkg;
     upsets[upset].state = UpsetUsed;
     upsets[upset].used = cycle + 1;
     armed_count--;
+  endfunction
+
+  function automatic void mark_written(int target, int word);
+    written[(longint'(target) << 32) | longint'(word)] = 1'b1;
   endfunction
 
   function automatic void mark_overwritten(int upset);
@@ -98,6 +105,7 @@ module tb_upset_sp #(
       armed[word] = upset;
     end
 
+    if (en === 1'b1 && we === 1'b1) tb_upset_pkg::mark_written(id, addr);
     if (en === 1'b1 && armed.num() != 0 && armed.exists(addr)) begin
       if (we) tb_upset_pkg::mark_overwritten(armed[addr]);
       else tb_upset_pkg::mark_used(armed[addr]);
@@ -136,6 +144,8 @@ module tb_upset_1r1w #(
       armed[word] = upset;
     end
 
+    if (we === 1'b1) tb_upset_pkg::mark_written(id, waddr);
+
     // a read in the cycle of a write to the same word returns the old word
     if (armed.num() != 0) begin
       if (re === 1'b1 && armed.exists(raddr)) begin
@@ -164,7 +174,11 @@ module tb_upset_regs #(
 
   int id;
 
-  initial id = tb_upset_pkg::add_target($sformatf("%m"), NumRegs, CodeW);
+  // every register holds its reset value
+  initial begin
+    id = tb_upset_pkg::add_target($sformatf("%m"), NumRegs, CodeW);
+    for (int i = 0; i < NumRegs; i++) tb_upset_pkg::mark_written(id, i);
+  end
 
   always @(negedge clk) begin
     int upset;
