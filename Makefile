@@ -18,8 +18,8 @@ TOP_TESTS ?= gate_step_30us gate_step_back_30us gate_step_1s gate_step_back_1s g
 	flood_multicast phase_sweep fdb_learn_forward \
 	copy_exhaustion vlan_filter smoke_10g csr_access fault_lines preempt_verify frer_streams \
 	preempt_load preempt_latency preempt_timestamp preempt_reassembly frer_wrap frer_hazard \
-	frer_admission psfp_meters psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv safety_scrub_pass \
-	safety_scrub_race safety_stats safety_fail_safe safety_residence safety_watchdog safety_inject \
+	frer_admission psfp_meters psfp_shared_meter psfp_max_sdu psfp_isolation psfp_unmatched psfp_ipv \
+	safety_scrub_pass safety_scrub_race safety_stats safety_fail_safe safety_residence safety_watchdog safety_inject \
 	host_to_line host_directed host_from_line host_backpressure host_ts_record \
 	ts_flush_tagged release_withdraw release_withdraw_load
 

@@ -29,9 +29,12 @@ issues of the README.
        whole read-to-commit window, including the lag of the second FRER copy.
      - Learning set: ``unit-fwd`` (same-set learning 2, 4 and 6 cycles apart). Meters:
        ``unit-psfp`` (two streams on one meter 2 to 16 cycles apart, bucket read back against the
-       model). FRER: ``unit-frer`` (member copies 1 to 16 cycles apart on one instance, across
-       the sequence wrap, history 1 to 32, and a run with the forwarding window cut to three
-       cycles that fails). The top-level test is not in the suite yet.
+       model) and ``top-psfp_shared_meter`` (two filters on two ports sharing one meter, frames 2
+       to 16 cycles apart at the meter and across its refresh, tokens read back against the
+       testbench's model). FRER: ``unit-frer`` (member copies 1 to 16 cycles apart on one
+       instance, across the sequence wrap, history 1 to 32, and a run with the forwarding window
+       cut to three cycles that fails) and ``top-frer_hazard`` (member copies 0 to 15 lane pairs
+       apart on one recovery entry).
    * - DR-2
      - Recovery records sequence number 100 from port 1, then admission drops the frame on a
        full queue. The copy from port 2 arrives later and is eliminated, so 100 is lost although

@@ -178,6 +178,12 @@ on the full build.
      - each admission limit binding in turn
    * - ``top-copy_exhaustion``
      - copy descriptor admission (DR-3)
+   * - ``top-psfp_shared_meter``
+     - two filters on two 10G ports share one meter, 384 frame pairs with the second frame 0 to
+       15 lane pairs behind the first and random pauses between pairs: every even spacing from
+       2 to 16 cycles at the meter and a refresh between two close frames occur, the frames
+       passed on each port, the red count of each filter and the committed and excess tokens read
+       back at the end match the testbench's meter model (DR-1)
    * - ``top-link_down_shared``
      - a link going down while its queues hold shared cells
    * - ``top-csr_access``
@@ -930,8 +936,6 @@ These tests are not written yet, or wait for frame preemption.
 
    * - Case
      - Test
-   * - DR-1 (meters)
-     - two streams on one meter
    * - DR-10
      - a long frame just before the change time of a list swap (swaps with past base times are
        covered by ``top-gate_swap_past`` and ``top-corner_swap_past``)

@@ -24,6 +24,9 @@ int psfp_pcp_meter[8];
 int psfp_frames[256];
 int psfp_passed[256];
 int psfp_red[256];
+int psfp_yellow[256];
+int psfp_pcp_passed[8];
+int psfp_pcp_red[8];
 longint psfp_cycle;
 longint psfp_offset;
 bit psfp_probe_on;
@@ -56,7 +59,7 @@ function automatic void psfp_refresh_until(int m, longint t);
 endfunction
 
 // color-blind two-rate meter, a red frame takes no tokens
-function automatic void psfp_meter_frame(int m, int bytes, longint t);
+function automatic bit psfp_meter_frame(int m, int bytes, longint t);
   longint b;
   psfp_refresh_until(m, t);
   b = longint'(bytes) * PsfpScale;
@@ -64,13 +67,25 @@ function automatic void psfp_meter_frame(int m, int bytes, longint t);
   if (psfp_committed[m] >= b) begin
     psfp_committed[m] -= b;
     psfp_passed[m]++;
-  end else if (psfp_excess[m] >= b) begin
+    return 1;
+  end
+  if (psfp_excess[m] >= b) begin
     psfp_excess[m] -= b;
     psfp_passed[m]++;
-  end else begin
-    psfp_red[m]++;
+    psfp_yellow[m]++;
+    return 1;
   end
+  psfp_red[m]++;
+  return 0;
 endfunction
+
+// meter reads of the shared-meter test, in the order of the model
+typedef struct {
+  int pcp;
+  longint t;
+} psfp_read_t;
+
+psfp_read_t psfp_reads[$];
 
 // The probe takes only the time of each frame at the filtering unit, from the core clock and
 // the unit's step count. The verdicts come from the model above.
@@ -92,12 +107,18 @@ task automatic psfp_probe();
     end
     if (!psfp_probe_on || d.drop != DropNone || d.stream_valid || !d.parse.vlan_valid) continue;
     if (psfp_pcp_meter[d.parse.pcp] < 0) continue;
-    psfp_meter_frame(psfp_pcp_meter[d.parse.pcp], int'(d.length), psfp_cycle + 6);
+    if (psfp_meter_frame(psfp_pcp_meter[d.parse.pcp], int'(d.length), psfp_cycle + 6))
+      psfp_pcp_passed[d.parse.pcp]++;
+    else psfp_pcp_red[d.parse.pcp]++;
+    psfp_reads.push_back('{pcp: int'(d.parse.pcp), t: psfp_cycle + 6});
   end
 endtask
 
 task automatic psfp_start();
   foreach (psfp_pcp_meter[p]) psfp_pcp_meter[p] = -1;
+  psfp_pcp_passed = '{default: 0};
+  psfp_pcp_red = '{default: 0};
+  psfp_reads.delete();
   psfp_cycle = 0;
   fork
     psfp_probe();
@@ -212,6 +233,118 @@ task automatic test_psfp_meters();
   if (psfp_red[10] == 0 || psfp_passed[10] == 0) sb.fail("the 2 Gb/s meter did not both pass and drop");
   final_checks();
   finish(figures);
+endtask
+
+// Meter state read back against the model. A refresh of the meter between the request and the
+// response would leave the expected value open, so the read is repeated after it.
+task automatic psfp_check_tokens(int m);
+  entry_t e;
+  longint t0;
+  longint t1;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    t0 = psfp_cycle;
+    tbl_read(TblPsfp, PsfpSelMeter + 1, m, e);
+    t1 = psfp_cycle;
+    if (psfp_refresh_after(m, t0) > t1) begin
+      psfp_refresh_until(m, t1 + 1);
+      if (longint'(e[31:0]) != psfp_committed[m] || longint'(e[63:32]) != psfp_excess[m])
+        sb.fail($sformatf("meter %0d holds committed 0x%08h excess 0x%08h, the model 0x%08h 0x%08h",
+                          m, e[31:0], e[63:32], psfp_committed[m], psfp_excess[m]));
+      return;
+    end
+    wait_ns(100);
+  end
+  sb.fail($sformatf("every read of meter %0d met a refresh", m));
+endtask
+
+// Two filters on two 10G ports share one meter. The second frame of each pair starts 0 to 15
+// lane pairs after the first, so the two reads of the meter fall 2 to about 26 cycles apart, and
+// the random pause between pairs moves them across the meter's refresh.
+task automatic test_psfp_shared_meter();
+  localparam int Meter = 20;
+  localparam int Rounds = 24;
+  int row[8];
+  int tx_before[2];
+  int pcp[2] = '{5, 6};
+  int gaps[int];
+  int close_pairs = 0;
+  int straddled = 0;
+  longint unsigned c[6];
+  string figures;
+  max_cycles = core_cycles + 1_500_000;
+  core_setup();
+  psfp_start();
+
+  // 533 Mb/s committed and 133 Mb/s excess against about 3.8 Gb/s offered, so the run ends red
+  psfp_meter(Meter, 64 * PsfpScale, 30_000, 16 * PsfpScale, 20_000, 1);
+  psfp_filter(1, 0, 0, Meter);
+  psfp_filter(2, 0, 0, Meter);
+  foreach (row[p]) row[p] = -1;
+  row[pcp[0]] = 1;
+  row[pcp[1]] = 2;
+  psfp_wildcard(row);
+  psfp_pcp_meter[pcp[0]] = Meter;
+  psfp_pcp_meter[pcp[1]] = Meter;
+  psfp_probe_on = 1;
+  tsn_dpi_set_optional_mask((1 << 2) | (1 << 3));
+  tx_before[0] = sb.tx_frames[2];
+  tx_before[1] = sb.tx_frames[3];
+
+  for (int round = 0; round < Rounds; round++) begin
+    for (int d = 0; d < 16; d++) begin
+      bytes_t a = make_frame(0, 0, 2, 64 + rand_below(64), 1, pcp[0], 1);
+      bytes_t b = make_frame(1, 0, 3, 64 + rand_below(64), 1, pcp[1], 1);
+      fork
+        send_frame(0, a);
+        begin
+          repeat (4 * d) xg_drv[1].push(1, XgIdle);
+          send_frame(1, b);
+        end
+      join
+      wait_ns(300 + rand_below(200));
+    end
+  end
+  wait_port_idle(0);
+  wait_port_idle(1);
+  drain(40_000);
+  psfp_probe_on = 0;
+  tsn_dpi_set_optional_mask(0);
+  psfp_check_tokens(Meter);
+
+  // spacing of the reads of the two filters
+  for (int i = 1; i < psfp_reads.size(); i++) begin
+    longint gap = psfp_reads[i].t - psfp_reads[i-1].t;
+    if (psfp_reads[i].pcp == psfp_reads[i-1].pcp || gap > 16) continue;
+    close_pairs++;
+    if (gaps.exists(int'(gap))) gaps[int'(gap)]++;
+    else gaps[int'(gap)] = 1;
+    if (psfp_refresh_after(Meter, psfp_reads[i-1].t) < psfp_reads[i].t) straddled++;
+  end
+  for (int gap = 2; gap <= 16; gap += 2)
+    if (!gaps.exists(gap))
+      sb.fail($sformatf("no two frames of the filters reached the meter %0d cycles apart", gap));
+  if (straddled == 0) sb.fail("no refresh fell between two close frames of the filters");
+
+  if (psfp_frames[Meter] != 2 * 16 * Rounds)
+    sb.fail($sformatf("meter %0d saw %0d frames at the filter unit, %0d sent", Meter,
+                      psfp_frames[Meter], 2 * 16 * Rounds));
+  for (int i = 0; i < 2; i++) begin
+    if (sb.tx_frames[2+i] - tx_before[i] != psfp_pcp_passed[pcp[i]])
+      sb.fail($sformatf("port %0d sent %0d metered frames, the model passes %0d", 2 + i,
+                        sb.tx_frames[2+i] - tx_before[i], psfp_pcp_passed[pcp[i]]));
+    psfp_counters(1 + i, c);
+    if (c[0] != 16 * Rounds || c[5] != longint'(psfp_pcp_red[pcp[i]]))
+      sb.fail($sformatf("filter %0d counts %0d matching and %0d red, the model %0d and %0d",
+                        1 + i, c[0], c[5], 16 * Rounds, psfp_pcp_red[pcp[i]]));
+    figures = {figures, $sformatf(", filter %0d passed %0d of %0d", 1 + i, psfp_pcp_passed[pcp[i]],
+                                  16 * Rounds)};
+  end
+  if (psfp_yellow[Meter] == 0 || psfp_red[Meter] == 0)
+    sb.fail($sformatf("the shared meter passed %0d frames on excess tokens and dropped %0d",
+                      psfp_yellow[Meter], psfp_red[Meter]));
+  final_checks();
+  finish($sformatf("%s, %0d on excess tokens, %0d red, %0d close pairs, %0d with a refresh between",
+                   figures, psfp_yellow[Meter], psfp_red[Meter], close_pairs, straddled));
 endtask
 
 // a frame over the maximum SDU blocks its filter until the status is cleared
@@ -422,6 +555,7 @@ task automatic run_psfp_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "psfp_meters": test_psfp_meters();
+    "psfp_shared_meter": test_psfp_shared_meter();
     "psfp_max_sdu": test_psfp_max_sdu();
     "psfp_isolation": test_psfp_isolation();
     "psfp_unmatched": test_psfp_unmatched();
