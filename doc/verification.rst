@@ -317,7 +317,7 @@ handled, when a scrub pass overruns or when a frame escapes.
 ``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
 ``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI.
 
-.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
+.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1, every owner connected, before the draw rule for unwritten words
    :header-rows: 1
    :widths: 60 40
 
@@ -328,31 +328,32 @@ handled, when a scrub pass overruns or when a frame escapes.
    * - upsets drawn
      - 1,000
    * - used
-     - 221
+     - 946
    * - corrected
-     - 221
+     - 945
    * - reported uncorrectable
      - 0
    * - missed
-     - 0
+     - 1
    * - overwritten before a read
      - 44
    * - never read
-     - 735
+     - 10
    * - escaped frames
      - 0
    * - used upsets handled in bound
-     - 100.00%
+     - 99.89%
    * - drawn upsets handled
-     - 26.50%
+     - 98.90%
 
-The target of 99% of the drawn upsets is not met. Every upset in the stream identification hash
-ways, the FDB and the buffer manager was read, by traffic or by the scrubber, and handled in
-bound. The 735 upsets never read are in storage that takes no scrub requests yet: 613 in the 77
-gate list RAMs, 45 in the FRER RAMs, 25 in the VLAN and multicast group tables, 23 in the policing
-RAMs, 10 in the host timestamp records, 8 in the transmit timestamp records, 7 in the ingress
-record RAM and 4 in the residence thresholds. The run simulated 611 µs and took 755 s of wall time
-and 304 s of processor time on the shared machine.
+The target of 99% of the drawn upsets is not met in this run. The 10 upsets never read are all in
+the record RAM of ``tsn_host_ts``. The campaign sends no host frame with a timestamp request, so
+that FIFO stays empty, and a scrub reads only the records held in the FIFO. These words had never
+been written, which the draw rule above now excludes. The one miss is word 29 of the RAM of list
+53 (stream gate 40). A corrected record of the gate unit with index 53 has its event 3 cycles after
+the use, but it had already been credited to a gate upset used earlier, while the campaign still
+took the word address as the expected index of a gate list RAM. The run simulated 611 µs and took 1,248 s of wall time and 427 s of processor time on the
+shared machine.
 
 .. list-table:: ``make measure-upsets``, seed 1, scrubber interval 1
    :header-rows: 1
@@ -386,7 +387,10 @@ stream identification ways and 7 in the FDB. During the run 349 records were los
 record FIFO. The printed misses of the stream and FDB ways show more than 130 stream
 identification records around the use, when the walks of both owners met errors that had built up
 in ways that lookups do not write back. The lost records are the likely cause of these misses,
-which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time.
+which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time. These figures
+are from the design before the scrubber served every owner. A rerun of ``make measure-upsets``
+with every owner connected reached its wall-clock limit of 90 minutes after 1,171 s of processor
+time on the shared machine and gave no figures.
 
 Frame preemption and FRER tests
 -------------------------------
