@@ -317,7 +317,7 @@ handled, when a scrub pass overruns or when a frame escapes.
 ``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
 ``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI.
 
-.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1, every owner connected, before the draw rule for unwritten words
+.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
    :header-rows: 1
    :widths: 60 40
 
@@ -327,33 +327,38 @@ handled, when a scrub pass overruns or when a frame escapes.
      - 124
    * - upsets drawn
      - 1,000
+   * - draws on unwritten words, drawn again
+     - 14
    * - used
-     - 946
+     - 964
    * - corrected
-     - 945
+     - 964
    * - reported uncorrectable
      - 0
    * - missed
-     - 1
+     - 0
    * - overwritten before a read
-     - 44
+     - 36
    * - never read
-     - 10
+     - 0
    * - escaped frames
      - 0
    * - used upsets handled in bound
-     - 99.89%
+     - 100.00%
    * - drawn upsets handled
-     - 98.90%
+     - 100.00%
 
-The target of 99% of the drawn upsets is not met in this run. The 10 upsets never read are all in
-the record RAM of ``tsn_host_ts``. The campaign sends no host frame with a timestamp request, so
+The run simulated 561 µs and took 926 s of wall time and 406 s of processor time on the shared
+machine. The run before the draw rule and the gate index rule, with every owner already
+connected, handled 98.90% of its 1,000 drawn upsets (946 used, 945 corrected, 1 missed, 44
+overwritten, 10 never read). The 10 upsets never read were all in the record RAM of
+``tsn_host_ts``. The campaign sends no host frame with a timestamp request, so
 that FIFO stays empty, and a scrub reads only the records held in the FIFO. These words had never
 been written, which the draw rule above now excludes. The one miss is word 29 of the RAM of list
 53 (stream gate 40). A corrected record of the gate unit with index 53 has its event 3 cycles after
 the use, but it had already been credited to a gate upset used earlier, while the campaign still
-took the word address as the expected index of a gate list RAM. The run simulated 611 µs and took 1,248 s of wall time and 427 s of processor time on the
-shared machine.
+took the word address as the expected index of a gate list RAM. The draws of the new run differ,
+so that word is not tested again by it.
 
 .. list-table:: ``make measure-upsets``, seed 1, scrubber interval 1
    :header-rows: 1
