@@ -11,7 +11,7 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 TOP_TESTS ?= preempt_reassembly preempt_timestamp frer_streams frer_admission reset_pulses \
 	rx_reset_count gig_ports frer_wrap host_reset random_init_walk timestamp_sweep \
 	tx_reset_midframe latency_host_load all_ports_mixed latency all_ports_hotspot \
-	all_ports_uniform safety_scrub_race frer_members psfp_meters psfp_ipv gate_step_1s \
+	all_ports_uniform safety_scrub_race frer_members psfp_meters psfp_shared_meter psfp_ipv gate_step_1s \
 	gate_step_back_1s bad_frames admission_limits reset_tx phase_sweep gate_idle_open \
 	gate_queued reset_core corner_swap_past reset_rx link_down_shared psfp_unmatched frer_latent \
 	gate_step_30us gate_step_back_30us pcap_cases frer_hazard flood_multicast port_fault \

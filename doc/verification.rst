@@ -178,6 +178,12 @@ on the full build.
      - each admission limit binding in turn
    * - ``top-copy_exhaustion``
      - copy descriptor admission (DR-3)
+   * - ``top-psfp_shared_meter``
+     - two filters on two 10G ports share one meter, 384 frame pairs with the second frame 0 to
+       15 lane pairs behind the first and random pauses between pairs: every even spacing from
+       2 to 16 cycles at the meter and a refresh between two close frames occur, the frames
+       passed on each port, the red count of each filter and the committed and excess tokens read
+       back at the end match the testbench's meter model (DR-1)
    * - ``top-link_down_shared``
      - a link going down while its queues hold shared cells
    * - ``top-csr_access``
@@ -282,7 +288,10 @@ its next use is the following clock edge.
 While every line port carries random line-rate traffic that the model scoreboards, the test
 injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in. The instance,
 word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
-a time. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
+a time. A word that has not been written since reset holds no state and is drawn again. Such
+words are found only in the storage that is written before it is read and is not walked after
+reset (the record FIFOs and the editor input RAM), and the campaign prints how many draws fell on
+them. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
 makes a pass about 2.6 times shorter than at the reset interval of 8. After the last injection the
 traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber comes
 back to every scrubbed word within about one pass, so it keeps running until the time of the last
@@ -294,9 +303,11 @@ An upset is handled in bound when a corrected or uncorrectable record of the uni
 storage has its event at most 64 core cycles after the next use. The event cycle of a record is
 computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
 class line of the first record, and every record must land on a cycle in which its class line is
-high. A record is credited to one upset only, preferably to one whose word address (for a
-register, its byte offset) equals the record index. Every miss is printed with the instance,
-word, bit, the cycle of the next use and the records and lines seen around it, and misses and
+high. A record is credited to one upset only, preferably to one whose expected index equals the
+record index. The expected index is the word address, except for a register (its byte offset)
+and a gate list RAM (its list number, as the gate unit reports it). The misses are printed once
+every record is credited. Each miss gives the instance, word, bit, the cycle of the next use and
+the records and lines seen around it, with the upset that took each record, and misses and
 upsets never read are counted per instance. Frames that the scoreboard finds wrong or corrupt are
 counted as escaped. The target is taken over every upset drawn. An upset counts as handled when
 it was handled in bound at its next use or overwritten before any read, and an upset that was
@@ -316,32 +327,38 @@ handled, when a scrub pass overruns or when a frame escapes.
      - 124
    * - upsets drawn
      - 1,000
+   * - draws on unwritten words, drawn again
+     - 14
    * - used
-     - 221
+     - 964
    * - corrected
-     - 221
+     - 964
    * - reported uncorrectable
      - 0
    * - missed
      - 0
    * - overwritten before a read
-     - 44
+     - 36
    * - never read
-     - 735
+     - 0
    * - escaped frames
      - 0
    * - used upsets handled in bound
      - 100.00%
    * - drawn upsets handled
-     - 26.50%
+     - 100.00%
 
-The target of 99% of the drawn upsets is not met. Every upset in the stream identification hash
-ways, the FDB and the buffer manager was read, by traffic or by the scrubber, and handled in
-bound. The 735 upsets never read are in storage that takes no scrub requests yet: 613 in the 77
-gate list RAMs, 45 in the FRER RAMs, 25 in the VLAN and multicast group tables, 23 in the policing
-RAMs, 10 in the host timestamp records, 8 in the transmit timestamp records, 7 in the ingress
-record RAM and 4 in the residence thresholds. The run simulated 611 µs and took 755 s of wall time
-and 304 s of processor time on the shared machine.
+The run simulated 561 µs and took 926 s of wall time and 406 s of processor time on the shared
+machine. The run before the draw rule and the gate index rule, with every owner already
+connected, handled 98.90% of its 1,000 drawn upsets (946 used, 945 corrected, 1 missed, 44
+overwritten, 10 never read). The 10 upsets never read were all in the record RAM of
+``tsn_host_ts``. The campaign sends no host frame with a timestamp request, so
+that FIFO stays empty, and a scrub reads only the records held in the FIFO. These words had never
+been written, which the draw rule above now excludes. The one miss is word 29 of the RAM of list
+53 (stream gate 40). A corrected record of the gate unit with index 53 has its event 3 cycles after
+the use, but it had already been credited to a gate upset used earlier, while the campaign still
+took the word address as the expected index of a gate list RAM. The draws of the new run differ,
+so that word is not tested again by it.
 
 .. list-table:: ``make measure-upsets``, seed 1, scrubber interval 1
    :header-rows: 1
@@ -375,7 +392,10 @@ stream identification ways and 7 in the FDB. During the run 349 records were los
 record FIFO. The printed misses of the stream and FDB ways show more than 130 stream
 identification records around the use, when the walks of both owners met errors that had built up
 in ways that lookups do not write back. The lost records are the likely cause of these misses,
-which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time.
+which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time. These figures
+are from the design before the scrubber served every owner. A rerun of ``make measure-upsets``
+with every owner connected reached its wall-clock limit of 90 minutes after 1,171 s of processor
+time on the shared machine and gave no figures.
 
 Frame preemption and FRER tests
 -------------------------------
@@ -993,8 +1013,6 @@ These tests are not written yet, or wait for frame preemption.
 
    * - Case
      - Test
-   * - DR-1 (meters)
-     - two streams on one meter
    * - DR-10
      - a long frame just before the change time of a list swap (swaps with past base times are
        covered by ``top-gate_swap_past`` and ``top-corner_swap_past``)
