@@ -717,175 +717,136 @@ the module scope.
 Run time
 --------
 
-CI is stopped after 120 minutes and must also finish on a machine with two cores, where the
-suite's CPU time sets the run time. Simulation of the top-level testbench runs at about 2 us of
-simulated time per second of CPU time, and the table walk after a reset alone takes about 30 us,
-so a top-level test is kept to the simulated time that its checks need. Every test has a cycle
-watchdog, and ``run_test.sh`` stops a run at its wall-clock limit (``TEST_TIMEOUT``, 600 s by
-default and 1,200 s for ``unit-gate``, ``unit-mac``, ``top-frer_members``, the passing gate
-tests and ``top-fault_campaign``), which counts as a failure. Its result line gives the wall-clock time, the CPU time and
-the simulated time of the run.
+CI is stopped after 120 minutes and must also finish on a machine with two cores, where the CPU
+time of the suite sets its run time. Simulation of the top-level testbench runs at about 2 us of
+simulated time per second of CPU time, and the table walk after every core reset takes about
+31 us, so a top-level test is kept to the simulated time that its checks need. The throughput
+tests, the upset campaign and the timestamp sweep run at full length only in the ``measure-*``
+targets.
 
-The suite as it stands runs in about 29 minutes on the 8-core machine from a clean clone with a
-cold object cache (``.ci/run``: install, build, tests, lint, elab and formal 23 min 30 s, then the
-mutants 5 min 14 s, measured separately). On two cores (``taskset -c 6,7``) an earlier version of
-the suite with about 15 fewer top-level tests passed in 96 min 15 s while the other six cores ran
-other builds and tests. The landed suite has not been run on two cores.
+Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its wall-clock limit
+(``TEST_TIMEOUT``), which counts as a failure. The limit is 480 s by default and 900 s for
+``top-fault_campaign``, ``top-safety_scrub_pass``, ``top-frer_admission``,
+``top-preempt_reassembly`` and ``top-preempt_timestamp``, at least twice the wall-clock time of
+each test on two cores, so a hung test delays CI by 15 minutes at most. A formal task is stopped
+after ``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU
+time and simulated time.
 
-The figures below were measured on the 8-core machine at seed 1. The build and the first rows
-were measured on an idle machine. The top-level tests were run with ``make -k -j4 top`` while
-other builds loaded the machine (load average 4 to 35), so their wall-clock times are longer
-than their CPU times, and only the CPU time is given.
+The table below lists the largest items of a run of ``.ci/run`` at commit ``4ec2ea9`` on two
+cores (``taskset -c 0,1``), from a clean clone with an empty HOME and a cold object cache, while
+the other six cores ran other builds and tests. The run took 82 min 14 s and ended with the
+elaboration of the full build stopped by the out-of-memory killer of the shared machine, so the
+formal tasks and the mutants did not run in it. The formal tasks and the CPU time of the
+top-level build were measured on the other six cores under load. The mutants took 5 min 14 s on eight cores for an earlier commit and have not been
+timed on two cores. Wall-clock times above the CPU time come from the jobs that shared the two
+cores.
 
-.. list-table:: Run time before the suite was shortened
+.. list-table:: Largest items of ``.ci/run`` on two cores, commit ``4ec2ea9``, seed 1
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 52 16 16 16
 
    * - Part (make target)
      - Wall clock
      - CPU
      - Simulated
-   * - whole suite (``.ci/run``)
-     - 64 to 75 min
-     - 336 min
+   * - top-level build, 2 jobs (Verilator 60 s, C++ 448 s)
+     - 516 s
+     - about 16 min
      -
-   * - top-level build, one group per build job (``make -j8 build/top/obj/Vtb_top``)
-     - 5 min
-     - 14.5 min
-     -
-   * - ``top-smoke_10g``
-     -
-     - 23 s
-     - 48 us
-   * - ``top-latency``
-     -
-     - 71 s
-     - 142 us
-   * - ``top-gig_ports``
-     -
-     - 198 s
-     - 391 us
-   * - ``top-all_ports_uniform``, ``top-all_ports_hotspot``
-     -
-     - 148 s, 150 s
-     - 256 us, 257 us
-   * - ``top-reset_pulses``
-     -
-     - 149 s
-     - 269 us
-   * - ``top-bad_frames``
-     -
-     - 110 s
-     - 198 us
-   * - ``top-random_init_walk``
-     -
-     - 87 s
-     - 152 us
-   * - ``top-admission_limits``
-     -
-     - 76 s
-     - 144 us
-   * - ``top-tx_reset_midframe``
-     -
-     - 73 s
-     - 160 us
-   * - ``top-reset_rx``, ``top-reset_tx``, ``top-reset_core``
-     -
-     - 65 s, 56 s, 62 s
-     - 110 us, 108 us, 136 us
-   * - ``top-flood_multicast``, ``top-link_down_shared``, ``top-copy_exhaustion``,
-       ``top-fdb_learn_forward``, ``top-rx_reset_count``, ``top-timestamp_sweep``,
-       ``top-first_access``
-     -
-     - 32 s to 50 s each
-     - 62 us to 105 us
-   * - four gate clock-step tests, ``top-gate_queued``, ``top-host_reset``, ``top-frer_latent``
-     - 900 s each (limit)
+   * - ``elab-full``
+     - over 480 s (stopped)
      -
      -
-   * - ``top-frer_members``
-     - 574 s
+   * - ``elab-layout``
+     - 542 s
      -
      -
-   * - ``unit-gate``
-     - 423 s
+   * - ``top-fault_campaign`` (1,000 upsets)
+     - 491 s
+     - 398 s
+     - 611 us
+   * - ``top-safety_scrub_pass``
+     - 438 s
+     - 334 s
+     - 479 us
+   * - ``unit-gate``, build and run
+     - 333 s and 132 s
+     - 130 s (run)
+     -
+   * - ``top-frer_admission``
+     - 273 s
+     - 256 s
+     - 457 us
+   * - ``top-preempt_reassembly``, ``top-preempt_timestamp`` (listed failures)
+     - 242 s, 212 s
+     - 232 s, 203 s
+     - 440 us, 389 us
+   * - ``top-frer_streams``
+     - 169 s
+     - 164 s
+     - 326 us
+   * - ``top-rx_reset_count``
+     - 158 s
+     - 156 s
+     - 286 us
+   * - ``top-reset_pulses``, ``top-psfp_meters``, ``top-phase_sweep``, ``top-gig_ports``,
+       ``top-frer_wrap``
+     - 105 s to 132 s
+     - 103 s to 129 s
+     - 193 us to 269 us
+   * - the other 60 top-level tests
+     - 15 s to 210 s
+     - 15 s to 98 s
+     - 32 us to 198 us
+   * - the other eleven unit benches, builds
+     - 4 s to 148 s, 756 s in all
      -
      -
-   * - ``lint-full``, loaded machine
-     - 143 s
-     - 56 s
+   * - the other eleven unit benches, runs
+     - 0 s to 10 s
+     - 37 s in all
      -
-   * - ``unit-sched``, build and run, loaded machine
-     - 68 s
-     - 11 s (run)
-     - 2 ms
-   * - ``top-fault_campaign`` with 10,000 upsets
-     - 1,010 s
+   * - ``lint-full``, ``lint-layout``, ``lint-formal`` (Verilator part)
+     - 67 s, 60 s, 43 s
+     - 60 s, 57 s, 41 s
      -
-     - about 0.9 ms
-   * - ``make mutants`` (``unit-gate`` run again for each of its rows)
-     - about 10 min
+   * - ``formal-pool-prove4``, ``formal-pool-bmc16``, ``formal-recover-prove``
+     - 33 s to 305 s each, under load
+     - 4 s, 18 s, 39 s
      -
+   * - all 86 tests of ``make test``
+     - 107 min
+     - 97.7 min
      -
 
-The other top-level tests, the unit benches other than ``unit-gate`` and ``unit-sched``, the
-other two lint targets and elab were not timed one by one. The throughput tests and the upset campaign now run at their full length only
-in ``make measure-throughput`` and ``make measure-upsets``, and ``make measure`` runs both.
+The expected run time on two cores is the serial part plus half of the CPU time of the jobs that
+run two at a time. For commit ``4ec2ea9`` the figures above give the table below, with the
+elaboration of the full build taken as ten minutes, of which it had run eight. This version starts the two long elaboration
+checks first and runs the formal tasks among the tests. The mutant rows of
+``unit-gate`` start first.
 
-.. list-table:: Run time of the shortened suite
+.. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 52 24 24
 
-   * - Part (make target)
-     - Wall clock
-     - CPU
-     - Simulated
-   * - whole suite (``.ci/run`` on a clean clone, empty HOME, cold object cache, 8 cores)
-     - 21 min 5 s
-     - 125.1 min (user and system)
-     -
-   * - top-level build, one compile unit per generated file, cold cache
-       (``make -j8 build/top/obj/Vtb_top``)
-     - 3 min 3 s
-     - about 15 min
-     -
-   * - the 66 passing tests (``top-reset_pulses`` among them, listed for other seeds) and 9 listed
-       failures of ``make test``
-     -
-     - 70 min in all
-     -
-   * - longest top-level tests: ``top-frer_admission``, ``top-frer_streams``,
-       ``top-safety_scrub_pass``, ``top-reset_pulses``, ``top-fault_campaign`` (1,000 upsets)
-     -
-     - 197 s, 150 s, 144 s, 141 s, 141 s
-     - 457 us, 326 us, 318 us, 269 us, 197 us
-   * - listed failures that run to their end: ``top-preempt_reassembly``,
-       ``top-preempt_timestamp``, ``top-host_directed``, ``top-host_reset`` (cycle watchdog)
-     -
-     - 191 s, 183 s, 197 s, 180 s
-     - 440 us, 389 us, 104 us, 312 us
-   * - the eight gate tests
-     -
-     - 48 s to 81 s each
-     - 71 us to 136 us
-   * - ``unit-gate``
-     - 148 s
-     - 148 s
-     -
-   * - the other eleven unit benches, runs only
-     -
-     - 0 s to 13 s each
-     -
-   * - ``make mutants`` (39 rows: 33 killed, 6 waived)
-     - about 6 min
-     -
-     -
-
-The figures come from two runs of ``.ci/run`` at seed 1 with nothing else running: the rows of the
-whole suite and of all tests from the last one, the other rows from the one before it, whose
-design differed only by the scheduler's external shaper input (22 min 2 s in all). A run on two
-cores (``taskset``) has not been made. From the CPU time of the whole run it would take at
-least 63 minutes there, which is an estimate and not a measurement.
+   * - Part
+     - Commit ``4ec2ea9``
+     - This version
+   * - install and top-level build
+     - 9 min
+     - 9 min
+   * - tests, unit benches, lint and elaboration, two at a time
+     - 77 min
+     - 76 min
+   * - formal tasks
+     - 2 min, one at a time
+     - in the line above
+   * - mutants
+     - about 10 min to 20 min (estimate)
+     - about 10 min to 20 min (estimate)
+   * - total
+     - about 98 min to 108 min
+     - about 95 min to 105 min
 
 Throughput measurement
 ----------------------
