@@ -101,7 +101,7 @@ measured it.
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 98.90% of the 1,000 upsets drawn by the CI version (946 used, 945 corrected, 1 missed in a gate list RAM, 44 overwritten before a read, 10 never read, all in the record RAM of the host timestamp unit, which takes no scrub requests), no escaped frame, scrubber interval 1 cycle; the full-length run gave 37.65% of 10,000 before the scrubber served every owner and was not rerun since | `make top-fault_campaign`, `make measure-upsets` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | about 29 min on 8 cores, measured in two parts after a repair of the mutant runner: install, build, tests, lint, elab and formal 23 min 30 s, mutants 5 min 14 s; on 2 cores (`taskset -c 0,1`, other builds on the other six) 82 min 14 s up to the elaboration of the full build, which the out-of-memory killer of the shared machine stopped, and about 100 min expected with formal and mutants (see the verification plan) | `bash .ci/run` |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | about 29 min on 8 cores, measured in two parts after a repair of the mutant runner: install, build, tests, lint, elab and formal 23 min 30 s, mutants 5 min 14 s; on 2 cores (`taskset -c 0,1`, other builds on the other six) 82 min 14 s until the out-of-memory killer of the shared machine stopped the elaboration of the full build, and about 100 min expected for the whole run (see the verification plan) | `bash .ci/run` |
 | Synthesis of the full build, ASAP7 slow corner, 533 MHz core | no negative slack | 1,620,753 cells and 1,153 macros, worst slack -3,277 ps (first full run, before the admission and time-unit stages were added) | `make synth` |
 | Time unit after its drop counters were registered | no negative slack | +236 ps, 23 levels | `make synth-time` |
 | Buffer manager admission after its third stage | no negative slack | admission path +835 ps; copy-return path into the queue counts -22 ps | `make synth-bufmgr` |
