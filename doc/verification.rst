@@ -727,8 +727,9 @@ targets.
 Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its wall-clock limit
 (``TEST_TIMEOUT``), which counts as a failure. The limit is 480 s by default and 900 s for
 ``top-fault_campaign``, ``top-safety_scrub_pass``, ``top-frer_admission``,
-``top-preempt_reassembly`` and ``top-preempt_timestamp``, at least twice the wall-clock time of
-each test on two cores, so a hung test delays CI by 15 minutes at most. A formal task is stopped
+``top-preempt_reassembly`` and ``top-preempt_timestamp``. On two cores this is at least twice
+the CPU time of each test and 1.8 times its wall-clock time, and a hung test delays CI by 15
+minutes at most. A formal task is stopped
 after ``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU
 time and simulated time.
 
