@@ -812,19 +812,25 @@ cores.
      - 60 s, 57 s, 41 s
      -
    * - ``formal-pool-prove4``, ``formal-pool-bmc16``, ``formal-recover-prove``
-     - 33 s to 305 s each, under load
-     - 4 s, 18 s, 39 s
+     - 156 s, 305 s, 33 s (under load)
+     - 18 s, 39 s, 4 s
      -
    * - all 86 tests of ``make test``
      - 107 min
      - 97.7 min
      -
 
+The evaluation code stays at ``-O1``. With ``-O2`` the build of ``unit-gate`` took about five
+times as long and its run used 13% less CPU time, and with ``-O0`` the build of ``unit-egress``
+used 40% less CPU time and its run eight times as much, so neither level pays on the suite. The
+two copies of the gate core are 52 MB of the 160 MB of C++ of the top-level build and most of the
+``unit-gate`` build.
+
 The expected run time on two cores is the serial part plus half of the CPU time of the jobs that
 run two at a time. For commit ``4ec2ea9`` the figures above give the table below, with the
-elaboration of the full build taken as ten minutes, of which it had run eight. This version starts the two long elaboration
-checks first and runs the formal tasks among the tests. The mutant rows of
-``unit-gate`` start first.
+elaboration of the full build taken as ten minutes, of which it had run eight. This version starts
+the two long elaboration checks first, runs the formal tasks among the tests and starts the mutant
+rows of ``unit-gate`` first.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
@@ -840,13 +846,13 @@ checks first and runs the formal tasks among the tests. The mutant rows of
      - 77 min
      - 76 min
    * - formal tasks
-     - 2 min, one at a time
+     - about 1 min, one at a time
      - in the line above
    * - mutants
      - about 10 min to 20 min (estimate)
      - about 10 min to 20 min (estimate)
    * - total
-     - about 98 min to 108 min
+     - about 97 min to 107 min
      - about 95 min to 105 min
 
 Throughput measurement
