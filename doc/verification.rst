@@ -806,14 +806,16 @@ simulated time per second of CPU time, and the table walk after every core reset
 tests, the upset campaign and the timestamp sweep run at full length only in the ``measure-*``
 targets.
 
-Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its wall-clock limit
-(``TEST_TIMEOUT``), which counts as a failure. The limit is 480 s by default and 900 s for
-``top-fault_campaign``, ``top-safety_scrub_pass``, ``top-frer_admission``,
-``top-preempt_reassembly`` and ``top-preempt_timestamp``. On two cores this is at least twice
-the CPU time of each test and 1.8 times its wall-clock time, and a hung test delays CI by 15
-minutes at most. A formal task is stopped
-after ``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU
-time and simulated time.
+Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of processor time
+(``TEST_TIMEOUT``) or at four times that limit in wall-clock time, and either counts as a failure.
+The limit is 480 s by default and 900 s for ``top-fault_campaign``, ``top-safety_scrub_pass``,
+``top-frer_admission``, ``top-preempt_reassembly`` and ``top-preempt_timestamp``, at least twice
+the CPU time of each test. It is a limit on processor time because a loaded machine stretched the
+wall-clock time of passing tests past a wall-clock limit of the same size (``top-fault_campaign``
+at 404 s of CPU time and 900 s of wall-clock time, ``top-reset_pulses`` at 172 s and 480 s), while
+a hung simulation still reaches it at the same cost. A formal task is stopped after
+``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU time and
+simulated time.
 
 The table below lists the largest items of a run of ``.ci/run`` at commit ``4ec2ea9`` on two
 cores (``taskset -c 0,1``), from a clean clone with an empty HOME and a cold object cache, while
