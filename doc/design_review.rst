@@ -261,7 +261,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof.
 
 .. list-table::
    :header-rows: 1
@@ -548,3 +548,23 @@ of C-6 to C-8.
        copies without one.
      - ``top-safety_residence`` (the SFD events are forced off the time unit while one of three
        frames arrives, and only the other two cross the 1 ns threshold).
+   * - C-32
+     - A permit on one MAC of a port counts only the frames whose start has been reported. On a
+       10G port without preemption a 982-byte express frame is permitted, and one cycle later a
+       1,424-byte preemptable frame with 2,087 bytes of open time. If the express frame starts
+       first, the preemptable frame ends about 350 byte times after its gate closes.
+     - major
+     - Not fixed here. The fix counts the other MAC's permitted but unreported frame in the latest
+       start of each permit.
+     - Found by a bounded run of the closed-gate proof (``dv/formal/gate.sby``) outside CI. No
+       test covers it.
+   * - C-33
+     - Software clears ``preempt_enable`` while an express frame holds a permit that counted a
+       preemptable frame in progress as one 148-byte fragment. The express frame then waits for
+       the whole preemptable frame and can end after its gate closes.
+     - minor
+     - Not fixed here. The rule for software (change the MAC merge configuration only while the
+       express classes of the port have no frame waiting or in transmission) is not yet in the
+       specification.
+     - ``formal-gate-port0`` to ``formal-gate-port2`` fail by induction with this case and are
+       listed as known issues.

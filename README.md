@@ -128,18 +128,19 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`) |
+| Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`). Transmit and receive MAC merge bodies, their table port and their wiring exist outside this tree and are not merged, because with them the merged design still failed its own unit bench (`unit-mac`) and several top-level tests, among them tests that pass without them |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells; the campaign has no fault source for the voted blocked states and the policy codeword of policing |
-| Fault handling target | met by the 1,000 upsets of `make top-fault_campaign` (seed 1); the 10,000-upset run (`make measure-upsets`) has no figures with every scrub owner connected, because its rerun reached its wall-clock limit, so the target at its full size is not shown |
+| Fault handling target | met by the 1,000 upsets of `make top-fault_campaign` (seed 1), under the campaign rule that a draw on a word never written since reset is drawn again (14 of the 1,000 draws), because such a word is written before any read; about a quarter of the island's records are still matched to an upset by time alone, with an index other than the expected one; the 10,000-upset run (`make measure-upsets`) has no figures with every scrub owner connected, because its rerun reached its wall-clock limit, so the target at its full size is not shown |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` reached its wall-clock limit of 2 hours after 2,036 s of processor time on the shared machine and gave no figures |
 | Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
-| Layout | `make pnr` has taken only the host timestamp unit into the flow, which had not finished detailed routing (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
-| Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests) |
+| Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
+| Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests); a list RAM error of a second list read in the same cycle as the reported one, or in the cycle of a comparator disagreement, is not reported (found by reading `tsn_gate.sv`, not tested) |
+| Closed-gate rule | a bounded proof run outside CI found that a permit on one MAC of a port does not count the other MAC's permitted frame whose start has not been reported, so on a 10G port without preemption a 1,424-byte preemptable frame permitted one cycle after a 982-byte express frame can end about 350 byte times after its gate closes when the express frame starts first; no top-level test has shown it. The preemptable remaining-time estimate of the permit unit wraps after about 600 express frames inside one preemptable frame (by reasoning). A change of `preempt_enable` or `verify_disable` while an express frame holds a permit counted against a fragment boundary can let that frame end after its gate closes |
 | Withdrawal | a frame whose wire time exceeds every window of its class never gets a permit and holds its queue for good, because no maximum frame size per class is enforced; the MAC merge sublayer does not raise `tx_abandon`, so the abandon path is checked only in `unit-egress`, and the recovery after an abandon relies on the resume pulse reaching the MAC before the next frame does, which the scheduler's wait of 15 core cycles ahead of its next selection covers |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
