@@ -817,6 +817,9 @@ a hung simulation still reaches it at the same cost. A formal task is stopped af
 ``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU time and
 simulated time.
 
+The whole ``.ci/run`` passed in 27 min 22 s on the 8-core machine for commit ``84fb16c``, from a
+clean clone with an empty HOME and a cold object cache, with the machine otherwise almost idle.
+
 The table below lists the largest items of a run of ``.ci/run`` at commit ``4ec2ea9`` on two
 cores (``taskset -c 0,1``), from a clean clone with an empty HOME and a cold object cache, while
 the other six cores ran other builds and tests. The run took 82 min 14 s and ended with the
