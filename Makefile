@@ -18,9 +18,9 @@ TOP_TESTS ?= preempt_reassembly preempt_timestamp frer_streams frer_admission re
 	gate_swap_past corner_link_down_shared psfp_max_sdu psfp_isolation corner_ue_replicated \
 	gate_swap_all csr_access first_access copy_exhaustion corner_frer_wrap_window smoke_10g \
 	fdb_learn_forward vlan_filter fault_lines preempt_latency preempt_load preempt_verify \
-	safety_scrub_pass safety_stats safety_fail_safe safety_residence safety_watchdog \
-	safety_inject host_to_line host_directed host_from_line host_backpressure host_ts_record \
-	ts_flush_tagged release_withdraw release_withdraw_load
+	corner_gate_close_fragment release_abandon safety_scrub_pass safety_stats safety_fail_safe \
+	safety_residence safety_watchdog safety_inject host_to_line host_directed host_from_line \
+	host_backpressure host_ts_record ts_flush_tagged release_withdraw release_withdraw_load
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per

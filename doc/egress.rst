@@ -33,6 +33,16 @@ Gate engine interface
    * - ``hold``
      - 13
      - hold request to the MAC merge sublayer
+   * - ``pre_open``
+     - 13
+     - gate state of the class of the preemptable frame in transmission, to the MAC merge
+       sublayer
+   * - ``class_preempt``
+     - 13 x 8
+     - preemption status of each class, from the MAC merge configuration (table port 13)
+   * - ``preempt_active``
+     - 13
+     - preemption active on the port, from the MAC merge of the port
 
 Both times look across a pending list change into the admin list. A saturated ``gate_left`` is
 taken as a close beyond every frame. ``gate_opens`` is the gate engine's ``gate_until_open``
@@ -89,12 +99,28 @@ from their start events:
   while preemption is active (its next fragment boundary)
 * for the preemptable MAC, also the remaining time of the express frame
 
+The other MAC of the port can hold a permit whose start has not been reported yet. Its frame may
+reach the wire first, so it is counted as well:
+
+* for either MAC without active preemption, and for the preemptable MAC always, the larger of the
+  two remaining times above plus the whole wire time of the permitted frame (*L* + 20)
+* for the preemptable MAC, another 24 bytes, because the permitted express frame can interrupt
+  the MAC's own frame in progress
+* for the express MAC under active preemption, 148 bytes in place of the preemptable frame's
+  remaining time
+
+A permit stops counting when its start event arrives, or when a flush or the end of a recovery
+drops it from the FIFO. When both MACs of a port could be permitted in the same cycle, only the
+express MAC is, so that each permit is counted by the other MAC.
+
 An express frame that starts during a preemptable frame on a link with active preemption adds
-its own wire time and 24 bytes of resume overhead to the preemptable frame's remaining time.
-Remaining times fall by 600/256 bytes per core cycle at 10G and 60/256 at 1G, slightly slower
-than the wire, so they are never underestimated. A start event reaches the core after the start
-itself, which errs on the same side. The check is pipelined over three cycles, and its result is
-used three cycles after the head frame changed or a start event arrived.
+its own wire time and 24 bytes of resume overhead to the preemptable frame's remaining time. That
+remaining time saturates at 16,383 bytes, which is far above the real remainder of a preemptable
+frame with an express frame ahead of it. Remaining times fall by 600/256 bytes per core cycle at
+10G and 60/256 at 1G, slightly slower than the wire, so they are never underestimated. A start
+event reaches the core after the start itself, which errs on the same side. The check is
+pipelined over three cycles, and its result is used three cycles after the head frame changed, a
+permit was sent on the port or a start event arrived.
 
 Withdrawal
 ~~~~~~~~~~
@@ -159,6 +185,14 @@ The hold lead is set per port in bytes (table select 2, 160 after reset). It mus
 longest non-preemptable remainder of the MAC merge with its overhead, which grows with
 ``add_frag_size``, and the three core cycles from the sampled time to the output. The first case
 ends when the express window opens.
+
+``pre_open`` is the state of the gate of the class of the last preemptable frame started on the
+port, taken from ``gate_open`` and registered, so it reaches the port one core cycle after the
+gate states. It is 1 while no preemptable frame is in transmission, that is from the report of a
+preemptable frame until the next start event of the preemptable FIFO. A report counts only while
+the FIFO has a permitted frame that is not yet reported, since only a started frame is reported
+then. The count of frames in transmission is cleared by a flush and at the end of an abandon. The
+host port has no MAC merge, and its ``pre_open`` is always 1.
 
 Credit-based shapers
 ~~~~~~~~~~~~~~~~~~~~

@@ -572,9 +572,12 @@ The host port has no transmit MAC and withdraws nothing. The MAC merge sublayer 
 Rules for units not yet built
 -----------------------------
 
-Frame preemption is not built: the MAC merge sublayer carries express frames only. Its rules are
-fixed here and in the section "Frame preemption" below, so that the unit and its tests follow
-them. Gate control lists and FRER recovery are built.
+The transmit and receive halves of the MAC merge sublayer are not built: they carry express
+frames only, report the verify state disabled and raise no MAC merge event. Their rules are fixed
+here and in the section "Frame preemption" below, so that the units and their tests follow them.
+The MAC merge configuration, counters and status, the hold and gate state that the scheduler
+sends to each port, and the preemption status of the classes are built. Gate control lists and
+FRER recovery are built.
 
 Timestamps
 ----------
@@ -680,6 +683,19 @@ FIFO in write order. The tag rides on the first beat (``tx_beat_t.tag``) through
 the MAC returns it with the SFD event of the frame when it starts. A request is kept under the
 tag of its frame until that event comes. A frame that is flushed, withdrawn or discarded before
 its first byte makes no event, and its request can never be taken by another frame.
+
+The encoder raises an SFD event only for the start of an express frame or for the SMD-S of a
+preemptable frame, not for a continuation, verify or respond mPacket. Because the MAC merge can
+hold the first words of a preemptable frame while an express frame is sent, the transmit MAC keeps
+the tags of each TX FIFO in a queue of four. A tag is queued when the first word of its frame
+leaves the FIFO and is taken by the SFD event of that frame. The event of an SMD-S belongs to the
+preemptable FIFO. The event of an SFD belongs to the express FIFO while preemption is active, and
+otherwise to the FIFO whose waiting frame left first, because a preemptable frame is then sent
+whole with an SFD and frames leave the MAC merge in the order they were taken. The stream bit of
+the event names the FIFO, not the code on the wire. An event that finds the queue of its FIFO
+empty carries the tag of the last frame started from that FIFO. The queues are emptied while the
+port's link is down, so a frame that the MAC merge drops without sending its start cannot shift
+the tags of later frames.
 
 The part of the first crossing period that is not known makes the error of every timestamp lie
 between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds

@@ -37,6 +37,57 @@ MAC merge configuration:
 The receiver accepts mPackets whatever the configuration, and the preemption status of each class
 comes from the egress scheduler.
 
+The configuration is held in the core (table port 13, described with the registers) and reaches
+the transmit clock domain of the port through synchronizers. ``preempt_enable`` passes four
+synchronizer stages and the other fields two, so the fields written together with a rising
+``preempt_enable`` are in place before it. The other fields must not change while
+``preempt_enable`` is set, because the MAC merge reads them as static then. Software therefore
+clears ``preempt_enable`` in a write of its own, leaving the other fields as they were, and then
+writes the new fields together with ``preempt_enable`` set, or with it clear. The receiver reads
+no configuration.
+
+Core and port
+~~~~~~~~~~~~~
+
+The MAC merge of each line port exchanges the signals below with the core. The configuration and
+the link state are synchronized inside the port wrapper, hold and the gate state travel with the
+gate states through the control synchronizer of the transmit MAC, and the events cross as pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``mm_cfg``
+     - core to port
+     - configuration of the port (``tsn_pkg::mm_cfg_t``)
+   * - ``hold``
+     - core to port
+     - hold request of the egress scheduler
+   * - ``pre_open``
+     - core to port
+     - gate state of the class of the preemptable frame in transmission, 1 when none is
+   * - ``link_up``
+     - pin to port
+     - link state, synchronized into the receive and transmit domains of the port
+   * - ``mm_state``, ``mm_active``
+     - port to core
+     - verify state (``tsn_pkg::verify_state_e``) and whether preemption is active
+   * - ``mm_events``
+     - port to core
+     - one-cycle pulses for the counters and for a voter mismatch (``tsn_pkg::mm_events_t``)
+
+A preemptable frame counts as in transmission from its start event at the scheduler until the
+transmit MAC reports it. ``pre_open`` is taken from the gate states sent to the port and lags them
+by one core cycle, so both reach the MAC merge through the same synchronizer. The hold that the
+scheduler asserts ahead of a close covers that cycle. ``mm_active`` drives the scheduler's
+preemption status of the port, and the preemptable classes of the configuration entry drive its
+class preemption status. A verify state is taken into the core only once two synchronized
+samples agree, so a read never shows a mix of an old and a new state. A voter mismatch of the
+MAC merge is reported as a corrected port fault.
+
 Transmit
 ~~~~~~~~
 
@@ -54,8 +105,9 @@ FCS stored with the frame, so a preempted frame leaves with the FCS it arrived w
 
 While hold is asserted the MAC merge starts no preemptable frame, preempts the frame in progress at
 its next legal point and sends no further mPacket of it. It resumes when hold is released and the
-gate of the frame's class is open. A remainder that is still held when the gate of its class
-closes is abandoned:
+gate of the frame's class is open. Hold has no effect while preemption is not active, because
+frames are then sent whole. A remainder that is still held when the gate of its class closes is
+abandoned:
 
 1. The MAC merge sends an errored final fragment, a continuation mPacket with the next fragment
    count, no frame bytes and the complement of the mCRC in place of a check. It is sent ahead of
@@ -86,7 +138,7 @@ before it preempts. Verify and respond mPackets carry an mCRC and are sent betwe
      - Event
      - Action and next state
    * - initial
-     - link up with ``verify_disable`` clear
+     - link up with ``preempt_enable`` set and ``verify_disable`` clear
      - send verify, start the verify timer, go to verifying
    * - verifying
      - respond received
@@ -108,14 +160,28 @@ before it preempts. Verify and respond mPackets carry an mCRC and are sent betwe
      - go to initial
 
 Preemption is active in the states succeeded and disabled. The states succeeded and failed are
-left only by a link loss or a change of ``verify_disable``. Reset enters initial.
+left only by a link loss or a change of ``verify_disable`` or ``preempt_enable``. Clearing
+``preempt_enable`` returns every state but disabled to initial, so no verify is sent on a port
+that does not preempt. Reset enters initial.
 
-The verify timer runs for ``verify_time`` milliseconds. A respond received in any state but
-verifying is ignored, so a late answer to an earlier verify does no harm. Preemptable frames are
-sent whole while verification is in progress.
+The verify timer runs for ``verify_time`` milliseconds from the start of the verify mPacket, so a
+verify that waits behind a frame does not shorten the wait for its respond. A respond received in
+any state but verifying is ignored, so a late answer to an earlier verify does no harm. Preemptable
+frames are sent whole while verification is in progress.
 
 The receiver answers every verify mPacket whose mCRC is good with one respond mPacket, sent by the
 port's own transmitter at its next frame boundary.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+The guard band of an express frame counts a preemptable frame ahead of it up to its next fragment
+boundary while preemption is active, and whole while it is not. An express permit sent under
+active preemption is not recomputed when preemption stops, so software must change
+``preempt_enable`` and ``verify_disable`` of a port only while the port's express classes have no
+frame waiting for a permit and none in transmission, for example with their gates closed. A
+change at any other time can make an express frame wait for a whole preemptable frame and end
+after its gate closes. A link loss needs no such care, because it flushes the port.
 
 Receive
 ~~~~~~~
@@ -232,6 +298,87 @@ other statistics, and wrap.
      - rising edges of hold at the MAC merge
    * - abandoned remainders
      - remainders abandoned at a gate close, each sent as an errored final fragment
+
+Receiver
+~~~~~~~~
+
+The receive MAC merge (``tsn_mm_rx``) lies between the decoder of the port and the receive MAC.
+Express frames pass on the express stream as before. The words of SMD-S and SMD-C mPackets are
+checked in one pipeline stage and written into a buffer of three words, from which the
+preemptable stream takes the bytes of the frame contiguously. The SMD, the fragment count byte and
+every mCRC are removed, and the FCS is kept. The last four bytes of an mPacket stay in the buffer
+until its end shows whether they are an mCRC, so the preemptable stream follows the line by two to
+four words. In a cycle in which the express stream has a word, the preemptable stream waits, because
+the receive MAC takes one word a cycle. The line gaps before and after an express frame are enough
+to empty the buffer.
+
+One running CRC covers the frame bytes of all mPackets of a frame. At the end of an mPacket the
+CRC state is the FCS residue (``0xDEBB20E3``) after a good FCS and ``0x609D321C`` after a good
+mCRC, because the inverted check bits change the residue by a constant. After a good mCRC the CRC
+of the frame bytes is the check word itself XOR ``0x0000FFFF``, so no second CRC is needed. An
+mPacket with fewer than four bytes after its SMD or fragment count has no good check, and neither
+has an mPacket with a line error (``word_err``).
+
+Frames end on the preemptable stream as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bytes
+     - ``pre_status``
+   * - frame completed with a good FCS
+     - the whole frame with its FCS
+     - ``RxOk``
+   * - SMD-S mPacket with neither check good
+     - the bytes of the mPacket
+     - ``RxFcsErr``, or ``RxPhyErr`` after a line error
+   * - continuation with the expected count and neither check good
+     - the partial frame and the bytes of the mPacket
+     - ``RxFcsErr``, or ``RxPhyErr`` after a line error
+   * - partial frame discarded by an SMD-S, a wrong fragment count or a link loss
+     - the partial frame
+     - ``RxPhyErr``
+   * - frame that reaches ``CutBytes`` (1,536 bytes) before its end
+     - the first 1,536 bytes
+     - ``RxCut``
+
+A discarded frame whose bytes have all left the buffer is ended with one extra byte that carries
+the end mark. A partial frame of fewer than eight bytes that is discarded by the next SMD-S has not
+started on the stream and is dropped without a trace, so its first word can never follow the
+timestamp event of that SMD-S.
+
+The timestamp event (``ts_valid``) is raised one register after the SFD event of the decoder, with
+``ts_preempt`` clear for an SFD and set for an SMD-S, so the receive offsets of the Timestamps
+section hold for both streams. SMD-C, verify, respond and undefined codes raise no event.
+
+While ``link_up`` is low the receiver takes no mPackets. A frame in assembly is discarded with an
+assembly error, an mPacket in progress is discarded with the rest of its words, and an SMD-S
+raises no timestamp event. Express frames pass whatever the state of ``link_up``. A receive reset
+clears a frame in assembly without an ``assembly_error`` pulse, because the unit is itself in
+reset. The assembly error of a receive reset must therefore be counted on the core side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - One-cycle pulse for
+   * - ``verify_received``
+     - a verify mPacket with a good mCRC
+   * - ``respond_received``
+     - a respond mPacket with a good mCRC
+   * - ``assembly_error``
+     - a partial frame discarded by the receive rules or by a link loss
+   * - ``smd_error``
+     - an undefined SMD code, or an SMD-C with no frame in assembly
+   * - ``reassembled``
+     - an SMD-C mPacket that completes its frame with a good FCS, unless the frame is longer than
+       ``CutBytes`` and is therefore cut on the stream
+   * - ``fragment_received``
+     - the first word of an SMD-C mPacket while a frame is in assembly
+
+Verify and respond mPackets are judged by their mCRC alone, and their length and contents are not
+checked.
 
 Model of the link
 ~~~~~~~~~~~~~~~~~

@@ -286,7 +286,7 @@ traffic never stalls frames. Only one command is outstanding at a time.
      - per-port statistics counters, given with the unit
    * - 13
      - MAC merge
-     - preemption configuration, status and counters per port, given with the unit
+     - preemption configuration, status and counters per port (below)
    * - 14, 15
      - none
      - every command gets an error response
@@ -471,7 +471,8 @@ Each event becomes a 104-bit record (``fault_rec_t``) on ``rec``.
      - ``ptp_now`` of the cycle in which the event was on ``fault_in``
 
 The line ports report as unit 11 with the port number as index. Their events are given below.
-When several are pending, one leaves per cycle, crossing errors first and the lower port first.
+When several are pending, one leaves per cycle, crossing errors first, then link losses and then
+voter mismatches, and the lower port first within a kind.
 
 .. list-table:: Port faults, unit 11
    :header-rows: 1
@@ -488,6 +489,10 @@ When several are pending, one leaves per cycle, crossing errors first and the lo
        entries than its depth while it is not blocked, which only an upset in a pointer or its
        synchronizer can cause
      - uncorrectable (1)
+     - port
+   * - a voted copy of a triplicated state machine of the port's MAC merge disagreed with the
+       other two and was corrected
+     - corrected (0)
      - port
 
 A link loss with empty class queues raises no event, and neither does a transmit reset. The
@@ -524,6 +529,116 @@ in it are reported as events of the safety unit with the RAM address as index.
 
 A write of the status entry clears the count and the flag. The other selects of the safety unit
 are described under safety monitors.
+
+MAC merge tables
+~~~~~~~~~~~~~~~~
+
+Table port 13 holds one entry per line port in each select, with the port number as index. An
+index at or above the number of line ports, any other select, a write of select 1 or 2, and a
+write of select 0 with ``verify_time`` 0 or above 128 get an error response and change nothing.
+The unit answers a request in cycle *r* in cycle *r* + 1. Frame preemption is described in the
+interface specification.
+
+.. list-table:: Configuration, select 0, read and write
+   :header-rows: 1
+   :widths: 15 25 10 50
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``preempt_enable``
+     - 0
+     - the transmitter may preempt
+   * - 1
+     - ``verify_disable``
+     - 0
+     - preempt without verification
+   * - 15:8
+     - ``verify_time``
+     - 10
+     - verify timer in milliseconds, 1 to 128
+   * - 17:16
+     - ``add_frag_size``
+     - 0
+     - minimum non-final mPacket of ``64 * (1 + add_frag_size)`` bytes
+   * - 31:24
+     - ``preemptable``
+     - 0
+     - one bit per class, set for a preemptable class
+   * - 127:126
+     - ``inject``
+     - (write only)
+     - 01 stores the entry with a single-bit error, 10 with a double-bit error
+
+The bits not listed read as zero. Each entry is stored as a 26-bit SECDED codeword (20 data bits)
+and decoded in every cycle to drive the port and the scheduler. A single-bit error is corrected
+in the decoded value at once, the codeword is written back in the next cycle and one corrected
+fault is raised. A double-bit error raises one uncorrectable fault and is not reported again
+until the entry is written. An injected error flips ``preempt_enable``, and ``verify_disable`` as
+well for a double error. The outputs to the port and to the scheduler change two core cycles
+after a write request. The rule for changing the configuration while ``preempt_enable`` is set is
+given with frame preemption.
+
+.. list-table:: Receive counters, select 1, read only
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Counter
+   * - 31:0
+     - assembly errors
+   * - 63:32
+     - SMD errors
+   * - 95:64
+     - reassembled frames
+   * - 127:96
+     - fragments received
+
+.. list-table:: Transmit counters and status, select 2, read only
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 31:0
+     - fragments sent
+   * - 63:32
+     - holds
+   * - 95:64
+     - abandoned remainders
+   * - 98:96
+     - verify state: disabled 0, initial 1, verifying 2, succeeded 3, failed 4
+   * - 99
+     - preemption active
+
+The counters are cleared by a core reset only and wrap. Each has one parity bit, which is checked
+when the counter is updated and when its entry is read. A parity error raises an uncorrectable
+fault, and a read of an entry that holds a bad counter gets an error response. The counter
+numbers used in the fault index are the order of the two tables above, 0 to 3 for the receive
+counters and 4 to 6 for the transmit counters. A counter shows an event two core cycles after
+the event's pulse on ``mm_events`` of the port.
+
+.. list-table:: MAC merge faults, unit 14
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Event
+     - Class
+     - Index
+   * - double-bit error in a configuration entry
+     - uncorrectable (1)
+     - port
+   * - parity error in a counter
+     - uncorrectable (1)
+     - 0x0100 + port × 8 + counter
+   * - single-bit error in a configuration entry, corrected
+     - corrected (0)
+     - port
+
+One fault leaves per cycle, in the order of the table and the lowest index first within a kind.
+The configuration entries correct themselves, so the MAC merge has no scrub owner.
 
 Not yet present
 ~~~~~~~~~~~~~~~

@@ -404,6 +404,8 @@ pass over its 10,752 words takes at least 10,752 × 8 = 86,016 cycles, computed 
 
 The isolation policy and the blocked states of policing have no scrub requests, because the
 policy is decoded and repaired in every cycle and the blocked states are voted in every cycle.
+The MAC merge configuration entries (table port 13) have no scrub owner for the same reason, and
+its counters are parity protected like the statistics.
 
 Diagnostic injection
 ~~~~~~~~~~~~~~~~~~~~

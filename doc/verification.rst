@@ -40,7 +40,16 @@ Unit testbenches
        frames, full receive FIFO, underrun and error-mark aborts, start permits, a reset of each
        domain alone in mid-frame with a transfer in the first cycle after it, the discard counts
        of a receive reset with the core stalled, every egress SFD event with the random tag of its
-       frame's first beat
+       frame's first beat. The MAC merge sublayer is checked against the MAC merge decoder of the
+       testbench on both ports: random preemptable frames of 64 to 1,522 bytes cut into mPackets
+       with express frames between them at every ``add_frag_size``, received and sent back to
+       back, each receive error of the error outcome table followed by a frame that must be
+       reassembled, MM-1 to MM-10, hold, an abandon with its errored final fragment when
+       ``pre_open`` falls while the remainder is held, verification that succeeds, that fails
+       after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
+       express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
+       receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6), and
+       every counter event of ``mm_events`` against the decoders
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
@@ -76,7 +85,9 @@ Unit testbenches
        fails), the fragment bound of the express estimate with and without active preemption, the
        hold lead against express windows and preemptable closes, 20 random gate cycles per port in
        which every started frame must end before its close, and two shapers against a model of the
-       credit-based shaper in real arithmetic (rate, high and low credit, freeze while closed)
+       credit-based shaper in real arithmetic (rate, high and low credit, freeze while closed),
+       and the gate state of the preemptable class in transmission sent to each line port one
+       cycle after random gate states, and open while no preemptable frame is in transmission
    * - ``unit-csr``
      - CSR, time unit, fault aggregation
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command
@@ -85,6 +96,12 @@ Unit testbenches
        line latency, acknowledge and record overflow, scrub requests to the egress record RAM and
        the threshold RAM (a flipped bit reported and written back, an answer after 3 cycles, a
        record outside the FIFO not read, a threshold scrub cancelled by a table write)
+   * - ``unit-merge``
+     - MAC merge table port
+     - reset values, read-back of random configurations and their outputs to the port and the
+       scheduler, the verify time limits, every refused request, counters against random event
+       pulses and a wrap, status bits, injected single and double errors in a configuration entry
+       and counter parity errors found by an update and by a read, with their fault records
 
 Top-level tests
 ---------------
@@ -135,6 +152,12 @@ on the full build.
      - withdrawals on ports 1 and 2 while ports 4 and 6 load port 5 and reuse the freed cells:
        at least four withdrawals, every frame delivered once with its own bytes and in order,
        free cells and copies back to capacity (R-8)
+   * - ``top-release_abandon``
+     - the traffic of ``top-release_withdraw_load`` with preemption active on ports 1 and 2, so
+       that the hold ahead of each class-7 window stops class-6 frames that would end at their
+       close: at least one abandon, every abandoned attempt followed by a new SMD-S, no mPacket
+       in a closed window, every frame delivered once with its own bytes, the transmit counters
+       against the line, free cells and copies back to capacity
    * - ``top-rx_reset_count``
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
@@ -240,8 +263,7 @@ on the full build.
 Corner cases
 ------------
 
-Each corner case of the requirements has a top-level test of its own with its own checks. The
-gate closing during a preempted fragment is tested with the MAC merge sublayer.
+Each corner case of the requirements has a top-level test of its own with its own checks.
 
 .. list-table::
    :header-rows: 1
@@ -267,6 +289,12 @@ gate closing during a preempted fragment is tested with the MAC merge sublayer.
        that started ends with an error mark and a bad FCS and none leaves whole, each port counts
        one egress drop, an uncorrectable fault is recorded, every cell and copy is free again and
        every other frame is delivered
+   * - ``top-corner_gate_close_fragment``
+     - class-6 frames of 1,100 bytes in 2,000 ns windows of a 10G port, preempted by a burst of
+       class-7 frames so that a remainder cannot end before its gate closes: at least one
+       remainder abandoned with an errored final fragment, its copy sent again from a new SMD-S,
+       every frame delivered once, no class-6 mPacket while the gate of the class is closed, holds
+       and abandons counted, free cells and copies back to capacity
    * - ``top-corner_link_down_shared``
      - multicast frames from two sources to four 10G ports, so that every queue of the group is
        backed up, and one of the ports losing its link while both of its classes hold copies: the
@@ -418,7 +446,11 @@ mark and keeps the expected MAC merge counters. On the transmit lines it also fl
 violation: a frame count that does not advance by one, a wrong fragment count, a bad mCRC, a
 non-final mPacket below the minimum fragment, a final mPacket below 64 bytes, an undefined SMD
 code and a malformed verify or respond. It counts verifies, responds, fragments and errored final
-fragments with their times. The encoder (``mm_encoder``) cuts frames into mPackets at given
+fragments with their times, and can keep the time and frame class of every mPacket for the gate
+checks. A continuation that ends with an error closes the frame in assembly, which goes on to the
+scoreboard whole with its error mark. A frame received with a start code that is neither the SFD
+nor a MAC merge code is discarded by the port as an undefined SMD, so the scoreboard leaves it out
+of the model. The encoder (``mm_encoder``) cuts frames into mPackets at given
 offsets for the receive drivers, and the drivers send any SMD code in place of the SFD
 (``line_opts_t.smd``).
 
@@ -482,7 +514,7 @@ Tests
    * - ``top-preempt_load``
      - long preemptable frames at line rate against sparse express frames on a 10G and a 1G
        port: every frame delivered once with the FCS it arrived with, frames preempted on both
-       ports, no MAC merge violation, fragments sent counted as seen on the line
+       ports, no MAC merge violation, fragments sent and abandons counted as seen on the line
    * - ``top-preempt_latency``
      - 64-byte express frames idle and against back-to-back 1,522-byte preemptable frames on a
        10G and a 1G port. The loaded latency must stay within the idle latency plus the wire time
@@ -490,20 +522,24 @@ Tests
        keeps, preamble, gap and mCRC) (DR-7)
    * - ``top-preempt_timestamp``
      - preemptable frames preempted inside their first cell by an express frame, with runts
-       between, on a 10G and a 1G port, forwarded to the host port: the timestamps of the host
-       frames against the SFD or SMD-S times of the same frames spread over no more than 8 ns
-       (DR-6)
+       between, on a 10G and a 1G port, forwarded to the host port: the timestamp of every host
+       frame within 4 ns of the PTP time of the SFD or SMD-S of the same frame at the MII (DR-6)
    * - ``top-preempt_verify``
-     - a responding partner on a 10G port and a silent one on a 1G port with a verify time of
-       1 ms: one verify then succeeded, three verifies 1 ms apart then failed with preemptable
-       frames sent whole, a link loss in the middle of a preempted frame, then one new verify and
-       preemption again (MM-7, MM-9)
+     - verification through table port 13 with a verify time of 1 ms on 10G port 0 (responding
+       partner), 10G port 1 (``verify_disable`` set) and 1G port 8 (silent partner). Port 0 sends
+       one verify and reads succeeded and active, port 1 sends none and reads disabled and active,
+       and port 8 sends one and reads verifying and not active. Ports 0 and 1 preempt while port 8
+       sends its preemptable frames whole. A link loss in the middle of a preempted frame on
+       port 0 reads initial, and the link's return brings one new verify, succeeded and
+       preemption again. Port 8 then reads initial once ``preempt_enable`` is cleared, and
+       disabled and preempting once it is set again with ``verify_disable``
    * - ``top-preempt_reassembly``
      - mPackets with a bad mCRC, a wrong fragment count, a missing continuation, a missing final
-       mPacket, an undefined SMD-S or SMD-C and an express frame with an undefined SFD, between
-       frames preempted five times, on a 10G and a 1G port, then a verify: the MAC merge counters
-       against the decoder, the receive counters against the model and one respond
-       (MM-2 to MM-6)
+       mPacket, an undefined SMD-S or SMD-C, an express frame with an undefined SFD, a
+       continuation that joins two frames and an errored final fragment followed by a copy without
+       its SMD-S, between frames preempted five times, on a 10G and a 1G port, then a verify: the
+       MAC merge counters against the decoder, the receive counters against the model and one
+       respond (MM-1 to MM-6, MM-10)
    * - ``top-frer_streams``
      - 512 recovered streams, each received on two ports, and a quarter of them recovered on a
        second egress port, on 640 instances spread over the table (stream 0 wraps from instance
@@ -532,6 +568,13 @@ Tests
    * - ``top-frer_latent``
      - both members for 1 ms, then one member alone for 2 ms with a latent-error period of 1 ms:
        no stream fault before and a stream fault of the FRER unit with the instance index after
+
+The failure of verification (MM-7) is checked in ``unit-mac`` only, on its 1G port, because it
+takes three verify times of at least 1 ms each, about 1,500 s of CPU time at the top level. The
+bench requires three verifies 0.99 to 1.01 ms apart, the state verifying until 200 ns before the
+third timer expires and failed within 10 us after it, no further verify in the next 1.2 ms, and
+no SMD-S while verifying or failed, with an express frame queued after each 1,522-byte
+preemptable frame. ``top-preempt_verify`` checks the first verify time of a silent partner.
 
 Formal proofs
 -------------

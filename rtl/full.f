@@ -23,11 +23,14 @@ rtl/common/tsn_sync.sv
 rtl/port/tsn_gmii_rx.sv
 rtl/port/tsn_gmii_tx.sv
 rtl/port/tsn_mm_rx.sv
+rtl/port/tsn_mm_verify.sv
+rtl/port/tsn_mm_tx_pack.sv
 rtl/port/tsn_mm_tx.sv
 rtl/port/tsn_port_g.sv
 rtl/port/tsn_port_xg.sv
 rtl/port/tsn_rx_mac.sv
 rtl/port/tsn_tx_mac.sv
+rtl/port/tsn_tx_tags.sv
 rtl/port/tsn_xgmii_rx.sv
 rtl/port/tsn_xgmii_tx.sv
 rtl/core/tsn_bufmgr.sv
@@ -77,6 +80,7 @@ rtl/core/tsn_gate_scrub.sv
 rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv
+rtl/core/tsn_mm_regs.sv
 rtl/core/tsn_parser.sv
 rtl/core/tsn_port_fault.sv
 rtl/core/tsn_psfp.sv

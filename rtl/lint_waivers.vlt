@@ -10,9 +10,8 @@ lint_off -rule SYMRSVDWORD -file "*" -match "*'queue'*"
 // the synchronized reset is by design both the last data stage and the released asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*" -match "*stage_q*"
 
-// the host port adapters, preemption hold and shaper accounting are not built yet
+// the host port adapters and shaper accounting are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*host_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'hold'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'sent_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*host_cell_ready*"
 lint_off -rule UNUSEDPARAM -file "*rtl/top/tsn_switch_top.sv" -match "*HostPort*"

@@ -160,6 +160,29 @@
 #define TSN_STATS_DROP_FAIL_SAFE    12u
 #define TSN_STATS_KINDS             13u
 
+/* MAC merge, table port 13, index = line port */
+#define TSN_MERGE_TBL_CONFIG        0u
+#define TSN_MERGE_TBL_RECEIVE       1u
+#define TSN_MERGE_TBL_TRANSMIT      2u
+/* configuration entry, DATA0 */
+#define TSN_MERGE_PREEMPT_ENABLE    0x00000001u
+#define TSN_MERGE_VERIFY_DISABLE    0x00000002u
+#define TSN_MERGE_VERIFY_TIME_SHIFT 8
+#define TSN_MERGE_VERIFY_TIME_MASK  0x0000FF00u
+#define TSN_MERGE_FRAG_SIZE_SHIFT   16
+#define TSN_MERGE_FRAG_SIZE_MASK    0x00030000u
+#define TSN_MERGE_CLASSES_SHIFT     24
+#define TSN_MERGE_CLASSES_MASK      0xFF000000u
+/* receive entry: DATA0 assembly errors, DATA1 SMD errors, DATA2 reassembled, DATA3 fragments */
+/* transmit entry: DATA0 fragments sent, DATA1 holds, DATA2 abandoned, DATA3 below */
+#define TSN_MERGE_STATE_MASK        0x00000007u
+#define TSN_MERGE_ACTIVE            0x00000008u
+#define TSN_MERGE_STATE_DISABLED    0u
+#define TSN_MERGE_STATE_INITIAL     1u
+#define TSN_MERGE_STATE_VERIFYING   2u
+#define TSN_MERGE_STATE_SUCCEEDED   3u
+#define TSN_MERGE_STATE_FAILED      4u
+
 /* fault classes and units */
 #define TSN_FAULT_CORRECTED         0u
 #define TSN_FAULT_UNCORRECTABLE     1u
@@ -181,6 +204,7 @@
 #define TSN_UNIT_PORT               11u
 #define TSN_UNIT_GATE               12u
 #define TSN_UNIT_HOST               13u
+#define TSN_UNIT_MERGE              14u
 
 /* fault index of the CSR block: register offset, table port, or voter copy */
 #define TSN_CSR_FAULT_VOTER(copy)   (0xFFF0u + (copy))

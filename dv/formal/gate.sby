@@ -11,10 +11,9 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit_check.sv tsn_egress_permit.sv --top tsn_egress_permit
-port0: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0
-port1: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1
-port2: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2
+port0: read_slang --no-synthesis-define -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit_check.sv tsn_egress_permit.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0
+port1: read_slang --no-synthesis-define -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit_check.sv tsn_egress_permit.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1
+port2: read_slang --no-synthesis-define -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit_check.sv tsn_egress_permit.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2
 prep -top tsn_formal_gate
 
 [files]

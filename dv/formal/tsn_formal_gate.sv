@@ -1,9 +1,11 @@
 // Guard band of the permit unit at the formal size, against the closed-gate rule of its checker.
 // Gate states, times left, frame lengths, start events and preemption are free. The environment
-// keeps only what the scheduler and the MAC promise: a permit goes to the frame at the head when
-// it fits, at most one permit per MAC is unused, every start event uses one, and the head frame
-// keeps its class and length until it is permitted. The ports share no state in the permit unit,
-// so one proof takes one port and keeps the others idle.
+// keeps only what the scheduler, the MAC and software promise: a permit goes to the frame at the
+// head when it fits, at most one permit per MAC is unused, every start event uses one, a revoked
+// permit is never used, the head frame keeps its class and length until it is permitted, and the
+// preemption status changes only while the express MAC has no frame waiting and no unused permit.
+// The ports share no state in the permit unit, so one proof takes one port and keeps the others
+// idle.
 module tsn_formal_gate #(
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned Port = 0,
@@ -27,7 +29,8 @@ module tsn_formal_gate #(
     input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] pending_length,
     input logic [NP-1:0][1:0]                         pending_ready,
     input logic [NP-1:0][1:0]                         started,
-    input logic [NP-1:0][1:0]                         granted
+    input logic [NP-1:0][1:0]                         granted,
+    input logic [NP-1:0][1:0]                         revoke
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -37,7 +40,9 @@ module tsn_formal_gate #(
   logic [NP-1:0][1:0] fits;
 
   // the proof reads the permit unit on its own, at the formal size
-  tsn_egress_permit u_permit (
+  tsn_egress_permit #(
+      .GateLeftW(GateLeftW)
+  ) u_permit (
       .clk           (clk),
       .rst_n         (rst_n),
       .gate          (gate),
@@ -54,6 +59,7 @@ module tsn_formal_gate #(
       .pending_ready (pending_ready),
       .started       (started),
       .granted       (granted),
+      .revoke        (revoke),
       .fits          (fits),
       .opens_soon    (opens_soon),
       .hold          (hold)
@@ -66,6 +72,7 @@ module tsn_formal_gate #(
   logic [NP-1:0][1:0][tsn_pkg::ClassW-1:0] class_q;
   logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] length_q;
   logic [NP-1:0][1:0] ready_q;
+  logic [NP-1:0] active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +82,9 @@ module tsn_formal_gate #(
       class_q <= '0;
       length_q <= '0;
       ready_q <= '0;
+      active_q <= '0;
     end else begin
+      active_q  <= active;
       pending_q <= pending;
       granted_q <= granted;
       class_q   <= pending_class;
@@ -85,7 +94,7 @@ module tsn_formal_gate #(
         for (int unsigned m = 0; m < 2; m++) begin
           if (granted[p][m]) begin
             owed_q[p][m] <= 1'b1;
-          end else if (started[p][m]) begin
+          end else if (started[p][m] || revoke[p][m]) begin
             owed_q[p][m] <= 1'b0;
           end
         end
@@ -110,7 +119,7 @@ module tsn_formal_gate #(
           assume (!started[p][m] || owed_q[p][m]);
           assume (!granted_q[p][m] || !pending[p][m]);
           if (p != Port) begin
-            assume (!granted[p][m] && !started[p][m]);
+            assume (!granted[p][m] && !started[p][m] && !revoke[p][m]);
           end
           if (pending_q[p][m] && pending[p][m]) begin
             assume (pending_class[p][m] == class_q[p][m]);
@@ -118,7 +127,17 @@ module tsn_formal_gate #(
             assume (pending_ready[p][m] || !ready_q[p][m]);
           end
         end
+        if (pending[p][0] || pending_q[p][0] || owed_q[p][0]) begin
+          assume (active[p] == active_q[p]);
+        end
       end
+    end
+  end
+
+  // the harness and the unit count the same unused permits
+  always_comb begin
+    if (rst_n) begin
+      assert (owed_q[Port] == u_permit.owed_q[Port]);
     end
   end
 `endif

@@ -91,6 +91,15 @@
       end
       frame_count = (frame_count + 1) % 4;
     endfunction
+
+    // the end of an abandoned frame: the next fragment count, no frame bytes, and the mCRC over
+    // the bytes already sent complemented
+    function mm_packet errored_final(byte unsigned smd, int fragment, bytes_t sent);
+      mm_packet m = new(smd);
+      m.data.push_back(FragCount[fragment%4]);
+      put_word(m.data, crc32_of(sent, 0, sent.size()) ^ MCrcMask);
+      return m;
+    endfunction
   endclass
 
   // MAC merge receive rules on the frames of a line monitor. Complete frames go on to the inner
@@ -124,6 +133,7 @@
     int express;
     int preemptable;
     int preempted;
+    int completed;  // preemptable frames that ended with their FCS, in one mPacket or several
     int fragments;
     int errored_finals;
     int verifies;
@@ -133,6 +143,14 @@
     realtime respond_times[$];
     int violations;
     string first_violation;
+
+    // the SMD-S and SMD-C mPackets seen, with the class of the frame each one carries
+    bit keep_packets;
+    realtime packet_start[$];
+    realtime packet_end[$];
+    int packet_class[$];
+    bit packet_first[$];
+    bit packet_errored_final[$];
 
     function new(frame_sink inner, int port, bit transmit);
       this.inner = inner;
@@ -158,11 +176,17 @@
       out.t_first = f.t_first;
       out.t_last = f.t_last;
       out.t_end = f.t_end;
+      out.t_sfd = f.t_sfd;
+      out.sfd = f.sfd;
+      out.id = f.id;
       if (first != null && pieces > 1) begin
         out.t_start = first.t_start;
+        out.t_sfd = first.t_sfd;
         out.t_first = first.t_first;
         out.start_lane = first.start_lane;
         out.gap_before = first.gap_before;
+        out.sfd = first.sfd;
+        out.id = first.id;
       end
       if (inner != null) inner.put(out);
     endfunction
@@ -189,6 +213,11 @@
       next_frame_count = -1;
     endfunction
 
+    function int frame_class(const ref bytes_t data);
+      if (data.size() < 15) return -1;
+      return (data[12] == 8'h81 && data[13] == 8'h00) ? int'(data[14] >> 5) : 0;
+    endfunction
+
     function bit verify_ok(bytes_t data);
       if (data.size() != 64) return 0;
       for (int i = 0; i < 60; i++) if (data[i] != 0) return 0;
@@ -201,12 +230,35 @@
       int start = smd_start_index(f.sfd);
       int cont = smd_cont_index(f.sfd);
 
-      // express frames and line errors pass unchanged
+      // An errored continuation ends the frame in assembly, which goes on whole with the error
+      // mark, as an aborted frame does. Express frames and other line errors pass unchanged, and
+      // the sink decides whether an error was allowed.
+      if (transmit && f.err && cont >= 0 && assembling) begin
+        bytes_t whole = assembled;
+        for (int i = 1; i < n; i++) whole.push_back(data[i]);
+        pieces++;
+        forward(f, whole, 1);
+        assembling = 0;
+        assembled.delete();
+        pieces = 0;
+        first = null;
+        return;
+      end
       if (f.sfd == Sfd || f.err || f.no_end || f.cut) begin
         if (f.sfd == Sfd) express++;
-        else if (transmit) violation($sformatf("errored mPacket with SMD 0x%02h", f.sfd));
         if (inner != null) inner.put(f);
         return;
+      end
+
+      if (keep_packets && (start >= 0 || cont >= 0)) begin
+        bytes_t carried;
+        if (start >= 0) carried = data;
+        else if (assembling) carried = assembled;
+        packet_start.push_back(f.t_start);
+        packet_end.push_back(f.t_end);
+        packet_class.push_back(frame_class(carried));
+        packet_first.push_back(start >= 0);
+        packet_errored_final.push_back(0);
       end
 
       if (f.sfd == SmdVerify || f.sfd == SmdRespond) begin
@@ -231,6 +283,7 @@
           violation($sformatf("frame count %0d after %0d", start, (next_frame_count + 3) % 4));
         next_frame_count = (start + 1) % 4;
         if (n >= 4 && fcs_ok_bytes(data)) begin
+          completed++;
           if (inner != null) forward(f, data, 0);
           return;
         end
@@ -277,6 +330,7 @@
             violation($sformatf("final mPacket of %0d bytes", n - 1));
           reassembled++;
           preempted++;
+          completed++;
           assembling = 0;
           forward(f, whole, 0);
           assembled.delete();
@@ -295,6 +349,7 @@
         end
         if (n == 5 && check_word(data, 1) == ~(~crc ^ MCrcMask)) begin
           errored_finals++;
+          if (keep_packets) packet_errored_final[$] = 1;
           if (transmit) begin
             assembly_errors++;
             assembling = 0;
@@ -304,7 +359,9 @@
             return;
           end
         end
+        // the receiver ends the partial frame with the bytes of this mPacket
         bad_checks++;
+        for (int i = 1; i < n; i++) assembled.push_back(data[i]);
         drop_assembly(f, "continuation with neither check good");
         return;
       end

@@ -465,6 +465,57 @@ task automatic test_corner_ue_replicated();
                         corner_records.size(), ue_errors));
 endtask
 
+// A gate closes during a preempted fragment. Class-6 frames fit their 2,000 ns window when they
+// start, but a burst of class-7 frames keeps preempting them, so a remainder that cannot end before
+// the close is held and abandoned there. Its copy must be sent again from its first byte in a
+// later window, every frame must leave once, no preemptable byte may leave while the gate of its
+// class is closed, and every cell must come back.
+task automatic test_corner_gate_close_fragment();
+  int egress = 1;
+  int preemptable_src = 0;
+  int express_src = 2;
+  int ports[$] = '{1};
+  longint cycle = 6_000;
+  gate_entry_t e[$];
+  int violations;
+  int abandons;
+  merge_counters_t c;
+  bit ok;
+  max_cycles = core_cycles + 400_000;
+  release_start((1 << preemptable_src) | (1 << egress) | (1 << express_src));
+  merge_attach();
+  regs_merge_configure(egress, 1, 1, 1, 0, PreemptableClasses, ok);
+  if (!ok) core_finish(", MAC merge configuration refused");
+  mm_tx[egress].keep_packets = 1;
+  e.push_back('{states: 8'hC0, interval: 2_000});
+  e.push_back('{states: 8'hBF, interval: cycle - 2_000});
+  release_lists(ports, cycle, e);
+
+  // express frames about 150 ns apart for the first three cycles
+  fork
+    gate_send(preemptable_src, egress, 6, 1100, 6);
+    for (int k = 0; k < 120; k++) send_frame(express_src, express_frame(express_src, egress, 64), 100);
+  join
+  drain(100_000);
+  release_count_on = 0;
+  release_check_capacity();
+
+  abandons = mm_tx[egress].errored_finals;
+  violations = merge_gate_violations(egress);
+  if (abandons == 0) sb.fail("no remainder abandoned at a gate close, the case is void");
+  if (violations != 0)
+    sb.fail($sformatf("%0d class-6 mPackets on the MII while the gate of the class was closed",
+                      violations));
+  merge_check_resent(egress);
+  merge_check_sent(egress);
+  regs_merge_counters(egress, c, ok);
+  if (ok && c.holds < abandons)
+    sb.fail($sformatf("%0d holds counted for %0d abandons", c.holds, abandons));
+  merge_protocol_checks();
+  gate_finish($sformatf("%0d abandons, %0d preempted frames, %0d fragments", abandons,
+                        mm_tx[egress].preempted, mm_tx[egress].fragments));
+endtask
+
 task automatic run_corner_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
@@ -472,6 +523,7 @@ task automatic run_corner_test(string name, output bit handled);
     "corner_swap_past": test_corner_swap_past();
     "corner_ue_replicated": test_corner_ue_replicated();
     "corner_link_down_shared": test_corner_link_down_shared();
+    "corner_gate_close_fragment": test_corner_gate_close_fragment();
     default: handled = 1'b0;
   endcase
 endtask

@@ -23,7 +23,7 @@ endtask
 
 // Without the MAC merge table port the rest of a test is void, so it ends here unless +run_on
 // asks to see which checks of the traffic fail as well.
-task automatic preempt_setup(int ports, bit verify_disable, int verify_time = 10,
+task automatic preempt_setup(int ports, bit verify_disable, int verify_time = 1,
                              int add_frag_size = 0);
   bit ok = 1;
   core_setup();
@@ -73,6 +73,38 @@ task automatic merge_check_received(int port);
                       d.smd_errors, d.reassembled, d.fragments_received));
 endtask
 
+// every SMD-S and SMD-C mPacket inside an open window of the class of its frame, the errored
+// final fragments aside, which carry no frame bytes
+function automatic int merge_gate_violations(int port);
+  mm_decoder d = mm_tx[port];
+  int n = 0;
+  foreach (d.packet_start[i]) begin
+    int tclass = d.packet_class[i];
+    longint t0;
+    longint t1;
+    if (d.packet_errored_final[i] || tclass < 0 || d.packet_start[i] < gate_check_from_ps) continue;
+    t0 = gate_ptp_at(d.packet_start[i]);
+    t1 = gate_ptp_at(d.packet_end[i]);
+    for (longint t = t0; t <= t1; t += 2)
+      if (!gate_model(port, t)[tclass]) begin
+        n++;
+        if (n <= 5)
+          $display("gate: port %0d class %0d mPacket on the MII from %0d to %0d ns, closed at %0d",
+                   port, tclass, t0, t1, t);
+        break;
+      end
+  end
+  return n;
+endfunction
+
+// each abandoned attempt is followed by a new SMD-S for its copy
+task automatic merge_check_resent(int port);
+  mm_decoder d = mm_tx[port];
+  if (d.preemptable != d.completed + d.errored_finals)
+    sb.fail($sformatf("port %0d: %0d SMD-S mPackets for %0d completed frames and %0d abandons",
+                      port, d.preemptable, d.completed, d.errored_finals));
+endtask
+
 function automatic bytes_t express_frame(int src, int dst, int len);
   return make_frame(src, 0, dst, len, 1, ExpressPcp);
 endfunction
@@ -111,18 +143,18 @@ task automatic test_preempt_load();
   int egress[2] = '{0, NumXg};
   int long_src[2] = '{2, NumXg + 2};
   int express_src[2] = '{3, NumXg + 3};
-  max_cycles = core_cycles + 1_500_000;
+  max_cycles = core_cycles + 600_000;
   preempt_setup((1 << 0) | (1 << NumXg), 1);
   learn_stations(1, (1 << 0) | (1 << NumXg));
   drain(5_000);
 
-  // long preemptable frames at line rate against sparse express frames
-  stream_frames(long_src[0], egress[0], 150, 600, 1522, 0, 0, 0);
-  stream_frames(express_src[0], egress[0], 150, 64, 300, ExpressPcp, 300, 2_000);
-  stream_frames(long_src[1], egress[1], 25, 600, 1522, 0, 0, 0);
-  stream_frames(express_src[1], egress[1], 25, 64, 300, ExpressPcp, 3_000, 20_000);
+  // long preemptable frames at line rate against express frames a few frames apart
+  stream_frames(long_src[0], egress[0], 60, 600, 1522, 0, 0, 0);
+  stream_frames(express_src[0], egress[0], 60, 64, 300, ExpressPcp, 300, 1_500);
+  stream_frames(long_src[1], egress[1], 10, 600, 1522, 0, 0, 0);
+  stream_frames(express_src[1], egress[1], 10, 64, 300, ExpressPcp, 3_000, 10_000);
   wait (senders == 0);
-  drain(300_000);
+  drain(200_000);
 
   foreach (egress[i]) begin
     if (mm_tx[egress[i]].preempted == 0)
@@ -213,19 +245,25 @@ task automatic test_preempt_timestamp();
   int matched = 0;
   int runts = 0;
   int split_early = 0;
+  int misses = 0;
+  int checked[2][2] = '{default: 0};
+  real judged_min[2][2] = '{default: 1.0e30};
+  real judged_max[2][2] = '{default: -1.0e30};
   entry_t e;
   longint c0;
-  max_cycles = core_cycles + 800_000;
+  max_cycles = core_cycles + 400_000;
   host_enable = 1;
   fork
     host_sink.run();
     host_timestamps();
+    table_handshake_watch();
   join_none
   preempt_setup(0, 1);
   fdb_write(host_mac, 0, fdb_entry(host_mac, 0, HostPort, 1));
   void'(tsn_dpi_fdb_static(host_mac, 0, 1 << HostPort));
+  // a clock read returns the time of the third core cycle after its last write handshake
   clock_read(clock_map_ptp, c0, e);
-  clock_map_sim = clock_read_at / 1000.0;
+  clock_map_sim = table_handshake_at / 1000.0 + 2.0 * 1.875;
   taps_keep(1);
   host_tap_install();
 
@@ -264,10 +302,11 @@ task automatic test_preempt_timestamp();
       foreach (rx_tap[src].frames[j]) begin
         tb_frame f = rx_tap[src].frames[j];
         if (f.data == host_capture.frames[k].data) begin
-          real d = host_ts[k] - clock_at(sfd_ns(src, f));
+          real d = host_ts[k] - clock_at(mii_sfd_ns(src, f));
           int speed = src < NumXg ? 0 : 1;
           if (d < offset_min[speed]) offset_min[speed] = d;
           if (d > offset_max[speed]) offset_max[speed] = d;
+          timestamp_judge(1, k, src, d, checked, judged_min, judged_max, misses);
           matched++;
           break;
         end
@@ -277,10 +316,9 @@ task automatic test_preempt_timestamp();
   if (matched != 2 * 2 * 24)
     sb.fail($sformatf("%0d host frames matched to received frames, expected %0d", matched,
                       2 * 2 * 24));
-  for (int speed = 0; speed < 2; speed++)
-    if (offset_max[speed] - offset_min[speed] > 8.0)
-      sb.fail($sformatf("%s receive timestamps spread over %0.2f ns, more than +-4 ns",
-                        speed ? "1G" : "10G", offset_max[speed] - offset_min[speed]));
+  if (misses != 0)
+    sb.fail($sformatf("%0d of %0d receive timestamps more than 4 ns from the SFD or SMD-S time",
+                      misses, matched));
   merge_protocol_checks();
   final_checks();
   core_finish($sformatf(", %0d frames matched, %0d runts, offsets 10G %0.2f..%0.2f ns, 1G %0.2f..%0.2f ns",
@@ -327,95 +365,125 @@ task automatic merge_expect_state(int port, int want, string when);
   int state;
   bit active, ok;
   regs_merge_status(port, state, active, ok);
+  if (!ok) sb.fail($sformatf("port %0d MAC merge status read refused %s", port, when));
   if (ok && state != want)
     sb.fail($sformatf("port %0d verification state %0d %s, expected %0d", port, state, when, want));
   if (ok && active != (want == VerifySucceeded || want == VerifyDisabled))
     sb.fail($sformatf("port %0d preemption active %0b in state %0d %s", port, active, state, when));
 endtask
 
+// polls the verify state until it reads want or max_ns have passed, then checks it
+task automatic merge_wait_state(int port, int want, real max_ns, string when);
+  realtime limit = $realtime + max_ns * 1000.0;
+  forever begin
+    int state;
+    bit active, ok;
+    regs_merge_status(port, state, active, ok);
+    if (!ok || state == want || $realtime >= limit) break;
+    wait_ns(1000);
+  end
+  merge_expect_state(port, want, when);
+endtask
+
+task automatic merge_expect_verifies(int port, int want, string when);
+  if (mm_tx[port].verifies != want || mm_tx[port].responds != 0)
+    sb.fail($sformatf("port %0d sent %0d verifies and %0d responds %s, expected %0d verifies",
+                      port, mm_tx[port].verifies, mm_tx[port].responds, when, want));
+endtask
+
+// The failure path after three unanswered verifies is left to unit-mac, because it needs three
+// verify times of at least 1 ms each. Here the silent port is only seen while it is verifying.
 task automatic test_preempt_verify();
   int good = 0;
+  int bypass = 1;
   int silent = NumXg;
-  realtime t_up;
-  realtime t_down;
-  int verifies_before;
-  max_cycles = core_cycles + 2_600_000;
+  bit written;
+  int preempted_before;
+  max_cycles = core_cycles + 300_000;
   preempt_setup((1 << good) | (1 << silent), 0, 1);
+  regs_merge_configure(bypass, 1, 1, 1, 0, PreemptableClasses, written);
+  if (!written) sb.fail($sformatf("port %0d MAC merge configuration with verify_disable refused", bypass));
   partner_answers[good] = 1;
-  partner_answers[silent] = 0;
   fork
     merge_partner(good);
-    merge_partner(silent);
   join_none
-  learn_stations(1, (1 << good) | (1 << silent));
-  wait_ns(50_000);
-  if (mm_tx[good].verifies != 1 || mm_tx[good].responds != 0)
-    sb.fail($sformatf("port %0d sent %0d verifies and %0d responds, expected one verify", good,
-                      mm_tx[good].verifies, mm_tx[good].responds));
-  merge_expect_state(good, VerifySucceeded, "after a respond");
+  learn_stations(1, (1 << good) | (1 << bypass) | (1 << silent));
 
-  // preemption on the verified port, whole frames on the one still verifying
-  stream_frames(2, good, 20, 1522, 1522, 0, 0, 0);
-  stream_frames(3, good, 20, 64, 64, ExpressPcp, 1_000, 2_000);
-  stream_frames(NumXg + 2, silent, 4, 1522, 1522, 0, 0, 0);
-  stream_frames(NumXg + 3, silent, 4, 64, 64, ExpressPcp, 5_000, 10_000);
+  // one verify answered, one unanswered, none with verify_disable
+  merge_wait_state(good, VerifySucceeded, 50_000, "after a respond");
+  merge_expect_verifies(good, 1, "before a respond");
+  merge_expect_state(silent, VerifyVerifying, "without a respond");
+  merge_expect_verifies(silent, 1, "within the first verify time");
+  merge_expect_state(bypass, VerifyDisabled, "with verify_disable set");
+  merge_expect_verifies(bypass, 0, "with verify_disable set");
+
+  // preemption on the verified and the unverified port, whole frames on the one still verifying
+  stream_frames(2, good, 10, 1522, 1522, 0, 0, 0);
+  stream_frames(3, good, 10, 64, 64, ExpressPcp, 1_000, 2_000);
+  stream_frames(4, bypass, 10, 1522, 1522, 0, 0, 0);
+  stream_frames(5, bypass, 10, 64, 64, ExpressPcp, 1_000, 2_000);
+  stream_frames(NumXg + 2, silent, 3, 1522, 1522, 0, 0, 0);
+  stream_frames(NumXg + 3, silent, 4, 64, 64, ExpressPcp, 8_000, 10_000);
   wait (senders == 0);
   drain(100_000);
   if (mm_tx[good].preempted == 0) sb.fail($sformatf("port %0d preempted nothing after verification", good));
+  if (mm_tx[bypass].preempted == 0)
+    sb.fail($sformatf("port %0d preempted nothing with verify_disable set", bypass));
   if (mm_tx[silent].preemptable != 0)
-    sb.fail($sformatf("port %0d sent %0d mPackets before verification ended", silent,
+    sb.fail($sformatf("port %0d sent %0d SMD-S mPackets while verifying", silent,
                       mm_tx[silent].preemptable));
-
-  // three verifies a verify time apart, then failed
-  if ($realtime < test_t0 + 3_200_000_000.0) wait_ns((test_t0 + 3_200_000_000.0 - $realtime) / 1000.0);
-  if (mm_tx[silent].verifies != 3)
-    sb.fail($sformatf("port %0d sent %0d verifies to a silent partner, expected 3", silent,
-                      mm_tx[silent].verifies));
-  for (int k = 1; k < mm_tx[silent].verify_times.size(); k++) begin
-    real ms = (mm_tx[silent].verify_times[k] - mm_tx[silent].verify_times[k-1]) / 1.0e9;
-    if (ms < 0.99 || ms > 1.01)
-      sb.fail($sformatf("port %0d verifies %0.4f ms apart, verify time 1 ms", silent, ms));
-  end
-  merge_expect_state(silent, VerifyFailed, "after three verifies");
-  stream_frames(NumXg + 2, silent, 3, 1522, 1522, 0, 0, 0);
-  stream_frames(NumXg + 3, silent, 3, 64, 64, ExpressPcp, 5_000, 10_000);
-  wait (senders == 0);
-  drain(100_000);
-  if (mm_tx[silent].preemptable != 0)
-    sb.fail($sformatf("port %0d sent mPackets after verification failed", silent));
+  merge_expect_state(silent, VerifyVerifying, "after its traffic");
+  merge_expect_verifies(silent, 1, "within the first verify time");
 
   // link loss in the middle of a preempted frame
-  stream_frames(2, good, 20, 1522, 1522, 0, 0, 0);
-  stream_frames(3, good, 200, 64, 64, ExpressPcp, 100, 300);
+  stream_frames(2, good, 8, 1522, 1522, 0, 0, 0);
+  stream_frames(3, good, 60, 64, 64, ExpressPcp, 100, 300);
   while (!mm_tx[good].assembling && senders != 0) wait_ns(20);
-  t_down = $realtime;
+  if (!mm_tx[good].assembling) sb.fail("no preempted frame in progress when the link went down");
   xg_link_up[good] = 0;
   tsn_dpi_release_port(good);
   tsn_dpi_set_link(good, 0);
-  sb.err_ok_from[good] = t_down - 2_000_000.0;
-  sb.err_ok_to[good] = t_down + 1_000_000.0;
-  if (!mm_tx[good].assembling) sb.fail("no preempted frame in progress when the link went down");
+  sb.err_ok_from[good] = $realtime - 2_000_000.0;
+  sb.err_ok_to[good] = $realtime + 1_000_000.0;
   mm_tx[good].link_loss();
   wait (senders == 0);
   drain(50_000);
-  verifies_before = mm_tx[good].verifies;
+  merge_expect_state(good, VerifyInitial, "while the link is down");
+
+  // restart with one new verify
   xg_link_up[good] = 1;
   tsn_dpi_set_link(good, 1);
-  t_up = $realtime;
-  wait_ns(60_000);
-  if (mm_tx[good].verifies != verifies_before + 1)
-    sb.fail($sformatf("port %0d sent %0d verifies after the link came back, expected 1", good,
-                      mm_tx[good].verifies - verifies_before));
-  merge_expect_state(good, VerifySucceeded, "after the link came back");
+  merge_wait_state(good, VerifySucceeded, 50_000, "after the link came back");
+  merge_expect_verifies(good, 2, "after the link came back");
+  preempted_before = mm_tx[good].preempted;
   stream_frames(2, good, 5, 1522, 1522, 0, 0, 0);
-  stream_frames(3, good, 10, 64, 64, ExpressPcp, 1_000, 2_000);
+  stream_frames(3, good, 5, 64, 64, ExpressPcp, 1_000, 2_000);
   wait (senders == 0);
   drain(100_000);
+  if (mm_tx[good].preempted == preempted_before)
+    sb.fail($sformatf("port %0d preempted nothing after the link came back", good));
+
+  // verify_disable set on the verifying port
+  regs_merge_configure(silent, 0, 0, 1, 0, PreemptableClasses, written);
+  if (!written) sb.fail($sformatf("port %0d MAC merge configuration without preempt_enable refused", silent));
+  merge_wait_state(silent, VerifyInitial, 5_000, "after preempt_enable was cleared");
+  regs_merge_configure(silent, 1, 1, 1, 0, PreemptableClasses, written);
+  if (!written) sb.fail($sformatf("port %0d MAC merge configuration with verify_disable refused", silent));
+  merge_wait_state(silent, VerifyDisabled, 5_000, "after verify_disable was set");
+  stream_frames(NumXg + 2, silent, 2, 1522, 1522, 0, 0, 0);
+  stream_frames(NumXg + 3, silent, 3, 64, 64, ExpressPcp, 8_000, 10_000);
+  wait (senders == 0);
+  drain(100_000);
+  if (mm_tx[silent].preempted == 0)
+    sb.fail($sformatf("port %0d preempted nothing after verify_disable was set", silent));
+  merge_expect_verifies(silent, 1, "in all");
+  merge_expect_verifies(bypass, 0, "in all");
 
   merge_protocol_checks();
   final_checks();
-  core_finish($sformatf(", verifies %0d and %0d, preempted %0d", mm_tx[good].verifies,
-                        mm_tx[silent].verifies, mm_tx[good].preempted));
+  core_finish($sformatf(", verifies %0d, %0d and %0d, preempted %0d, %0d and %0d",
+                        mm_tx[good].verifies, mm_tx[bypass].verifies, mm_tx[silent].verifies,
+                        mm_tx[good].preempted, mm_tx[bypass].preempted, mm_tx[silent].preempted));
 endtask
 
 // one preemptable frame in mPackets with optional damage, express frames between them
@@ -427,7 +495,9 @@ typedef enum int {
   CaseNoFinal,
   CaseBadSmd,
   CaseOrphan,
-  CaseExpressBadSfd
+  CaseExpressBadSfd,
+  CaseJoined,
+  CaseAbandoned
 } damage_e;
 
 task automatic send_damaged(int src, int dst, damage_e damage, int pieces);
@@ -437,6 +507,10 @@ task automatic send_damaged(int src, int dst, damage_e damage, int pieces);
   bytes_t p = preemptable_frame(src, dst, len);
   for (int k = 1; k < pieces; k++) cuts.push_back(k * (len / pieces) - rand_below(8));
   mm_enc[src].split(p, cuts, parts);
+  if (damage == CaseJoined || damage == CaseAbandoned) begin
+    send_joined(src, dst, damage, p, parts);
+    return;
+  end
   case (damage)
     CaseBadMcrc: begin
       int last = parts[1].data.size() - 1;
@@ -460,11 +534,34 @@ task automatic send_damaged(int src, int dst, damage_e damage, int pieces);
   end
 endtask
 
+// MM-10: frame A loses its only continuation and frame B its SMD-S, so B's continuation carries
+// the fragment count expected for A. MM-1: A ends with the errored final fragment of an abandon,
+// and its resent copy loses its SMD-S.
+task automatic send_joined(int src, int dst, damage_e damage, bytes_t a, mm_packet parts[$]);
+  mm_packet more[$];
+  int cuts[$];
+  bytes_t b;
+  send_mpacket(src, parts[0]);
+  if (damage == CaseJoined) begin
+    b = preemptable_frame(src, dst, 64 * 3 + rand_below(200));
+    cuts.push_back(b.size() / 2);
+  end else begin
+    bytes_t sent;
+    for (int i = 0; i < parts[0].data.size() - 4; i++) sent.push_back(parts[0].data[i]);
+    send_mpacket(src, mm_enc[src].errored_final(parts[1].smd, 0, sent));
+    b = a;
+    cuts.push_back(b.size() / 2 + 8);
+  end
+  mm_enc[src].split(b, cuts, more);
+  send_frame(src, express_frame(src, dst, 64));
+  send_mpacket(src, more[1]);
+endtask
+
 task automatic test_preempt_reassembly();
   int sources[2] = '{5, NumXg + 2};
   int sinks[2] = '{6, NumXg + 3};
   int responds_before[2];
-  max_cycles = core_cycles + 1_200_000;
+  max_cycles = core_cycles + 600_000;
   preempt_setup(0, 1);
   learn_stations(1, (1 << 6) | (1 << (NumXg + 3)));
   drain(5_000);
@@ -476,7 +573,7 @@ task automatic test_preempt_reassembly();
     fork
       begin
         for (int round = 0; round < 2; round++)
-          for (int d = 0; d <= int'(CaseExpressBadSfd); d++) begin
+          for (int d = 0; d <= int'(CaseAbandoned); d++) begin
             send_damaged(sources[n], sinks[n], CaseGood, 6);
             send_damaged(sources[n], sinks[n], damage_e'(d), 3);
           end

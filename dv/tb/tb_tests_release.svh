@@ -19,12 +19,16 @@ endtask
 // its base in the past, so it starts at the first cycle boundary past the lookahead
 task automatic release_gate_lists(int ports[$], longint cycle, longint open6, longint open7);
   gate_entry_t e[$];
-  longint now = gate_ptp_ns();
-  longint base = (now / cycle) * cycle;
-  longint start = 0;
   e.push_back('{states: 8'h40, interval: open6});
   e.push_back('{states: 8'h80, interval: open7});
   e.push_back('{states: 8'h3F, interval: cycle - open6 - open7});
+  release_lists(ports, cycle, e);
+endtask
+
+task automatic release_lists(int ports[$], longint cycle, gate_entry_t e[$]);
+  longint now = gate_ptp_ns();
+  longint base = (now / cycle) * cycle;
+  longint start = 0;
   foreach (ports[i]) begin
     gate_write_list(ports[i], base, cycle, e);
     tbl_write(GateTable, GateSelSwap, ports[i] << 8, '0);
@@ -131,11 +135,57 @@ task automatic test_release_withdraw_load();
   gate_finish($sformatf("%0d withdrawals", release_withdrawals[1] + release_withdrawals[2]));
 endtask
 
+// Abandons under the load of release_withdraw_load with preemption active on ports 1 and 2. The
+// hold ahead of each class-7 window stops a class-6 frame that would end at the close of its
+// window, and the remainder is abandoned. Every frame must still leave once with its own bytes,
+// no preemptable byte in a closed window, and every cell must come back.
+task automatic test_release_abandon();
+  int ports[$] = '{1, 2};
+  int abandons = 0;
+  int violations = 0;
+  max_cycles = core_cycles + 500_000;
+  release_start('b111_1111);
+  merge_attach();
+  foreach (ports[i]) begin
+    bit ok;
+    regs_merge_configure(ports[i], 1, 1, 1, 0, PreemptableClasses, ok);
+    if (!ok) core_finish(", MAC merge configuration refused");
+    mm_tx[ports[i]].keep_packets = 1;
+  end
+  release_gate_lists(ports, 3_000, 1_000, 1_000);
+  fork
+    for (int k = 0; k < 16; k++) gate_send(0, 1, 1, 700 + 25 * k, 6);
+    for (int k = 0; k < 24; k++) gate_send(0, 1, 1, 64 + 45 * k, 7);
+    for (int k = 0; k < 16; k++) gate_send(3, 2, 1, 1100 - 25 * k, 6);
+    for (int k = 0; k < 24; k++) gate_send(3, 2, 1, 100 + 30 * k, 7);
+    for (int k = 0; k < 60; k++) gate_send(4, 5, 1, (k % 2 == 0) ? 64 : 1500, k % 8);
+    for (int k = 0; k < 60; k++) gate_send(6, 5, 1, 64 + 23 * k, 0);
+  join
+  drain(150_000);
+  release_count_on = 0;
+  release_check_capacity();
+  foreach (ports[i]) begin
+    abandons += mm_tx[ports[i]].errored_finals;
+    violations += merge_gate_violations(ports[i]);
+    merge_check_resent(ports[i]);
+    merge_check_sent(ports[i]);
+  end
+  if (abandons == 0) sb.fail("no remainder abandoned on ports 1 and 2, the case is void");
+  if (violations != 0)
+    sb.fail($sformatf("%0d mPackets on the MII of a closed class", violations));
+  if (release_withdrawals[1] + release_withdrawals[2] == 0)
+    sb.fail("no withdrawal on ports 1 and 2");
+  merge_protocol_checks();
+  gate_finish($sformatf("%0d abandons, %0d withdrawals", abandons,
+                        release_withdrawals[1] + release_withdrawals[2]));
+endtask
+
 task automatic run_release_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "release_withdraw": test_release_withdraw();
     "release_withdraw_load": test_release_withdraw_load();
+    "release_abandon": test_release_abandon();
     default: handled = 1'b0;
   endcase
 endtask

@@ -248,6 +248,7 @@ module tb_top;
     string first_error;
     int rx_frames[NumLine + 1];
     int rx_drops[NumLine + 1];
+    int undefined_rx[NumLine + 1];
     longint rx_passed_bytes[NumLine + 1];  // frames the model passes to classification
     int tx_frames[NumLine + 1];
     int tx_errored[NumLine + 1];
@@ -320,6 +321,11 @@ module tb_top;
 
     function void rx(int port, tb_frame f);
       int drop, egress, tclass, flags, id;
+      // the port discards a frame with an undefined start code and counts an SMD error only
+      if (port < NumLine && f.sfd != Sfd && !merge_code(f.sfd)) begin
+        undefined_rx[port]++;
+        return;
+      end
       flags = 0;
       if (f.err || f.bad_preamble) flags |= RxfError;
       if (f.cut) flags |= RxfCut;

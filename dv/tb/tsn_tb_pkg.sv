@@ -296,62 +296,7 @@ package tsn_tb_pkg;
     return b;
   endfunction
 
-  // MAC merge codes in place of the SFD, and the fragment count codes
-  localparam byte unsigned SmdVerify = 8'h07;
-  localparam byte unsigned SmdRespond = 8'h19;
-  localparam byte unsigned SmdStart[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
-  localparam byte unsigned SmdCont[4] = '{8'h61, 8'h52, 8'h9E, 8'h2A};
-  localparam byte unsigned FragCount[4] = '{8'hE6, 8'h4C, 8'h7F, 8'hB3};
-
-  class tb_frame;
-    bytes_t data;
-    int port = -1;
-    int start_lane = -1;
-    longint gap_before = -1;  // bytes from the terminate (or last GMII byte) to the next start
-    bit err;  // error character, other control character, rx_er or tx_er
-    bit bad_preamble;
-    byte unsigned sfd = Sfd;  // the SFD or, on a MAC merge link, the SMD code
-    bit no_end;  // ended without a terminate
-    bit cut;  // 1536 bytes reached without an end
-    int wire_len;  // bytes seen, also past KeepBytes
-    realtime t_start;
-    realtime t_sfd;
-    realtime t_first;
-    realtime t_last;
-    realtime t_end;
-
-    function int len();
-      return data.size();
-    endfunction
-
-    function string describe();
-      return $sformatf(
-          "port %0d len %0d lane %0d gap %0d err %0d no_end %0d cut %0d pre %0d first %0t last %0t",
-          port,
-          wire_len,
-          start_lane,
-          gap_before,
-          err,
-          no_end,
-          cut,
-          bad_preamble,
-          t_first,
-          t_last
-      );
-    endfunction
-  endclass
-
-  virtual class frame_sink;
-    pure virtual function void put(tb_frame f);
-  endclass
-
-  // collects frames into a queue, for the BFM tests
-  class frame_list extends frame_sink;
-    tb_frame frames[$];
-    virtual function void put(tb_frame f);
-      frames.push_back(f);
-    endfunction
-  endclass
+  `include "tb_frame.svh"
 
   // per frame options of the line drivers
   typedef struct {
@@ -619,7 +564,7 @@ package tsn_tb_pkg;
               if (pre_count == 6) begin
                 f.sfd = ch;
                 f.t_sfd = $realtime;
-                if (ch != Sfd) f.bad_preamble = 1;
+                if (ch != Sfd && !merge_code(ch)) f.bad_preamble = 1;
                 state = Data;
               end
               pre_count++;
@@ -764,7 +709,7 @@ package tsn_tb_pkg;
             if (pre_count == 7 && vif.d != Sfd && vif.d != Preamble) begin
               f.sfd = vif.d;
               f.t_sfd = $realtime;
-              f.bad_preamble = 1;
+              if (!merge_code(vif.d)) f.bad_preamble = 1;
               in_data = 1;
             end else if (vif.d == Sfd && pre_count >= 1) begin
               if (pre_count != 7) f.bad_preamble = 1;

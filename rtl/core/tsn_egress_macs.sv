@@ -67,7 +67,8 @@ module tsn_egress_macs #(
     output logic [NP-1:0]                 deq_busy,
     output logic [NP-1:0][1:0]            holdoff,
     output logic [NQ-1:0]                 queue_back,
-    output logic [NC-1:0]                 ctx_recover
+    output logic [NC-1:0]                 ctx_recover,
+    output logic [NP-1:0]                 pre_sending
 );
 
   import tsn_pkg::*;
@@ -398,6 +399,34 @@ module tsn_egress_macs #(
   assign estimate = est_q;
   assign deq_busy = deq_busy_q;
   assign holdoff = holdoff_q;
+
+  // Preemptable frames started and not yet reported. A report counts while a permitted frame is
+  // unreported, because only a started frame is reported then. The count is a difference, so a
+  // report that overtakes its start in the crossings leaves it nonzero only until the start.
+  localparam int unsigned SendingW = 3;
+
+  logic [NP-1:0][SendingW-1:0] sending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (p >= NL || down[p] || (recover_q[p][1] && !recover_d[p][1])) begin
+          sending_q[p] <= '0;
+        end else begin
+          sending_q[p] <= sending_q[p] + SendingW'(started[p][1]) -
+              SendingW'(tx_report_valid[p][1] && ahead_q[p][1] != '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      pre_sending[p] = sending_q[p] != '0;
+    end
+  end
 
   for (genvar p = 0; p < NP; p++) begin : g_check
     for (genvar m = 0; m < 2; m++) begin : g_mac

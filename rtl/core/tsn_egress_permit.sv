@@ -13,11 +13,14 @@ module tsn_egress_permit #(
 
     // gate engine, registered by the caller except for the times
     input logic [NP-1:0][7:0]                gate,
+    // gate states as sent to the MACs
+    input logic [NP-1:0][7:0]                gate_mii,
     input logic [NP-1:0][7:0][GateLeftW-1:0] gate_left,
     input logic [NP-1:0][7:0][GateLeftW-1:0] gate_opens,
     input logic [NP-1:0]                     gate_hold,
     input logic [NP-1:0][7:0]                preempt,
     input logic [NP-1:0]                     active,
+    input logic [NP-1:0]                     pre_sending,
 
     // configuration per port, in byte times
     input logic [NP-1:0][MarginW-1:0] margin,
@@ -31,9 +34,13 @@ module tsn_egress_permit #(
     input logic [NP-1:0][1:0]                         started,
     input logic [NP-1:0][1:0]                         granted,
 
+    // unused permits dropped by a flush or the end of a recovery, so no start follows
+    input logic [NP-1:0][1:0] revoke,
+
     output logic [NP-1:0][1:0] fits,
     output logic [NP-1:0][7:0] opens_soon,
-    output logic [NP-1:0]      hold
+    output logic [NP-1:0]      hold,
+    output logic [NP-1:0]      pre_open
 );
 
   import tsn_pkg::*;
@@ -45,6 +52,7 @@ module tsn_egress_permit #(
   localparam int unsigned RunW = 14 + FracW;
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleW = 2;
+  localparam logic [RunW-1:0] RunMax = '1;
 
   // byte times per core cycle with 8 fraction bits, rounded down so that a remaining time is
   // never underestimated
@@ -129,23 +137,32 @@ module tsn_egress_permit #(
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
       for (int unsigned m = 0; m < 2; m++) begin
+        logic [RunW:0] pushed;
         run_d[p][m] = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
         if (started[p][m]) begin
           run_d[p][m] = RunW'(granted_length_q[p][m] + FrameLenW'(HeadBytes + GapBytes)) << FracW;
         end
-        // an express frame pushes back the preemptable frame it interrupts
+        // An express frame pushes back the preemptable frame it interrupts. The sum saturates
+        // because each interruption adds 24 bytes that the wire does not take, and the ceiling
+        // is far above the real remainder of any preemptable frame.
+        pushed = '0;
         if (m == 1 && started[p][0] && active[p] && run_q[p][1] != '0) begin
-          run_d[p][m] = run_d[p][m] + (RunW'(granted_length_q[p][0] +
-                                             FrameLenW'(HeadBytes + GapBytes + ResumeBytes)) <<
-                                       FracW);
+          pushed = {1'b0, run_d[p][m]} + ({1'b0, RunW'(granted_length_q[p][0] +
+                                                       FrameLenW'(HeadBytes + GapBytes +
+                                                                  ResumeBytes))} << FracW);
+          run_d[p][m] = pushed[RunW] ? RunMax : pushed[RunW-1:0];
         end
       end
     end
   end
 
+  // permitted frames whose start has not been reported
+  logic [NP-1:0][1:0] owed_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
+      owed_q <= '0;
       granted_length_q <= '0;
       granted_class_q <= '0;
       sending_class_q <= '0;
@@ -155,6 +172,9 @@ module tsn_egress_permit #(
         for (int unsigned m = 0; m < 2; m++) begin
           if (granted[p][m]) begin
             granted_length_q[p][m] <= pending_length[p][m];
+            owed_q[p][m] <= 1'b1;
+          end else if (started[p][m] || revoke[p][m]) begin
+            owed_q[p][m] <= 1'b0;
           end
         end
         if (granted[p][1]) begin
@@ -181,12 +201,21 @@ module tsn_egress_permit #(
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
       for (int unsigned m = 0; m < 2; m++) begin
-        logic [RunW-1:0] own;
-        logic [RunW-1:0] other;
-        own   = run_q[p][m];
+        logic [ RunW-1:0] own;
+        logic [ RunW-1:0] other;
+        logic [ByteW-1:0] queued;
+        own = run_q[p][m];
         other = run_q[p][1-m];
-        if (m == 0 && active[p] && other > RunW'(FragBytes << FracW)) begin
-          other = RunW'(FragBytes << FracW);
+        queued = '0;
+        if (m == 0 && active[p]) begin
+          if (other > RunW'(FragBytes << FracW) || owed_q[p][1]) begin
+            other = RunW'(FragBytes << FracW);
+          end
+        end else if (owed_q[p][1-m]) begin
+          queued = ByteW'(granted_length_q[p][1-m]) + ByteW'(HeadBytes + GapBytes);
+          if (m == 1) begin
+            queued = queued + ByteW'(ResumeBytes);
+          end
         end
         if (other > own) begin
           own = other;
@@ -194,7 +223,9 @@ module tsn_egress_permit #(
         // round the fraction up
         ahead_d[p][m] = ByteW'(own >> FracW) + ByteW'(own[FracW-1:0] != '0);
 
-        need_d[p][m]  = ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) + ByteW'(margin[p]);
+        // the other frame permitted ahead goes in with the narrow terms
+        need_d[p][m] = ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) + ByteW'(margin[p]) +
+            queued;
         if (p < NumXg || p >= NL) begin
           need_d[p][m] = need_d[p][m] + ByteW'(StageFast) +
               (pending_ready[p][m] ? '0 : ByteW'(ReadSlackFast));
@@ -242,7 +273,7 @@ module tsn_egress_permit #(
       pending_q <= pending;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          if (started[p] != '0 || granted[p][m] || (pending[p][m] && !pending_q[p][m])) begin
+          if (started[p] != '0 || granted[p] != '0 || (pending[p][m] && !pending_q[p][m])) begin
             settle_q[p][m] <= SettleW'(SettleCycles);
           end else if (settle_q[p][m] != '0) begin
             settle_q[p][m] <= settle_q[p][m] - SettleW'(1);
@@ -258,6 +289,10 @@ module tsn_egress_permit #(
         fits[p][m] = fits_q[p][m] && (settle_q[p][m] == '0) && (started[p] == '0) &&
             !(pending[p][m] && !pending_q[p][m]);
       end
+
+      // The express MAC wins when both could be permitted in one cycle, because neither result
+      // counts the other permit yet.
+      fits[p][1] = fits[p][1] && !(pending[p][0] && fits[p][0]);
     end
   end
 
@@ -293,6 +328,18 @@ module tsn_egress_permit #(
     end
   end
 
+  // Gate of the preemptable frame in transmission, taken from the states sent to the MAC so that
+  // both cross together. It lags them by this register, which the hold ahead of a close covers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_open <= '1;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        pre_open[p] <= !pre_sending[p] || gate_mii[p][sending_class_q[p]];
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
 `ifndef FORMAL
   for (genvar p = 0; p < NP; p++) begin : g_check
@@ -318,8 +365,10 @@ module tsn_egress_permit #(
       .pending_ready (pending_ready),
       .started       (started),
       .granted       (granted),
+      .revoke        (revoke),
       .run           (run_q),
-      .granted_length(granted_length_q)
+      .granted_length(granted_length_q),
+      .owed          (owed_q)
   );
 `endif
 

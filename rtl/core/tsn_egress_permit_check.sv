@@ -19,10 +19,12 @@ module tsn_egress_permit_check #(
     input logic [NP-1:0][1:0]                         pending_ready,
     input logic [NP-1:0][1:0]                         started,
     input logic [NP-1:0][1:0]                         granted,
+    input logic [NP-1:0][1:0]                         revoke,
 
     // remaining wire time the permit unit keeps, and the lengths it took with its permits
     input logic [NP-1:0][1:0][              RunW-1:0] run,
-    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length
+    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length,
+    input logic [NP-1:0][1:0]                         owed
 );
 
   import tsn_pkg::*;
@@ -72,6 +74,10 @@ module tsn_egress_permit_check #(
     return ByteW'(port < NumXg ? ReadSlackFast : ReadSlackSlow);
   endfunction
 
+  function automatic logic [UnitW-1:0] min2(input logic [UnitW-1:0] a, input logic [UnitW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
   function automatic logic [UnitW-1:0] max2(input logic [UnitW-1:0] a, input logic [UnitW-1:0] b);
     return (a > b) ? a : b;
   endfunction
@@ -96,6 +102,7 @@ module tsn_egress_permit_check #(
   logic [NL-1:0][1:0][UnitW-1:0] busy_q;
   logic [NL-1:0][1:0][UnitW-1:0] busy_d;
   logic [NL-1:0][1:0][FrameLenW-1:0] length_q;
+  logic [NL-1:0][1:0] owed_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NL; p++) begin
@@ -104,10 +111,16 @@ module tsn_egress_permit_check #(
         if (started[p][m]) begin
           busy_d[p][m] = to_units(ByteW'(length_q[p][m]) + ByteW'(HeadBytes + GapBytes));
         end
-        // an express frame that interrupts a preemptable frame delays its remainder
+        // An express frame that interrupts a preemptable frame delays its remainder. The
+        // estimate may stop at 16,383 bytes, which is above the real remainder of a preemptable
+        // frame with an express frame in front of it.
         if (m == 1 && started[p][0] && active[p] && busy_q[p][1] != '0) begin
-          busy_d[p][m] = busy_d[p][m] +
-              to_units(ByteW'(length_q[p][0]) + ByteW'(HeadBytes + GapBytes + ResumeBytes));
+          busy_d[p][m] = min2(
+            busy_d[p][m] + to_units(
+              ByteW'(length_q[p][0]) + ByteW'(HeadBytes + GapBytes + ResumeBytes)
+            ),
+            (UnitW'(1) << RunW) - UnitW'(1)
+          );
         end
       end
     end
@@ -117,12 +130,16 @@ module tsn_egress_permit_check #(
     if (!rst_n) begin
       busy_q   <= '0;
       length_q <= '0;
+      owed_q   <= '0;
     end else begin
       busy_q <= busy_d;
       for (int unsigned p = 0; p < NL; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
           if (granted[p][m]) begin
             length_q[p][m] <= pending_length[p][m];
+            owed_q[p][m]   <= 1'b1;
+          end else if (started[p][m] || revoke[p][m]) begin
+            owed_q[p][m] <= 1'b0;
           end
         end
       end
@@ -130,8 +147,10 @@ module tsn_egress_permit_check #(
   end
 
   // Latest end of a frame permitted now, in whole byte times from the cycle its permit leaves the
-  // core. An express frame waits at most one fragment of a preemptable frame under active
-  // preemption.
+  // core. A frame of the other MAC that is permitted and not yet started can go first, after the
+  // frames on the wire. An express frame waits at most one fragment of a preemptable frame under
+  // active preemption, and an express frame ahead of a preemptable frame in progress adds its
+  // resume overhead.
   logic [NL-1:0][1:0][ByteW-1:0] frame_end;
   logic [NL-1:0][1:0][ByteW-1:0] window;
   logic [NL-1:0][1:0] fits_window;
@@ -141,12 +160,24 @@ module tsn_egress_permit_check #(
     for (int unsigned p = 0; p < NL; p++) begin
       for (int unsigned m = 0; m < 2; m++) begin
         logic [UnitW-1:0] ahead;
+        logic [UnitW-1:0] own;
+        logic [UnitW-1:0] queued;
         logic [UnitW-1:0] open;
-        ahead = busy_q[p][1-m];
-        if (m == 0 && active[p] && ahead > to_units(ByteW'(FragBytes))) begin
-          ahead = to_units(ByteW'(FragBytes));
+        queued = '0;
+        if (granted[p][1-m]) begin
+          queued = to_units(ByteW'(pending_length[p][1-m]) + ByteW'(HeadBytes + GapBytes));
+        end else if (owed_q[p][1-m]) begin
+          queued = to_units(ByteW'(length_q[p][1-m]) + ByteW'(HeadBytes + GapBytes));
         end
-        ahead = max2(busy_q[p][m], ahead);
+        own = busy_q[p][m];
+        if (m == 1 && active[p] && own != '0 && queued != '0) begin
+          own = own + to_units(ByteW'(ResumeBytes));
+        end
+        if (m == 0 && active[p]) begin
+          ahead = max2(own, min2(busy_q[p][1] + queued, to_units(ByteW'(FragBytes))));
+        end else begin
+          ahead = max2(own, busy_q[p][1-m]) + queued;
+        end
         frame_end[p][m] = ahead[UnitW-1:8] + ByteW'(ahead[7:0] != '0) +
             ByteW'(pending_length[p][m]) + ByteW'(HeadBytes) +
             (pending_ready[p][m] ? '0 : read_slack(p));
@@ -155,23 +186,12 @@ module tsn_egress_permit_check #(
         window[p][m] = ByteW'(open >> 8);
         fits_window[p][m] = frame_end[p][m] <= window[p][m];
         same_run[p][m] = busy_q[p][m] == UnitW'(run[p][m]) &&
-            length_q[p][m] == granted_length[p][m];
+            length_q[p][m] == granted_length[p][m] && owed_q[p][m] == owed[p][m];
       end
     end
   end
 
 `ifdef FORMAL
-  // Every express frame that starts during a preemptable frame adds 24 bytes more than it takes
-  // from the wire, so a burst of about 600 of them carries the estimate past its range of 16,383
-  // bytes. The proof leaves such traces out.
-  always_comb begin
-    if (rst_n) begin
-      for (int unsigned p = 0; p < NL; p++) begin
-        assume (busy_d[p][1] < (UnitW'(1) << RunW));
-      end
-    end
-  end
-
   always_comb begin
     if (rst_n) begin
       for (int unsigned p = 0; p < NL; p++) begin

@@ -66,6 +66,7 @@ module tsn_egress_sched #(
     input  logic [                NP-1:0][7:0]                class_preempt,
     input  logic [                NP-1:0]                     preempt_active,
     output logic [                NP-1:0]                     hold,
+    output logic [                NP-1:0]                     pre_open,
     output logic                                              sent_valid,
     output logic [    tsn_pkg::PortW-1:0]                     sent_port,
     output logic [   tsn_pkg::ClassW-1:0]                     sent_class,
@@ -188,6 +189,7 @@ module tsn_egress_sched #(
   logic [NC-1:0][InflightW-1:0] inflight_q;
   logic credit_any;
   logic [NC-1:0] ctx_recover;
+  logic [NP-1:0] pre_sending;
   logic [NP-1:0][1:0] fits;
   logic [NP-1:0][1:0] mac_blocked;
   logic [NP-1:0][1:0][WireW-1:0] est_q;
@@ -470,7 +472,8 @@ module tsn_egress_sched #(
       .deq_busy       (deq_busy_q),
       .holdoff        (holdoff_q),
       .queue_back     (queue_back),
-      .ctx_recover    (ctx_recover)
+      .ctx_recover    (ctx_recover),
+      .pre_sending    (pre_sending)
   );
 
   // port drain: set while down, cleared once the port is up with nothing queued or in flight
@@ -502,8 +505,17 @@ module tsn_egress_sched #(
 
   // guard band, permit timing and hold
   logic [NP-1:0][MarginW-1:0] permit_margin;
-  logic [NP-1:0][  LeadW-1:0] hold_lead;
+  logic [NP-1:0][LeadW-1:0] hold_lead;
 
+
+  // a flush or the end of a recovery drops the unused permits of the fifo
+  logic [NP-1:0][1:0] revoke;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      revoke[p] = tx_resume[p] | {2{down[p]}};
+    end
+  end
 
   tsn_egress_permit #(
       .Cfg      (Cfg),
@@ -512,11 +524,13 @@ module tsn_egress_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .gate          (gate_q),
+      .gate_mii      (gate_open),
       .gate_left     (gate_left),
       .gate_opens    (gate_opens),
       .gate_hold     (gate_hold),
       .preempt       (preempt_q),
       .active        (active_q),
+      .pre_sending   (pre_sending),
       .margin        (permit_margin),
       .hold_lead     (hold_lead),
       .pending       (head_waiting),
@@ -525,9 +539,11 @@ module tsn_egress_sched #(
       .pending_ready (head_ready),
       .started       (started_q),
       .granted       (permit_issue),
+      .revoke        (revoke),
       .fits          (fits),
       .opens_soon    (opens_soon),
-      .hold          (hold)
+      .hold          (hold),
+      .pre_open      (pre_open)
   );
 
   // selection events for the shapers

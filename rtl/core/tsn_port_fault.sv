@@ -8,6 +8,7 @@ module tsn_port_fault #(
     input  logic            [NL-1:0] link_up,
     input  logic            [NQ-1:0] queue_nonempty,
     input  logic            [NL-1:0] rx_cross_error,
+    input  logic            [NL-1:0] merge_mismatch,
     output tsn_pkg::fault_t          fault
 );
 
@@ -19,9 +20,11 @@ module tsn_port_fault #(
   logic [NL-1:0] link_q;
   logic [NL-1:0] loss_pend_q;
   logic [NL-1:0] cross_pend_q;
+  logic [NL-1:0] vote_pend_q;
   logic [NL-1:0] loss_new;
   logic [NL-1:0] loss_take;
   logic [NL-1:0] cross_take;
+  logic [NL-1:0] vote_take;
 
   always_comb begin
     for (int unsigned p = 0; p < NL; p++) begin
@@ -29,17 +32,21 @@ module tsn_port_fault #(
     end
   end
 
-  // crossing errors first, lowest port first
+  // crossing errors first, then link losses and voter mismatches, lowest port first
   logic cross_any;
   logic loss_any;
+  logic vote_any;
   logic [PortIdxW-1:0] cross_port;
   logic [PortIdxW-1:0] loss_port;
+  logic [PortIdxW-1:0] vote_port;
 
   always_comb begin
     cross_any  = 1'b0;
     loss_any   = 1'b0;
+    vote_any   = 1'b0;
     cross_port = '0;
     loss_port  = '0;
+    vote_port  = '0;
     for (int p = NL - 1; p >= 0; p--) begin
       if (cross_pend_q[p]) begin
         cross_any  = 1'b1;
@@ -49,13 +56,20 @@ module tsn_port_fault #(
         loss_any  = 1'b1;
         loss_port = PortIdxW'(p);
       end
+      if (vote_pend_q[p]) begin
+        vote_any  = 1'b1;
+        vote_port = PortIdxW'(p);
+      end
     end
     cross_take = '0;
     loss_take  = '0;
+    vote_take  = '0;
     if (cross_any) begin
       cross_take[cross_port] = 1'b1;
     end else if (loss_any) begin
       loss_take[loss_port] = 1'b1;
+    end else if (vote_any) begin
+      vote_take[vote_port] = 1'b1;
     end
   end
 
@@ -64,11 +78,13 @@ module tsn_port_fault #(
       link_q       <= '0;
       loss_pend_q  <= '0;
       cross_pend_q <= '0;
+      vote_pend_q  <= '0;
       fault        <= '0;
     end else begin
       link_q       <= link_up;
       loss_pend_q  <= (loss_pend_q & ~loss_take) | loss_new;
       cross_pend_q <= (cross_pend_q & ~cross_take) | rx_cross_error;
+      vote_pend_q  <= (vote_pend_q & ~vote_take) | merge_mismatch;
       fault        <= '0;
       if (cross_any) begin
         fault.valid       <= 1'b1;
@@ -80,12 +96,19 @@ module tsn_port_fault #(
         fault.fault_class <= FaultStream;
         fault.unit        <= UnitPort;
         fault.index       <= 16'(loss_port);
+      end else if (vote_any) begin
+        fault.valid       <= 1'b1;
+        fault.fault_class <= FaultCorrected;
+        fault.unit        <= UnitPort;
+        fault.index       <= 16'(vote_port);
       end
     end
   end
 
   // assertions
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cross_take | loss_take));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cross_take | loss_take | vote_take
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) fault.valid |-> fault.unit == UnitPort);
 
 endmodule

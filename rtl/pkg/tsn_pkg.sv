@@ -427,10 +427,11 @@ package tsn_pkg;
     UnitSafety = 5'd10,
     UnitPort = 5'd11,
     UnitGate = 5'd12,
-    UnitHost = 5'd13
+    UnitHost = 5'd13,
+    UnitMerge = 5'd14
   } unit_e;
 
-  localparam int unsigned NumFaultSources = 14;
+  localparam int unsigned NumFaultSources = 15;
 
   typedef struct packed {
     logic valid;

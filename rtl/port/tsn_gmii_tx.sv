@@ -8,6 +8,7 @@ module tsn_gmii_tx (
     input  logic                         in_sof,
     input  logic                         in_eof,
     input  logic                         in_err,
+    input  logic                         in_start,
     input  logic                         in_preempt,
     output logic [                  7:0] gmii_txd,
     output logic                         gmii_tx_en,
@@ -25,7 +26,7 @@ module tsn_gmii_tx (
   logic word_valid_q;
   logic [Lanes-1:0][7:0] word_q;
   logic [2:0] last_q;
-  logic sof_q;
+  logic start_q;
   logic eof_q;
   logic err_q;
   logic preempt_q;
@@ -43,7 +44,7 @@ module tsn_gmii_tx (
     if (!rst_n) begin
       word_valid_q <= 1'b0;
       last_q <= '0;
-      sof_q <= 1'b0;
+      start_q <= 1'b0;
       eof_q <= 1'b0;
       err_q <= 1'b0;
       preempt_q <= 1'b0;
@@ -53,7 +54,7 @@ module tsn_gmii_tx (
       if (load) begin
         word_valid_q <= 1'b1;
         last_q <= in_eof ? in_last : 3'(Lanes - 1);
-        sof_q <= in_sof;
+        start_q <= in_sof && in_start;
         eof_q <= in_eof;
         err_q <= in_err;
         if (in_sof) begin
@@ -91,7 +92,7 @@ module tsn_gmii_tx (
       gmii_txd <= word_valid_q ? word_q[byte_q] : '0;
       gmii_tx_en <= word_valid_q;
       gmii_tx_er <= word_done && eof_q && err_q;
-      sfd_valid <= word_done && sof_q;
+      sfd_valid <= word_done && start_q;
       sfd_preempt <= preempt_q;
     end
   end

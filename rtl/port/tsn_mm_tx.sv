@@ -1,110 +1,681 @@
-module tsn_mm_tx (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
+module tsn_mm_tx #(
+    parameter int unsigned CyclesPerMs = 156250
+) (
+    input logic clk,
+    input logic rst_n,
+    // configuration, static while preempt_enable is set; the defaults keep an unconnected
+    // instance a plain pass-through
+    input logic preempt_enable = 1'b0,
+    input logic verify_disable = 1'b0,
+    input logic [7:0] verify_time = 8'd10,
+    input logic [1:0] add_frag_size = 2'd0,
+    input logic link_up = 1'b1,
+    // hold and the gate of the preemptable frame in transmission
+    input logic hold = 1'b0,
+    input logic pre_open = 1'b1,
+    // from the receive side of the port
+    input logic verify_received = 1'b0,
+    input logic respond_received = 1'b0,
     // express [0] and preemptable [1] frames from the transmit MAC
-    input  logic [                  1:0]                        in_valid,
-    output logic [                  1:0]                        in_ready,
-    input  logic [                  1:0][tsn_pkg::WordBits-1:0] in_data,
-    input  logic [                  1:0][                  2:0] in_last,
-    input  logic [                  1:0]                        in_sof,
-    input  logic [                  1:0]                        in_eof,
-    input  logic [                  1:0]                        in_err,
-    // to the encoder, the first word of a frame is its preamble and SFD
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output logic [tsn_pkg::WordBits-1:0]                        out_data,
-    output logic [                  2:0]                        out_last,
-    output logic                                                out_sof,
-    output logic                                                out_eof,
-    output logic                                                out_err,
-    output logic                                                out_preempt
+    input logic [1:0] in_valid,
+    output logic [1:0] in_ready,
+    input logic [1:0][tsn_pkg::WordBits-1:0] in_data,
+    input logic [1:0][2:0] in_last,
+    input logic [1:0] in_sof,
+    input logic [1:0] in_eof,
+    input logic [1:0] in_err,
+    output logic abandon,
+    // to the encoder, the first word of a frame or mPacket is its preamble
+    output logic out_valid,
+    input logic out_ready,
+    output logic [tsn_pkg::WordBits-1:0] out_data,
+    output logic [2:0] out_last,
+    output logic out_sof,
+    output logic out_eof,
+    output logic out_err,
+    output logic out_start,
+    output logic out_preempt,
+    // status and counter events
+    output tsn_pkg::verify_state_e verify_state,
+    output logic active,
+    output logic frag_sent,
+    output logic hold_rise,
+    output logic abandoned,
+    output logic tmr_mismatch
 );
 
-  localparam logic [tsn_pkg::WordBits-1:0] PreambleWord = 64'hD555_5555_5555_5555;
+  localparam int unsigned WordBytes = tsn_pkg::WordBits / 8;
+  localparam int unsigned AheadDepth = 12;
+  localparam int unsigned PtrW = $clog2(AheadDepth);
+  localparam int unsigned CountW = PtrW + 1;
+  localparam int unsigned AheadW = CountW + 3;
+  // Seven words in the buffer, one more gained while the preamble goes out and the word the MAC
+  // shows cover the longest chunk plus the 64 bytes that must follow a cut. A started frame comes
+  // from the MAC without gaps, so the lead lasts until its end word.
+  localparam int unsigned StartWords = 7;
+  localparam int unsigned PosW = 12;
+  localparam int unsigned MinFinal = 64;
+  localparam int unsigned FirstMinData = 60;
+  localparam int unsigned VerifyOps = 8;
+  // room for verifies that arrive back to back while a frame of the longest length is sent
+  localparam int unsigned RespondW = 5;
+  localparam int unsigned VerifyLastBytes = 4;
+  localparam logic [7:0] CodeSfd = 8'hD5;
+  localparam logic [7:0] CodeVerify = 8'h07;
+  localparam logic [7:0] CodeRespond = 8'h19;
+  // the fragment count bytes are the SMD-S values
+  localparam logic [3:0][7:0] CodeStart = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
+  localparam logic [3:0][7:0] CodeCont = {8'h2A, 8'h9E, 8'h52, 8'h61};
 
-  // output register, and one word held behind it while the preamble goes out
-  logic load;
-  logic active_q;
-  logic sel_q;
-  logic hold_valid_q;
-  logic [tsn_pkg::WordBits-1:0] hold_data_q;
-  logic [2:0] hold_last_q;
-  logic hold_eof_q;
-  logic hold_err_q;
+  typedef struct packed {
+    logic [tsn_pkg::WordBits-1:0] data;
+    logic [2:0] last;
+    logic sof;
+    logic eof;
+    logic err;
+  } word_t;
 
-  logic choose;
-  logic choice;
-  logic take;
-  logic take_sel;
+  typedef enum logic [2:0] {
+    StIdle,
+    StExpress,
+    StWhole,
+    StPacket,
+    StVerify,
+    StErrored
+  } state_e;
 
-  assign load = !out_valid || out_ready;
-  assign choose = load && !active_q && !hold_valid_q && |in_valid;
-  assign choice = !in_valid[0];
-  assign take_sel = choose ? choice : sel_q;
-  assign take = choose || (load && active_q && in_valid[sel_q]);
+  // verification
+  logic send_verify;
+  logic verify_sent;
+  logic verify_mismatch;
+
+  tsn_mm_verify #(
+      .CyclesPerMs(CyclesPerMs)
+  ) u_verify (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .preempt_enable  (preempt_enable),
+      .verify_disable  (verify_disable),
+      .verify_time     (verify_time),
+      .link_up         (link_up),
+      .respond_received(respond_received),
+      .verify_sent     (verify_sent),
+      .send_verify     (send_verify),
+      .state           (verify_state),
+      .mismatch        (verify_mismatch)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      tmr_mismatch <= 1'b0;
+    end else begin
+      active <= preempt_enable && link_up &&
+          (verify_state == tsn_pkg::MmVerifySucceeded || verify_state == tsn_pkg::MmVerifyDisabled);
+      tmr_mismatch <= verify_mismatch;
+    end
+  end
+
+  // look-ahead buffer of the preemptable frame
+  word_t ahead_q[AheadDepth];
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] eof_count_q;
+  logic [PosW-1:0] in_pos_q;
+  word_t head;
+  logic head_valid;
+  logic push;
+  logic pop;
+
+  assign head = ahead_q[rd_ptr_q];
+  assign head_valid = count_q != '0;
+
+  typedef struct packed {
+    logic [tsn_pkg::WordBits-1:0] data;
+    logic [2:0] last;
+    logic eof;
+    logic err;
+  } express_t;
+
+  logic express_valid_q;
+  express_t express_q;
+
+  // stage state
+  state_e state_q;
+  state_e state_d;
+  logic [PosW-1:0] pos_q;
+  logic [PosW-1:0] pos_d;
+  logic [PosW-1:0] floor_q;
+  logic [PosW-1:0] floor_d;
+  logic first_q;
+  logic first_d;
+  logic cont_q;
+  logic cont_d;
+  logic [1:0] frame_count_q;
+  logic [1:0] frame_count_d;
+  logic [1:0] cur_frame_q;
+  logic [1:0] cur_frame_d;
+  logic [1:0] frag_count_q;
+  logic [1:0] frag_count_d;
+  logic [2:0] verify_op_q;
+  logic [2:0] verify_op_d;
+  logic remainder_q;
+  logic remainder_d;
+  logic errored_q;
+  logic errored_d;
+  logic drop_q;
+  logic drop_d;
+  logic [RespondW-1:0] responds_q;
+  logic respond_sent;
+  logic continuation_sent;
+  logic abandon_d;
+
+  // packer request
+  logic op_valid;
+  logic op_ready;
+  logic op_preamble;
+  logic [7:0] op_code;
+  logic op_start;
+  logic op_preempt;
+  logic op_wait;
+  logic [tsn_pkg::WordBits-1:0] op_data;
+  logic [2:0] op_lo;
+  logic [3:0] op_count;
+  logic op_header;
+  logic [7:0] op_header_byte;
+  logic op_crc_init;
+  logic op_crc_update;
+  logic op_check;
+  logic op_check_invert;
+  logic op_check_verify;
+  logic op_end;
+  logic op_err;
+
+  // cut point of the current chunk
+  logic [PosW-1:0] min_data;
+  logic [2:0] byte_index;
+  logic [2:0] head_hi;
+  logic [3:0] head_len;
+  logic [PosW:0] gap;
+  logic gap_positive;
+  logic in_chunk;
+  logic [3:0] cut_offset;
+  logic [3:0] peek_bytes;
+  logic [AheadW-1:0] ahead_bytes;
+  logic request;
+  logic cut;
+
+  assign min_data = PosW'(FirstMinData) + PosW'({add_frag_size, 6'd0});
+  assign byte_index = pos_q[2:0];
+  assign head_hi = head.eof ? head.last : 3'(WordBytes - 1);
+  assign head_len = {1'b0, head_hi} - {1'b0, byte_index} + 4'd1;
+  assign gap = {1'b0, floor_q} - {1'b0, pos_q};
+  assign gap_positive = !gap[PosW] && gap != '0;
+  assign in_chunk = !gap_positive || gap <= (PosW + 1)'(head_len);
+  assign cut_offset = gap_positive ? gap[3:0] : 4'd0;
+  assign peek_bytes = !in_valid[1] ? 4'd0 : in_eof[1] ? {1'b0, in_last[1]} + 4'd1 : 4'(WordBytes);
+  assign ahead_bytes = {count_q, 3'd0} - AheadW'(byte_index) + AheadW'(peek_bytes);
+  assign request = active && (in_valid[0] || hold);
+  assign cut = request && eof_count_q == '0 && in_chunk &&
+      ahead_bytes >= AheadW'(cut_offset) + AheadW'(MinFinal);
+
+  // start of a preemptable frame
+  logic lookahead_ready;
+  logic start_ready;
+  logic resume_ready;
+
+  assign lookahead_ready = count_q >= CountW'(StartWords) || eof_count_q != '0 ||
+      (in_valid[1] && in_eof[1]);
+  assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
+      (!active || (!hold && lookahead_ready));
+  assign resume_ready = remainder_q && !hold && pre_open && link_up;
+  assign abandon_d = remainder_q && !pre_open && link_up && !abandon;
+
+  // An end word leaves the MAC only once the frame is in transmission and no cut can fall before
+  // it, because the MAC then reports the frame sent and an abandon would no longer reach it.
+  logic [PosW-1:0] in_total;
+  logic [PosW-1:0] floor_now;
+  logic short_frame;
+  logic eof_ok;
+
+  assign in_total = in_pos_q + PosW'(in_last[1]) + 1'b1;
+  assign floor_now = pos_q > floor_q ? pos_q : floor_q;
+  assign short_frame = in_total < min_data + PosW'(MinFinal);
 
   always_comb begin
-    in_ready = '0;
-    in_ready[take_sel] = take;
+    if (eof_count_q != '0) begin
+      eof_ok = short_frame;
+    end else if (drop_q || state_q == StWhole) begin
+      eof_ok = 1'b1;
+    end else if (remainder_q) begin
+      eof_ok = 1'b0;
+    end else if (state_q == StPacket) begin
+      eof_ok = in_total < floor_now + PosW'(MinFinal);
+    end else begin
+      eof_ok = short_frame;
+    end
+  end
+
+  // the transmit MAC takes no word from both lanes in one cycle
+  assign in_ready[1] = count_q != CountW'(AheadDepth) && !abandon && (!in_eof[1] || eof_ok) &&
+      !(in_valid[0] && in_ready[0]);
+  assign push = in_valid[1] && in_ready[1];
+
+  // stage control
+  always_comb begin
+    state_d = state_q;
+    pos_d = pos_q;
+    floor_d = floor_q;
+    first_d = first_q;
+    cont_d = cont_q;
+    frame_count_d = frame_count_q;
+    cur_frame_d = cur_frame_q;
+    frag_count_d = frag_count_q;
+    verify_op_d = verify_op_q;
+    remainder_d = remainder_q;
+    errored_d = errored_q;
+    drop_d = drop_q;
+    respond_sent = 1'b0;
+    verify_sent = 1'b0;
+    continuation_sent = 1'b0;
+    pop = 1'b0;
+    in_ready[0] = 1'b0;
+
+    op_valid = 1'b0;
+    op_preamble = 1'b0;
+    op_code = CodeSfd;
+    op_start = 1'b0;
+    op_preempt = 1'b0;
+    op_wait = 1'b0;
+    op_data = head.data;
+    op_lo = byte_index;
+    op_count = '0;
+    op_header = 1'b0;
+    op_header_byte = CodeStart[frag_count_q];
+    op_crc_init = 1'b0;
+    op_crc_update = 1'b0;
+    op_check = 1'b0;
+    op_check_invert = 1'b0;
+    op_check_verify = 1'b0;
+    op_end = 1'b0;
+    op_err = 1'b0;
+
+    unique case (state_q)
+      StIdle: begin
+        op_preamble = 1'b1;
+        if (responds_q != '0 && link_up) begin
+          op_valid = 1'b1;
+          op_code  = CodeRespond;
+          if (op_ready) begin
+            respond_sent = 1'b1;
+            verify_op_d = '0;
+            state_d = StVerify;
+          end
+        end else if (start_ready && !active) begin
+          // a whole frame already taken from the MAC goes ahead of express, because the SFD
+          // events of the transmit MAC are matched to frames in the order they were taken
+          op_valid = 1'b1;
+          op_start = 1'b1;
+          if (op_ready) begin
+            state_d = StWhole;
+          end
+        end else if (in_valid[0]) begin
+          // the first word is taken with the preamble, because the MAC may withdraw a frame
+          // that has not started
+          op_valid = 1'b1;
+          op_start = 1'b1;
+          in_ready[0] = op_ready;
+          if (op_ready) begin
+            state_d = StExpress;
+          end
+        end else if (send_verify && link_up) begin
+          op_valid = 1'b1;
+          op_code  = CodeVerify;
+          if (op_ready) begin
+            verify_sent = 1'b1;
+            verify_op_d = '0;
+            state_d = StVerify;
+          end
+        end else if (errored_q) begin
+          op_valid = 1'b1;
+          op_code  = CodeCont[cur_frame_q];
+          if (op_ready) begin
+            continuation_sent = 1'b1;
+            errored_d = 1'b0;
+            state_d = StErrored;
+          end
+        end else if (resume_ready) begin
+          op_valid = 1'b1;
+          op_code  = CodeCont[cur_frame_q];
+          op_wait  = 1'b1;
+          if (op_ready) begin
+            continuation_sent = 1'b1;
+            remainder_d = 1'b0;
+            first_d = 1'b1;
+            cont_d = 1'b1;
+            state_d = StPacket;
+          end
+        end else if (start_ready) begin
+          op_valid = 1'b1;
+          op_code = CodeStart[frame_count_q];
+          op_start = 1'b1;
+          op_preempt = 1'b1;
+          if (op_ready) begin
+            cur_frame_d = frame_count_q;
+            frame_count_d = frame_count_q + 1'b1;
+            frag_count_d = '0;
+            pos_d = '0;
+            floor_d = min_data;
+            first_d = 1'b1;
+            cont_d = 1'b0;
+            state_d = StPacket;
+          end
+        end
+      end
+
+      StExpress: begin
+        op_valid = express_valid_q;
+        op_data = express_q.data;
+        op_lo = '0;
+        op_count = express_q.eof ? {1'b0, express_q.last} + 4'd1 : 4'(WordBytes);
+        op_end = express_q.eof;
+        op_err = express_q.err;
+        in_ready[0] = !express_valid_q || (op_ready && !express_q.eof);
+        if (express_valid_q && op_ready && express_q.eof) begin
+          state_d = StIdle;
+        end
+      end
+
+      StWhole: begin
+        op_valid = head_valid;
+        op_lo = '0;
+        op_count = head.eof ? {1'b0, head.last} + 4'd1 : 4'(WordBytes);
+        op_end = head.eof;
+        op_err = head.err;
+        if (head_valid && op_ready) begin
+          pop = 1'b1;
+          if (head.eof) begin
+            state_d = StIdle;
+          end
+        end
+      end
+
+      StPacket: begin
+        op_header = first_q && cont_q;
+        op_crc_init = first_q && !cont_q;
+        op_crc_update = 1'b1;
+        if (!link_up) begin
+          // the frame ends without a final mPacket, the byte sent is only a carrier for the error
+          op_valid = 1'b1;
+          op_count = 4'd1;
+          op_crc_update = 1'b0;
+          op_end = 1'b1;
+          op_err = 1'b1;
+          if (op_ready) begin
+            drop_d  = 1'b1;
+            state_d = StIdle;
+          end
+        end else if (cut) begin
+          op_valid = 1'b1;
+          op_count = cut_offset;
+          op_check = 1'b1;
+          op_end   = 1'b1;
+          if (op_ready) begin
+            pop = 4'(byte_index) + cut_offset == 4'(WordBytes);
+            pos_d = pos_q + PosW'(cut_offset);
+            floor_d = pos_q + PosW'(cut_offset) + min_data;
+            first_d = 1'b0;
+            remainder_d = 1'b1;
+            state_d = StIdle;
+          end
+        end else begin
+          op_valid = head_valid;
+          op_count = head_len;
+          op_end   = head.eof;
+          op_err   = head.err;
+          if (head_valid && op_ready) begin
+            pop = 1'b1;
+            pos_d = pos_q + PosW'(head_len);
+            first_d = 1'b0;
+            if (head.eof) begin
+              state_d = StIdle;
+            end
+          end
+        end
+        if (op_valid && op_ready && op_header) begin
+          frag_count_d = frag_count_q + 1'b1;
+        end
+      end
+
+      StVerify: begin
+        op_valid = 1'b1;
+        op_data = '0;
+        op_lo = '0;
+        op_count = 4'(WordBytes);
+        if (verify_op_q == 3'(VerifyOps - 1)) begin
+          op_count = 4'(VerifyLastBytes);
+          op_check = 1'b1;
+          op_check_verify = 1'b1;
+          op_end = 1'b1;
+        end
+        if (op_ready) begin
+          verify_op_d = verify_op_q + 1'b1;
+          if (op_end) begin
+            state_d = StIdle;
+          end
+        end
+      end
+
+      StErrored: begin
+        op_valid = 1'b1;
+        op_lo = '0;
+        op_header = 1'b1;
+        op_check = 1'b1;
+        op_check_invert = 1'b1;
+        op_end = 1'b1;
+        if (op_ready) begin
+          state_d = StIdle;
+        end
+      end
+
+      default: state_d = StIdle;
+    endcase
+
+    // held remainder: abandoned at a gate close, dropped at a link loss
+    if (abandon_d) begin
+      remainder_d = 1'b0;
+      errored_d   = 1'b1;
+    end
+    if (!link_up) begin
+      errored_d = 1'b0;
+      if (remainder_q) begin
+        remainder_d = 1'b0;
+        drop_d = 1'b1;
+      end
+    end
+
+    // words of a dropped frame are discarded up to its end
+    if (drop_q && head_valid) begin
+      pop = 1'b1;
+      if (head.eof) begin
+        drop_d = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      sel_q <= 1'b0;
-      hold_valid_q <= 1'b0;
-      hold_last_q <= '0;
-      hold_eof_q <= 1'b0;
-      hold_err_q <= 1'b0;
-      out_valid <= 1'b0;
-      out_last <= '0;
-      out_sof <= 1'b0;
-      out_eof <= 1'b0;
-      out_err <= 1'b0;
-      out_preempt <= 1'b0;
-    end else if (load) begin
-      if (choose) begin
-        sel_q <= choice;
-        out_valid <= 1'b1;
-        out_last <= 3'd7;
-        out_sof <= 1'b1;
-        out_eof <= 1'b0;
-        out_err <= 1'b0;
-        out_preempt <= choice;
-      end else begin
-        out_valid <= hold_valid_q;
-        out_last  <= hold_last_q;
-        out_sof   <= 1'b0;
-        out_eof   <= hold_eof_q;
-        out_err   <= hold_err_q;
+      state_q <= StIdle;
+      pos_q <= '0;
+      floor_q <= '0;
+      first_q <= 1'b0;
+      cont_q <= 1'b0;
+      frame_count_q <= '0;
+      cur_frame_q <= '0;
+      frag_count_q <= '0;
+      verify_op_q <= '0;
+      remainder_q <= 1'b0;
+      errored_q <= 1'b0;
+      drop_q <= 1'b0;
+      abandon <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      pos_q <= pos_d;
+      floor_q <= floor_d;
+      first_q <= first_d;
+      cont_q <= cont_d;
+      frame_count_q <= frame_count_d;
+      cur_frame_q <= cur_frame_d;
+      frag_count_q <= frag_count_d;
+      verify_op_q <= verify_op_d;
+      remainder_q <= remainder_d;
+      errored_q <= errored_d;
+      drop_q <= drop_d;
+      abandon <= abandon_d;
+    end
+  end
+
+  // responds owed, one for every verify received
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      responds_q <= '0;
+    end else if (!link_up) begin
+      responds_q <= '0;
+    end else if (verify_received && !respond_sent) begin
+      responds_q <= responds_q == '1 ? responds_q : responds_q + 1'b1;
+    end else if (!verify_received && respond_sent) begin
+      responds_q <= responds_q - 1'b1;
+    end
+  end
+
+  // look-ahead buffer, emptied by an abandon since it then holds only the abandoned frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q <= '0;
+      eof_count_q <= '0;
+      in_pos_q <= '0;
+    end else if (abandon) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q <= '0;
+      eof_count_q <= '0;
+      in_pos_q <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q == PtrW'(AheadDepth - 1) ? '0 : wr_ptr_q + 1'b1;
+        in_pos_q <= in_eof[1] ? '0 : in_pos_q + PosW'(WordBytes);
       end
-      if (take) begin
-        active_q <= !in_eof[take_sel];
-        hold_valid_q <= 1'b1;
-        hold_last_q <= in_last[take_sel];
-        hold_eof_q <= in_eof[take_sel];
-        hold_err_q <= in_err[take_sel];
-      end else begin
-        hold_valid_q <= 1'b0;
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q == PtrW'(AheadDepth - 1) ? '0 : rd_ptr_q + 1'b1;
       end
+      count_q <= count_q + CountW'(push) - CountW'(pop);
+      eof_count_q <= eof_count_q + CountW'(push && in_eof[1]) - CountW'(pop && head.eof);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      out_data <= choose ? PreambleWord : hold_data_q;
-    end
-    if (take) begin
-      hold_data_q <= in_data[take_sel];
+    if (push) begin
+      ahead_q[wr_ptr_q] <= '{
+          data: in_data[1],
+          last: in_last[1],
+          sof: in_sof[1],
+          eof: in_eof[1],
+          err: in_err[1]
+      };
     end
   end
 
+  // express word between the MAC and the packer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      express_valid_q <= 1'b0;
+    end else if (in_ready[0]) begin
+      express_valid_q <= in_valid[0];
+    end else if (express_valid_q && op_ready && state_q == StExpress) begin
+      express_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready[0]) begin
+      express_q.data <= in_data[0];
+      express_q.last <= in_last[0];
+      express_q.eof  <= in_eof[0];
+      express_q.err  <= in_err[0];
+    end
+  end
+
+  // counter events
+  logic hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_rise <= 1'b0;
+      frag_sent <= 1'b0;
+    end else begin
+      hold_q <= hold;
+      hold_rise <= hold && !hold_q;
+      frag_sent <= continuation_sent;
+    end
+  end
+
+  assign abandoned = abandon;
+
+  tsn_mm_tx_pack u_pack (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_valid       (op_valid),
+      .op_ready       (op_ready),
+      .op_preamble    (op_preamble),
+      .op_code        (op_code),
+      .op_start       (op_start),
+      .op_preempt     (op_preempt),
+      .op_wait        (op_wait),
+      .op_data        (op_data),
+      .op_lo          (op_lo),
+      .op_count       (op_count),
+      .op_header      (op_header),
+      .op_header_byte (op_header_byte),
+      .op_crc_init    (op_crc_init),
+      .op_crc_update  (op_crc_update),
+      .op_check       (op_check),
+      .op_check_invert(op_check_invert),
+      .op_check_verify(op_check_verify),
+      .op_end         (op_end),
+      .op_err         (op_err),
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_data       (out_data),
+      .out_last       (out_last),
+      .out_sof        (out_sof),
+      .out_eof        (out_eof),
+      .out_err        (out_err),
+      .out_start      (out_start),
+      .out_preempt    (out_preempt)
+  );
+
   // assertions
-  assert property (@(posedge clk) disable iff (!rst_n) choose |-> in_sof[choice]);
-  assert property (@(posedge clk) disable iff (!rst_n) load && active_q |-> in_valid[sel_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) take && !choose |-> !in_sof[sel_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_q != CountW'(AheadDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StIdle && head_valid && !drop_q && !remainder_q && !abandon |->
+                   head.sof);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_q |-> state_q != StWhole && state_q != StPacket);
+  assert property (@(posedge clk) disable iff (!rst_n) remainder_q |-> state_q != StPacket);
+  assert property (@(posedge clk) disable iff (!rst_n) remainder_q |-> eof_count_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StPacket && op_valid && op_ready && cut |-> cut_offset <= head_len);
+  assert property (@(posedge clk) disable iff (!rst_n) abandon |=> !abandon);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StIdle && in_valid[0] |-> in_sof[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StExpress && express_valid_q && !express_q.eof |-> !in_valid[0] ||
+                   !in_sof[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != StExpress |-> !express_valid_q);
 
 endmodule

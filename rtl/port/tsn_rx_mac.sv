@@ -42,8 +42,8 @@ module tsn_rx_mac (
   logic crossing_reset;
   logic core_hold;
 
-  // frame tags, one counter for both streams
-  logic [tsn_pkg::TagW-1:0] tag_count_q;
+  // frame tags, one counter per stream
+  logic [NumStreams-1:0][tsn_pkg::TagW-1:0] tag_count_q;
   logic [NumStreams-1:0][tsn_pkg::TagW-1:0] last_tag_q;
   logic [NumStreams-1:0][tsn_pkg::TagW-1:0] sof_tag;
 
@@ -52,14 +52,14 @@ module tsn_rx_mac (
       tag_count_q <= '0;
       last_tag_q  <= '0;
     end else if (ts_valid) begin
-      tag_count_q <= tag_count_q + 1'b1;
-      last_tag_q[ts_preempt] <= tag_count_q;
+      tag_count_q[ts_preempt] <= tag_count_q[ts_preempt] + 1'b1;
+      last_tag_q[ts_preempt]  <= tag_count_q[ts_preempt];
     end
   end
 
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
-      sof_tag[s] = ts_valid && ts_preempt == 1'(s) ? tag_count_q : last_tag_q[s];
+      sof_tag[s] = ts_valid && ts_preempt == 1'(s) ? tag_count_q[s] : last_tag_q[s];
     end
   end
 
@@ -264,7 +264,7 @@ module tsn_rx_mac (
 
   assign ts_event.preempt = ts_preempt;
   assign ts_event.lane = ts_lane;
-  assign ts_event.tag = tag_count_q;
+  assign ts_event.tag = tag_count_q[ts_preempt];
 
   tsn_cdc_fifo #(
       .T(tsn_pkg::ts_event_t),

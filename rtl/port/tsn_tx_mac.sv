@@ -21,10 +21,14 @@ module tsn_tx_mac #(
     output logic                                                                 tx_in_reset,
     input  logic                [tsn_pkg::NumClasses-1:0]                        gate_open,
     input  logic                                                                 hold,
-    input  logic                                                                 preempt_enable,
+    input  logic                                                                 pre_open,
     // port transmit domain, reset already synchronized
     input  logic                                                                 clk_tx,
     input  logic                                                                 rst_tx_n,
+    input  logic                                                                 link_up,
+    input  logic                                                                 merge_active,
+    output logic                                                                 hold_tx,
+    output logic                                                                 pre_open_tx,
     // the MAC merge abandons the held remainder of the preemptable frame
     input  logic                                                                 tx_abandon,
     output logic                [                    1:0]                        out_valid,
@@ -61,9 +65,9 @@ module tsn_tx_mac #(
 
   assign crossing_reset = |beat_blocked;
 
-  // gate states, hold and merge enable; only the synchronizers exist so far, starts are not gated
+  // gate states, hold and the gate of the preemptable frame in transmission; starts are permitted
+  // by the core, so the gate states are not read here
   // verilator lint_off UNUSEDSIGNAL
-  // read once gating at the MAC and the merge transmit side are added
   logic [SyncW-1:0] control_tx;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -73,13 +77,17 @@ module tsn_tx_mac #(
   ) u_control_sync (
       .clk  (clk_tx),
       .rst_n(rst_tx_n),
-      .d    ({preempt_enable, hold, gate_open}),
+      .d    ({pre_open, hold, gate_open}),
       .q    (control_tx)
   );
 
+  assign pre_open_tx = control_tx[SyncW-1];
+  assign hold_tx = control_tx[SyncW-2];
+
   logic [NumFifos-1:0] started_tx;
   logic [NumFifos-1:0] underrun_tx;
-  logic [NumFifos-1:0][tsn_pkg::TagW-1:0] start_tag_tx;
+  logic [NumFifos-1:0] first_word_tx;
+  logic [NumFifos-1:0][tsn_pkg::TagW-1:0] first_tag_tx;
 
   for (genvar f = 0; f < NumFifos; f++) begin : g_fifo
     // core side: beats, plus the length of every frame whose end is written
@@ -545,15 +553,9 @@ module tsn_tx_mac #(
 
     assign started_tx[f] = take;
 
-    // The encoder raises the SFD event after it has taken the first word, so the tag of the
-    // first beat is held from that word on.
-    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
-      if (!rst_tx_n) begin
-        start_tag_tx[f] <= '0;
-      end else if (state_q == StIdle && transfer) begin
-        start_tag_tx[f] <= head.tag;
-      end
-    end
+    assign first_word_tx[f] = state_q == StIdle && transfer;
+    assign first_tag_tx[f] = head.tag;
+
     assign underrun_tx[f] = transfer && abort && !head_valid && !flushing;
 
     tsn_pulse_sync u_started_sync (
@@ -572,7 +574,7 @@ module tsn_tx_mac #(
                      pop_end |-> owed_q != '1);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n) state_q == StIdle |-> word_q == '0);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
-                     out_valid[f] && !out_ready[f] |=> out_valid[f]);
+                     out_valid[f] && !out_ready[f] |=> out_valid[f] || abandon_now);
     assert property (@(posedge clk_core) disable iff (!rst_core_n || tx_in_reset)
                      tx_valid[f] && !tx_ready[f] |=> tx_valid[f] && $stable(
         tx_beat
@@ -602,13 +604,26 @@ module tsn_tx_mac #(
       .pulse_dst(tx_underrun)
   );
 
-  // egress sfd events, with the tag of the frame they belong to
+  // egress sfd events, with the FIFO and tag of the frame they belong to
   tsn_pkg::ts_event_t sfd_event;
   logic sfd_ready;
 
-  assign sfd_event.preempt = sfd_preempt;
+  tsn_tx_tags #(
+      .Depth(4)
+  ) u_tags (
+      .clk         (clk_tx),
+      .rst_n       (rst_tx_n),
+      .link_up     (link_up),
+      .merge_active(merge_active),
+      .start       (first_word_tx),
+      .start_tag   (first_tag_tx),
+      .sfd_valid   (sfd_valid),
+      .sfd_preempt (sfd_preempt),
+      .event_fifo  (sfd_event.preempt),
+      .event_tag   (sfd_event.tag)
+  );
+
   assign sfd_event.lane = sfd_lane;
-  assign sfd_event.tag = start_tag_tx[sfd_preempt];
 
   tsn_cdc_fifo #(
       .T(tsn_pkg::ts_event_t),

@@ -8,6 +8,7 @@ module tsn_xgmii_tx (
     input  logic                           in_sof,
     input  logic                           in_eof,
     input  logic                           in_err,
+    input  logic                           in_start,
     input  logic                           in_preempt,
     output logic [  tsn_pkg::WordBits-1:0] xgmii_txd,
     output logic [tsn_pkg::WordBits/8-1:0] xgmii_txc,
@@ -214,13 +215,13 @@ module tsn_xgmii_tx (
       end_err_q <= end_err_next;
       gap_q <= gap_next;
       dic_q <= dic_next;
-      sfd_pend_q <= start_high;
+      sfd_pend_q <= start_high && in_start;
       if (start_low || start_high) begin
         sfd_preempt_q <= in_preempt;
       end
       xgmii_txd <= lane_data;
       xgmii_txc <= lane_ctrl;
-      sfd_valid <= start_low || sfd_pend_q;
+      sfd_valid <= (start_low && in_start) || sfd_pend_q;
       sfd_preempt <= start_low ? in_preempt : sfd_preempt_q;
       sfd_lane <= start_low ? SfdLaneLow : SfdLaneHigh;
     end

@@ -94,38 +94,48 @@ module tsn_switch_top
   );
 
   // port side, core view
-  logic       [ NumLine-1:0]            rx_cell_valid;
-  logic       [ NumLine-1:0]            rx_cell_ready;
-  rx_cell_t   [ NumLine-1:0]            rx_cell;
-  logic       [ NumLine-1:0]            rx_ts_valid;
-  logic       [ NumLine-1:0]            rx_ts_ready;
-  ts_event_t  [ NumLine-1:0]            rx_ts_event;
-  logic       [ NumLine-1:0]            rx_cut;
-  logic       [ NumLine-1:0]            rx_in_reset;
-  logic       [ NumLine-1:0]            rx_cross_error;
-  logic       [ NumLine-1:0][15:0]      rx_reset_cells;
-  logic       [ NumLine-1:0][15:0]      rx_reset_frames;
-  logic       [ NumLine-1:0][31:0]      rx_reset_counts;
-  logic       [ NumLine-1:0][ 1:0]      tx_valid;
-  logic       [ NumLine-1:0][ 1:0]      tx_ready;
-  tx_beat_t   [ NumLine-1:0]            tx_beat;
-  logic       [ NumLine-1:0][ 1:0][4:0] tx_space;
-  logic       [ NumLine-1:0][ 1:0]      tx_permit;
-  logic       [ NumLine-1:0][ 1:0]      tx_withdraw;
-  logic       [ NumLine-1:0][ 1:0]      tx_resume;
-  logic       [ NumLine-1:0][ 1:0]      tx_started;
-  logic       [ NumLine-1:0][ 1:0]      tx_report_valid;
-  tx_report_e [ NumLine-1:0][ 1:0]      tx_report;
-  logic       [ NumLine-1:0][ 1:0]      tx_lost;
-  logic       [ NumLine-1:0]            tx_sfd_valid;
-  ts_event_t  [ NumLine-1:0]            tx_sfd_event;
-  logic       [ NumLine-1:0]            tx_underrun;
-  logic       [ NumLine-1:0]            tx_in_reset;
-  logic       [ NumLine-1:0]            link_up_async;
-  logic       [ NumLine-1:0]            link_up;
-  logic       [MaxPorts-1:0]            port_up;
-  logic       [MaxPorts-1:0]            port_ready;
-  logic       [NumPorts-1:0]            sched_port_flush;
+  logic          [ NumLine-1:0]            rx_cell_valid;
+  logic          [ NumLine-1:0]            rx_cell_ready;
+  rx_cell_t      [ NumLine-1:0]            rx_cell;
+  logic          [ NumLine-1:0]            rx_ts_valid;
+  logic          [ NumLine-1:0]            rx_ts_ready;
+  ts_event_t     [ NumLine-1:0]            rx_ts_event;
+  logic          [ NumLine-1:0]            rx_cut;
+  logic          [ NumLine-1:0]            rx_in_reset;
+  logic          [ NumLine-1:0]            rx_cross_error;
+  logic          [ NumLine-1:0][15:0]      rx_reset_cells;
+  logic          [ NumLine-1:0][15:0]      rx_reset_frames;
+  logic          [ NumLine-1:0][31:0]      rx_reset_counts;
+  logic          [ NumLine-1:0][ 1:0]      tx_valid;
+  logic          [ NumLine-1:0][ 1:0]      tx_ready;
+  tx_beat_t      [ NumLine-1:0]            tx_beat;
+  logic          [ NumLine-1:0][ 1:0][4:0] tx_space;
+  logic          [ NumLine-1:0][ 1:0]      tx_permit;
+  logic          [ NumLine-1:0][ 1:0]      tx_withdraw;
+  logic          [ NumLine-1:0][ 1:0]      tx_resume;
+  logic          [ NumLine-1:0][ 1:0]      tx_started;
+  logic          [ NumLine-1:0][ 1:0]      tx_report_valid;
+  tx_report_e    [ NumLine-1:0][ 1:0]      tx_report;
+  logic          [ NumLine-1:0][ 1:0]      tx_lost;
+  logic          [ NumLine-1:0]            tx_sfd_valid;
+  ts_event_t     [ NumLine-1:0]            tx_sfd_event;
+  logic          [ NumLine-1:0]            tx_underrun;
+  logic          [ NumLine-1:0]            tx_in_reset;
+  logic          [ NumLine-1:0]            link_up_async;
+  logic          [ NumLine-1:0]            link_up;
+  logic          [MaxPorts-1:0]            port_up;
+  mm_cfg_t       [ NumLine-1:0]            mm_cfg;
+  verify_state_e [ NumLine-1:0]            mm_state;
+  logic          [ NumLine-1:0]            mm_active;
+  mm_events_t    [ NumLine-1:0]            mm_events;
+  logic          [ NumLine-1:0]            merge_mismatch;
+  logic          [ NumLine-1:0][ 7:0]      line_class_preempt;
+  logic          [NumPorts-1:0][ 7:0]      class_preempt;
+  logic          [NumPorts-1:0]            preempt_active;
+  logic          [NumPorts-1:0]            pre_open;
+  logic          [NumPorts-1:0]            hold;
+  logic          [MaxPorts-1:0]            port_ready;
+  logic          [NumPorts-1:0]            sched_port_flush;
 
   assign link_up_async = {g_link_up, xg_link_up};
 
@@ -180,8 +190,13 @@ module tsn_switch_top
         .tx_underrun    (tx_underrun[port]),
         .tx_in_reset    (tx_in_reset[port]),
         .gate_open      (gate_open[port]),
-        .hold           (1'b0),
-        .preempt_enable (1'b0)
+        .hold           (hold[port]),
+        .pre_open       (pre_open[port]),
+        .mm_cfg         (mm_cfg[port]),
+        .mm_state       (mm_state[port]),
+        .mm_active      (mm_active[port]),
+        .mm_events      (mm_events[port]),
+        .link_up        (xg_link_up[port])
     );
   end
 
@@ -228,8 +243,13 @@ module tsn_switch_top
         .tx_underrun    (tx_underrun[Port]),
         .tx_in_reset    (tx_in_reset[Port]),
         .gate_open      (gate_open[Port]),
-        .hold           (1'b0),
-        .preempt_enable (1'b0)
+        .hold           (hold[Port]),
+        .pre_open       (pre_open[Port]),
+        .mm_cfg         (mm_cfg[Port]),
+        .mm_state       (mm_state[Port]),
+        .mm_active      (mm_active[Port]),
+        .mm_events      (mm_events[Port]),
+        .link_up        (g_link_up[index])
     );
   end
 
@@ -256,160 +276,159 @@ module tsn_switch_top
   end
 
   // configuration, tables and faults
-  csr_cfg_t                                                   csr_cfg;
-  tbl_req_t                   [    NumTblPorts-1:0]           tbl_req;
-  tbl_rsp_t                   [    NumTblPorts-1:0]           tbl_rsp;
-  fault_t                     [NumFaultSources-1:0]           fault;
-  logic                                                       stream_id_init_done;
-  logic                                                       fwd_init_done;
-  logic                                                       psfp_init_done;
-  logic                                                       bufmgr_init_done;
-  logic                                                       frer_init_done;
-  logic                       [           PtpW-1:0]           ptp_now;
-  logic                                                       step_announce;
-  logic                                                       gate_init_done;
-  scrub_req_t                 [ NumScrubOwners-1:0]           scrub_req;
-  scrub_rsp_t                 [ NumScrubOwners-1:0]           scrub_rsp;
-  logic                                                       fail_safe;
-  logic                       [ (1 << StreamW)-1:0]           fail_safe_mark;
-  logic                                                       fail_safe_drop;
-  logic                       [       NumPorts-1:0]           stats_underrun;
-  logic                       [                3:0][NumPorts-1:0] stats_late_drop;
-  logic                       [       NumPorts-1:0]           vlan_drop;
-  logic                       [       NumPorts-1:0]           fail_safe_port_drop;
-  logic                       [       NumPorts-1:0]           admission_drop;
+  csr_cfg_t                                                            csr_cfg;
+  tbl_req_t                   [    NumTblPorts-1:0]                    tbl_req;
+  tbl_rsp_t                   [    NumTblPorts-1:0]                    tbl_rsp;
+  fault_t                     [NumFaultSources-1:0]                    fault;
+  logic                                                                stream_id_init_done;
+  logic                                                                fwd_init_done;
+  logic                                                                psfp_init_done;
+  logic                                                                bufmgr_init_done;
+  logic                                                                frer_init_done;
+  logic                       [           PtpW-1:0]                    ptp_now;
+  logic                                                                step_announce;
+  logic                                                                gate_init_done;
+  scrub_req_t                 [ NumScrubOwners-1:0]                    scrub_req;
+  scrub_rsp_t                 [ NumScrubOwners-1:0]                    scrub_rsp;
+  logic                                                                fail_safe;
+  logic                       [ (1 << StreamW)-1:0]                    fail_safe_mark;
+  logic                                                                fail_safe_drop;
+  logic                       [       NumPorts-1:0]                    stats_underrun;
+  logic                       [                3:0][NumPorts-1:0]      stats_late_drop;
+  logic                       [       NumPorts-1:0]                    vlan_drop;
+  logic                       [       NumPorts-1:0]                    fail_safe_port_drop;
+  logic                       [       NumPorts-1:0]                    admission_drop;
 
   // timestamp lookup
-  logic                                                       ts_query_valid;
-  logic                       [          PortW-1:0]           ts_query_port;
-  logic                                                       ts_query_preempt;
-  logic                       [           TagW-1:0]           ts_query_tag;
-  logic                                                       ts_result_valid;
-  logic                                                       ts_result_found;
-  logic                       [           PtpW-1:0]           ts_result;
+  logic                                                                ts_query_valid;
+  logic                       [          PortW-1:0]                    ts_query_port;
+  logic                                                                ts_query_preempt;
+  logic                       [           TagW-1:0]                    ts_query_tag;
+  logic                                                                ts_result_valid;
+  logic                                                                ts_result_found;
+  logic                       [           PtpW-1:0]                    ts_result;
 
   // cell writes
-  logic                                                       alloc_valid;
-  logic                       [        CellIdW-1:0]           alloc_cell;
-  logic                                                       cell_wr_valid;
-  logic                                                       cell_wr_ready;
-  logic                       [       CellBits-1:0]           cell_wr_data;
-  logic                                                       cell_wr_link_valid;
-  logic                       [        CellIdW-1:0]           cell_wr_link_prev;
+  logic                                                                alloc_valid;
+  logic                       [        CellIdW-1:0]                    alloc_cell;
+  logic                                                                cell_wr_valid;
+  logic                                                                cell_wr_ready;
+  logic                       [       CellBits-1:0]                    cell_wr_data;
+  logic                                                                cell_wr_link_valid;
+  logic                       [        CellIdW-1:0]                    cell_wr_link_prev;
 
   // frame pipeline
-  logic                                                       arb_valid;
-  logic                                                       arb_ready;
-  frame_desc_t                                                arb_desc;
-  logic                                                       sid_valid;
-  logic                                                       sid_ready;
-  frame_desc_t                                                sid_desc;
-  logic                                                       psfp_valid;
-  logic                                                       psfp_ready;
-  frame_desc_t                                                psfp_desc;
-  logic                                                       fwd_valid;
-  logic                                                       fwd_ready;
-  frame_desc_t                                                fwd_desc;
-  logic                                                       adm_valid;
-  logic                                                       adm_ready;
-  frame_desc_t                                                adm_desc;
-  logic                                                       repl_re;
-  logic                       [        StreamW-1:0]           repl_stream;
-  logic                       [       MaxPorts-1:0]           repl_ports;
-  logic                                                       enq_valid;
-  logic                                                       enq_ready;
-  frame_desc_t                                                enq_desc;
+  logic                                                                arb_valid;
+  logic                                                                arb_ready;
+  frame_desc_t                                                         arb_desc;
+  logic                                                                sid_valid;
+  logic                                                                sid_ready;
+  frame_desc_t                                                         sid_desc;
+  logic                                                                psfp_valid;
+  logic                                                                psfp_ready;
+  frame_desc_t                                                         psfp_desc;
+  logic                                                                fwd_valid;
+  logic                                                                fwd_ready;
+  frame_desc_t                                                         fwd_desc;
+  logic                                                                adm_valid;
+  logic                                                                adm_ready;
+  frame_desc_t                                                         adm_desc;
+  logic                                                                repl_re;
+  logic                       [        StreamW-1:0]                    repl_stream;
+  logic                       [       MaxPorts-1:0]                    repl_ports;
+  logic                                                                enq_valid;
+  logic                                                                enq_ready;
+  frame_desc_t                                                         enq_desc;
 
   // egress
-  logic                       [      NumQueues-1:0]           queue_nonempty;
-  logic                                                       deq_valid;
-  logic                                                       deq_ready;
-  deq_req_t                                                   deq_req;
-  logic                                                       deq_rsp_valid;
-  deq_rsp_t                                                   deq_rsp;
-  logic                                                       rd_valid;
-  logic                                                       rd_ready;
-  cell_rd_req_t                                               rd_req;
-  logic                                                       rd_rsp_valid;
-  cell_rd_rsp_t                                               rd_rsp;
-  logic                                                       release_valid;
-  logic                                                       release_ready;
-  release_req_t                                               release_req;
-  logic                                                       requeue_valid;
-  logic                                                       requeue_ready;
-  release_req_t                                               requeue_req;
-  logic                       [          CellIdW:0]           free_cells;
-  logic                       [          CopyIdW:0]           free_copies;
-  logic                                                       edit_valid;
-  tsn_egress_pkg::edit_desc_t                                 edit_desc;
-  logic                                                       edit_credit;
-  logic                                                       edit_fin_valid;
-  tsn_egress_pkg::edit_fin_t                                  edit_fin;
-  logic                                                       editor_tx_valid;
-  logic                       [       ContextW-1:0]           editor_tx_context;
-  tx_beat_t                                                   editor_tx_beat;
-  logic                       [       NumPorts-1:0][1:0][4:0] sched_tx_space;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_started;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_report_valid;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_lost;
-  tx_report_e                 [       NumPorts-1:0][1:0]      sched_tx_report;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_permit;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_withdraw;
-  logic                       [       NumPorts-1:0][1:0]      sched_tx_resume;
-  logic                       [       NumPorts-1:0]           sched_tx_underrun;
-  logic                       [       NumPorts-1:0]           sched_tx_clear;
-  logic                       [       NumPorts-1:0]           hold;
-  logic                                                       sent_valid;
-  logic                       [          PortW-1:0]           sent_port;
-  logic                       [         ClassW-1:0]           sent_class;
-  logic                       [      FrameLenW-1:0]           sent_length;
+  logic                       [      NumQueues-1:0]                    queue_nonempty;
+  logic                                                                deq_valid;
+  logic                                                                deq_ready;
+  deq_req_t                                                            deq_req;
+  logic                                                                deq_rsp_valid;
+  deq_rsp_t                                                            deq_rsp;
+  logic                                                                rd_valid;
+  logic                                                                rd_ready;
+  cell_rd_req_t                                                        rd_req;
+  logic                                                                rd_rsp_valid;
+  cell_rd_rsp_t                                                        rd_rsp;
+  logic                                                                release_valid;
+  logic                                                                release_ready;
+  release_req_t                                                        release_req;
+  logic                                                                requeue_valid;
+  logic                                                                requeue_ready;
+  release_req_t                                                        requeue_req;
+  logic                       [          CellIdW:0]                    free_cells;
+  logic                       [          CopyIdW:0]                    free_copies;
+  logic                                                                edit_valid;
+  tsn_egress_pkg::edit_desc_t                                          edit_desc;
+  logic                                                                edit_credit;
+  logic                                                                edit_fin_valid;
+  tsn_egress_pkg::edit_fin_t                                           edit_fin;
+  logic                                                                editor_tx_valid;
+  logic                       [       ContextW-1:0]                    editor_tx_context;
+  tx_beat_t                                                            editor_tx_beat;
+  logic                       [       NumPorts-1:0][         1:0][4:0] sched_tx_space;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_started;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_report_valid;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_lost;
+  tx_report_e                 [       NumPorts-1:0][         1:0]      sched_tx_report;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_permit;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_withdraw;
+  logic                       [       NumPorts-1:0][         1:0]      sched_tx_resume;
+  logic                       [       NumPorts-1:0]                    sched_tx_underrun;
+  logic                       [       NumPorts-1:0]                    sched_tx_clear;
+  logic                                                                sent_valid;
+  logic                       [          PortW-1:0]                    sent_port;
+  logic                       [         ClassW-1:0]                    sent_class;
+  logic                       [      FrameLenW-1:0]                    sent_length;
 
   // host port
-  logic                                                       host_cell_valid;
-  logic                                                       host_cell_ready;
-  rx_cell_t                                                   host_cell;
-  host_rx_user_t                                              host_user;
-  logic                       [           PtpW-1:0]           host_ts;
-  logic                                                       host_tx_valid;
-  tx_beat_t                                                   host_tx_beat;
-  logic                       [                4:0]           host_tx_space;
-  logic                                                       host_tx_started;
-  logic                                                       host_info_valid;
-  host_tx_user_t                                              host_info;
-  logic                       [   NumHostEvents-1:0]           host_events;
-  logic                       [           TagW-1:0]           beat_tag;
+  logic                                                                host_cell_valid;
+  logic                                                                host_cell_ready;
+  rx_cell_t                                                            host_cell;
+  host_rx_user_t                                                       host_user;
+  logic                       [           PtpW-1:0]                    host_ts;
+  logic                                                                host_tx_valid;
+  tx_beat_t                                                            host_tx_beat;
+  logic                       [                4:0]                    host_tx_space;
+  logic                                                                host_tx_started;
+  logic                                                                host_info_valid;
+  host_tx_user_t                                                       host_info;
+  logic                       [  NumHostEvents-1:0]                    host_events;
+  logic                       [           TagW-1:0]                    beat_tag;
 
   // registers
   tsn_csr #(
       .Cfg(Cfg)
   ) u_csr (
-      .clk           (clk_core),
-      .rst_n         (rst_n),
+      .clk(clk_core),
+      .rst_n(rst_n),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .csr_cfg       (csr_cfg),
-      .tbl_req       (tbl_req),
-      .tbl_rsp       (tbl_rsp),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .csr_cfg(csr_cfg),
+      .tbl_req(tbl_req),
+      .tbl_rsp(tbl_rsp),
       .init_done     (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
                       frer_init_done && gate_init_done),
-      .fault         (fault[UnitCsr]),
-      .scrub_req     (scrub_req[ScrubCsr]),
-      .scrub_rsp     (scrub_rsp[ScrubCsr])
+      .fault(fault[UnitCsr]),
+      .scrub_req(scrub_req[ScrubCsr]),
+      .scrub_rsp(scrub_rsp[ScrubCsr])
   );
 
   // time
@@ -715,9 +734,10 @@ module tsn_switch_top
       .gate_left      (gate_left),
       .gate_opens     (gate_until_open),
       .gate_hold      (gate_hold),
-      .class_preempt  ('0),
-      .preempt_active ('0),
+      .class_preempt  (class_preempt),
+      .preempt_active (preempt_active),
       .hold           (hold),
+      .pre_open       (pre_open),
       .sent_valid     (sent_valid),
       .sent_port      (sent_port),
       .sent_class     (sent_class),
@@ -772,27 +792,27 @@ module tsn_switch_top
 
   // host port adapters
   tsn_host_rx u_host_rx (
-      .clk       (clk_core),
-      .rst_n     (rst_n),
+      .clk(clk_core),
+      .rst_n(rst_n),
       .enable    (stream_id_init_done && psfp_init_done && fwd_init_done && bufmgr_init_done &&
                   frer_init_done),
-      .ptp_now   (ptp_now),
-      .s_tvalid  (host_rx_tvalid),
-      .s_tready  (host_rx_tready),
-      .s_tdata   (host_rx_tdata),
-      .s_tkeep   (host_rx_tkeep),
-      .s_tlast   (host_rx_tlast),
-      .s_tuser   (host_rx_tuser),
-      .out_valid (host_cell_valid),
-      .out_ready (host_cell_ready),
-      .out_cell  (host_cell),
-      .out_user  (host_user),
-      .out_ts    (host_ts),
-      .ev_frame  (host_events[0]),
-      .ev_runt   (host_events[1]),
-      .ev_cut    (host_events[2]),
-      .ev_resync (host_events[3]),
-      .ev_stall  (host_events[4])
+      .ptp_now(ptp_now),
+      .s_tvalid(host_rx_tvalid),
+      .s_tready(host_rx_tready),
+      .s_tdata(host_rx_tdata),
+      .s_tkeep(host_rx_tkeep),
+      .s_tlast(host_rx_tlast),
+      .s_tuser(host_rx_tuser),
+      .out_valid(host_cell_valid),
+      .out_ready(host_cell_ready),
+      .out_cell(host_cell),
+      .out_user(host_user),
+      .out_ts(host_ts),
+      .ev_frame(host_events[0]),
+      .ev_runt(host_events[1]),
+      .ev_cut(host_events[2]),
+      .ev_resync(host_events[3]),
+      .ev_stall(host_events[4])
   );
 
   tsn_host_info u_host_info (
@@ -811,26 +831,26 @@ module tsn_switch_top
   assign host_tx_beat  = editor_tx_beat;
 
   tsn_host_tx u_host_tx (
-      .clk         (clk_core),
-      .rst_n       (rst_n),
-      .in_valid    (host_tx_valid),
-      .in_beat     (host_tx_beat),
-      .space       (host_tx_space),
-      .permit      (sched_tx_permit[HostPort][0]),
-      .started     (host_tx_started),
-      .info_valid  (host_info_valid),
-      .info        (host_info),
+      .clk(clk_core),
+      .rst_n(rst_n),
+      .in_valid(host_tx_valid),
+      .in_beat(host_tx_beat),
+      .space(host_tx_space),
+      .permit(sched_tx_permit[HostPort][0]),
+      .started(host_tx_started),
+      .info_valid(host_info_valid),
+      .info(host_info),
       .info_unused (edit_fin_valid && !edit_fin.sof_written &&
                     32'(edit_fin.context_id) == HostContext),
-      .m_tvalid    (host_tx_tvalid),
-      .m_tready    (host_tx_tready),
-      .m_tdata     (host_tx_tdata),
-      .m_tkeep     (host_tx_tkeep),
-      .m_tlast     (host_tx_tlast),
-      .m_tuser     (host_tx_tuser),
-      .ev_frame    (host_events[5]),
-      .ev_error    (host_events[6]),
-      .ev_stall    (host_events[7]),
+      .m_tvalid(host_tx_tvalid),
+      .m_tready(host_tx_tready),
+      .m_tdata(host_tx_tdata),
+      .m_tkeep(host_tx_tkeep),
+      .m_tlast(host_tx_tlast),
+      .m_tuser(host_tx_tuser),
+      .ev_frame(host_events[5]),
+      .ev_error(host_events[6]),
+      .ev_stall(host_events[7]),
       .ev_info_lost(host_events[8])
   );
 
@@ -862,6 +882,32 @@ module tsn_switch_top
       .scrub_rsp   (scrub_rsp[ScrubHost])
   );
 
+  // MAC merge configuration, status and counters; the host port has no MAC merge
+  tsn_mm_regs #(
+      .Cfg(Cfg)
+  ) u_mm_regs (
+      .clk          (clk_core),
+      .rst_n        (rst_n),
+      .tbl_req      (tbl_req[TblMerge]),
+      .tbl_rsp      (tbl_rsp[TblMerge]),
+      .mm_cfg       (mm_cfg),
+      .class_preempt(line_class_preempt),
+      .mm_state     (mm_state),
+      .mm_active    (mm_active),
+      .mm_events    (mm_events),
+      .fault        (fault[UnitMerge])
+  );
+
+  always_comb begin
+    class_preempt  = '0;
+    preempt_active = '0;
+    for (int port = 0; port < NumLine; port++) begin
+      class_preempt[port]  = line_class_preempt[port];
+      preempt_active[port] = mm_active[port];
+      merge_mismatch[port] = mm_events[port].tmr_mismatch;
+    end
+  end
+
   // safety
   tsn_port_fault #(
       .Cfg(Cfg)
@@ -871,6 +917,7 @@ module tsn_switch_top
       .link_up       (link_up),
       .queue_nonempty(queue_nonempty),
       .rx_cross_error(rx_cross_error),
+      .merge_mismatch(merge_mismatch),
       .fault         (fault[UnitPort])
   );
 
@@ -942,7 +989,7 @@ module tsn_switch_top
 
   // table ports without tables answer every request with an error
   localparam logic [NumTblPorts-1:0] NoTablePorts = (NumTblPorts)'(
-      (1 << TblEditor) | (1 << TblMerge) | (1 << 14) | (1 << 15));
+      (1 << TblEditor) | (1 << 14) | (1 << 15));
 
   for (genvar port = 0; port < NumTblPorts; port++) begin : g_no_table
     if (NoTablePorts[port]) begin : g_error

@@ -78,6 +78,7 @@ module tb_egress;
   logic [NP-1:0][7:0] class_preempt;
   logic [NP-1:0] preempt_active;
   logic [NP-1:0] hold;
+  logic [NP-1:0] pre_open;
   logic sent_valid;
   logic [PortW-1:0] sent_port;
   logic [ClassW-1:0] sent_class;
@@ -139,6 +140,7 @@ module tb_egress;
       .class_preempt  (class_preempt),
       .preempt_active (preempt_active),
       .hold           (hold),
+      .pre_open       (pre_open),
       .sent_valid     (sent_valid),
       .sent_port      (sent_port),
       .sent_class     (sent_class),

@@ -9,14 +9,20 @@ rtl/common/tsn_cdc_fifo_status.sv
 rtl/common/tsn_cdc_fifo.sv
 rtl/common/tsn_crc32.sv
 rtl/common/tsn_crc32_64.sv
+rtl/core/tsn_csr_tmr.sv
 rtl/port/tsn_xgmii_rx.sv
 rtl/port/tsn_gmii_rx.sv
 rtl/port/tsn_mm_rx.sv
 rtl/port/tsn_rx_mac.sv
 rtl/port/tsn_tx_mac.sv
+rtl/port/tsn_mm_verify.sv
+rtl/port/tsn_mm_tx_pack.sv
+rtl/port/tsn_tx_tags.sv
 rtl/port/tsn_mm_tx.sv
 rtl/port/tsn_xgmii_tx.sv
 rtl/port/tsn_gmii_tx.sv
 rtl/port/tsn_port_xg.sv
 rtl/port/tsn_port_g.sv
++incdir+dv/tb
+dv/unit/mac/tb_mac_pkg.sv
 dv/unit/mac/tb_mac.sv

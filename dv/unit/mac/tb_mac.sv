@@ -2,6 +2,7 @@
 
 module tb_mac;
   import tsn_pkg::*;
+  import tb_mac_pkg::*;
 
   localparam int NumPorts = 2;
   localparam int PortXg = 0;
@@ -11,7 +12,7 @@ module tb_mac;
   localparam time XgTxHalf = 3201;
   localparam time GRxHalf = 4000;
   localparam time GTxHalf = 4002;
-  localparam time Watchdog = 64'd3_000_000_000;
+  localparam time Watchdog = 64'd30_000_000_000;
   localparam bit [31:0] Poly = 32'hEDB8_8320;
   localparam bit [31:0] Residue = 32'hDEBB_20E3;
 
@@ -23,6 +24,9 @@ module tb_mac;
   localparam int KindOver = 4;
   localparam int KindEndless = 5;
   localparam int KindSmd = 6;
+  localparam int KindWhole = 7;
+  localparam int KindPacket = 8;
+  localparam int KindPartial = 9;
 
   // frame kinds on the transmit side
   localparam int TxNormal = 0;
@@ -30,6 +34,8 @@ module tb_mac;
   localparam int TxErrMid = 2;
   localparam int TxUnderrun = 3;
   localparam int TxMarker = 4;
+
+  localparam int VerifyTimeMs = 1;
 
   // clocks and resets
   logic clk_core = 1'b0;
@@ -70,6 +76,17 @@ module tb_mac;
   ts_event_t tx_sfd_event[NumPorts];
   logic [NumPorts-1:0] tx_underrun;
   logic [NumPorts-1:0] tx_in_reset;
+  logic [1:0] tx_withdraw[NumPorts];
+  logic [1:0] tx_resume[NumPorts];
+
+  // MAC merge
+  mm_cfg_t mm_cfg[NumPorts];
+  logic [NumPorts-1:0] link_up = '1;
+  logic [NumPorts-1:0] hold = '0;
+  logic [NumPorts-1:0] pre_open = '1;
+  verify_state_e mm_state[NumPorts];
+  logic [NumPorts-1:0] mm_active;
+  mm_events_t mm_events[NumPorts];
 
   // phy side
   logic [63:0] xgmii_rxd = {8{8'h07}};
@@ -85,9 +102,13 @@ module tb_mac;
 
   initial begin
     for (int p = 0; p < NumPorts; p++) begin
-      tx_valid[p]  = '0;
+      tx_valid[p] = '0;
       tx_permit[p] = '0;
-      tx_beat[p]   = '0;
+      tx_beat[p] = '0;
+      tx_withdraw[p] = '0;
+      tx_resume[p] = '0;
+      mm_cfg[p] = '{preempt_enable: 1'b0, verify_disable: 1'b0, verify_time: 8'd10,
+                    add_frag_size: 2'd0};
     end
   end
 
@@ -109,6 +130,8 @@ module tb_mac;
       .tx_beat        (tx_beat[PortXg]),
       .tx_space       (tx_space[PortXg]),
       .tx_permit      (tx_permit[PortXg]),
+      .tx_withdraw    (tx_withdraw[PortXg]),
+      .tx_resume      (tx_resume[PortXg]),
       .tx_started     (tx_started[PortXg]),
       .tx_report_valid(tx_report_valid[PortXg]),
       .tx_report      (tx_report[PortXg]),
@@ -118,8 +141,13 @@ module tb_mac;
       .tx_underrun    (tx_underrun[PortXg]),
       .tx_in_reset    (tx_in_reset[PortXg]),
       .gate_open      ('1),
-      .hold           (1'b0),
-      .preempt_enable (1'b0),
+      .hold           (hold[PortXg]),
+      .pre_open       (pre_open[PortXg]),
+      .mm_cfg         (mm_cfg[PortXg]),
+      .link_up        (link_up[PortXg]),
+      .mm_state       (mm_state[PortXg]),
+      .mm_active      (mm_active[PortXg]),
+      .mm_events      (mm_events[PortXg]),
       .clk_rx         (clk_rx[PortXg]),
       .rst_rx_n       (rst_rx_n[PortXg]),
       .xgmii_rxd      (xgmii_rxd),
@@ -148,6 +176,8 @@ module tb_mac;
       .tx_beat        (tx_beat[PortG]),
       .tx_space       (tx_space[PortG]),
       .tx_permit      (tx_permit[PortG]),
+      .tx_withdraw    (tx_withdraw[PortG]),
+      .tx_resume      (tx_resume[PortG]),
       .tx_started     (tx_started[PortG]),
       .tx_report_valid(tx_report_valid[PortG]),
       .tx_report      (tx_report[PortG]),
@@ -157,8 +187,13 @@ module tb_mac;
       .tx_underrun    (tx_underrun[PortG]),
       .tx_in_reset    (tx_in_reset[PortG]),
       .gate_open      ('1),
-      .hold           (1'b0),
-      .preempt_enable (1'b0),
+      .hold           (hold[PortG]),
+      .pre_open       (pre_open[PortG]),
+      .mm_cfg         (mm_cfg[PortG]),
+      .link_up        (link_up[PortG]),
+      .mm_state       (mm_state[PortG]),
+      .mm_active      (mm_active[PortG]),
+      .mm_events      (mm_events[PortG]),
       .clk_rx         (clk_rx[PortG]),
       .rst_rx_n       (rst_rx_n[PortG]),
       .gmii_rxd       (gmii_rxd),
@@ -180,8 +215,6 @@ module tb_mac;
     return crc;
   endfunction
 
-  typedef byte unsigned bytes_t[$];
-
   function automatic bit [31:0] crc_of(const ref bytes_t data, input int count);
     bit [31:0] crc = '1;
     for (int i = 0; i < count; i++) begin
@@ -198,11 +231,12 @@ module tb_mac;
   endfunction
 
   int errors = 0;
+  int max_errors = 10;
 
   function automatic void fail(string msg);
     $display("FAIL %0t %s", $time, msg);
     errors++;
-    if (errors > 10) $fatal(1, "FAIL too many errors");
+    if (errors > max_errors) $fatal(1, "FAIL too many errors");
   endfunction
 
   // ---------------------------------------------------------------- receive side
@@ -217,10 +251,17 @@ module tb_mac;
     time end_time;
     int extra_idle;
     int err_pos;
+    byte unsigned code = Sfd;
+    rx_frame origin;  // the mPacket that carried the start of an expected preemptable frame
   endclass
 
   rx_frame rx_send_q[NumPorts][$];
-  rx_frame rx_exp_q[NumPorts][$];
+  rx_frame rx_sent_log[NumPorts][$];
+  // expected frames of the express [0] and preemptable [1] streams
+  rx_frame rx_exp_q[NumPorts][2][$];
+  // every mPacket sent, by the id that the receive model carries along
+  rx_frame rx_wire[$];
+  mm_decoder rx_model[NumPorts];
   int rx_seq[NumPorts] = '{default: 0};
   bit rx_window[NumPorts] = '{default: 0};
   bit rx_release_at_start[NumPorts] = '{default: 0};
@@ -239,12 +280,75 @@ module tb_mac;
     if (kind == KindFcs) f.data[f.data.size()-1-$urandom_range(3)] ^= 8'(1 << $urandom_range(7));
     if (kind == KindErr) f.err_pos = $urandom_range(f.data.size() - 1);
     if (kind == KindOver || kind == KindEndless) rx_expected_cuts[port]++;
+    if (kind == KindSmd) f.code = undefined_code();
+    if (kind == KindWhole) f.code = SmdStart[$urandom_range(3)];
     return f;
   endfunction
 
+  // a start code that is neither the SFD nor an SMD
+  function automatic byte unsigned undefined_code();
+    byte unsigned code;
+    do code = 8'($urandom); while (code == Sfd || code == SmdVerify || code == SmdRespond ||
+                                   smd_start_index(code) >= 0 || smd_cont_index(code) >= 0);
+    return code;
+  endfunction
+
+  // Frames with an SFD are expected as sent. Everything else goes through the receive rules of
+  // the model, whose output becomes the expected frames of the preemptable stream.
   function automatic void queue_rx(int port, rx_frame f);
     rx_send_q[port].push_back(f);
-    rx_exp_q[port].push_back(f);
+    if (f.code == Sfd) begin
+      rx_exp_q[port][0].push_back(f);
+    end else begin
+      tb_frame t = new();
+      t.data = f.data;
+      t.sfd = f.code;
+      t.port = port;
+      t.id = rx_wire.size();
+      f.seq = -1;
+      rx_wire.push_back(f);
+      rx_model[port].put(t);
+      take_model_output(port);
+    end
+  endfunction
+
+  // output of the receive model: reassembled and whole frames, partial frames ended with an error,
+  // and SMD-S mPackets with neither check good
+  frame_list rx_model_out[NumPorts];
+
+  function automatic void take_model_output(int port);
+    foreach (rx_model_out[port].frames[i]) begin
+      tb_frame t = rx_model_out[port].frames[i];
+      rx_frame e = new();
+      e.data = t.data;
+      e.err_pos = -1;
+      e.code = t.sfd;
+      e.seq = -1;
+      e.origin = t.id >= 0 ? rx_wire[t.id] : null;
+      if (t.err) begin
+        e.kind = KindPartial;
+        e.optional = 1;
+      end else if (fcs_good(t.data)) begin
+        e.kind = KindWhole;
+      end else begin
+        e.kind = KindFcs;
+      end
+      rx_exp_q[port][1].push_back(e);
+    end
+    rx_model_out[port].frames.delete();
+  endfunction
+
+  function automatic void queue_rx_packet(int port, mm_packet m);
+    rx_frame f = new();
+    f.kind = KindPacket;
+    f.err_pos = -1;
+    f.code = m.smd;
+    f.data = m.data;
+    queue_rx(port, f);
+  endfunction
+
+  function automatic bit fcs_good(bytes_t data);
+    return data.size() >= 4 && crc_of(data, data.size()) == Residue;
   endfunction
 
   function automatic int random_rx_kind();
@@ -253,7 +357,8 @@ module tb_mac;
     if (r < 78) return KindFcs;
     if (r < 86) return KindErr;
     if (r < 90) return KindRunt;
-    if (r < 92) return KindSmd;
+    if (r < 91) return KindSmd;
+    if (r < 92) return KindWhole;
     if (r < 96) return KindOver;
     return KindEndless;
   endfunction
@@ -287,7 +392,7 @@ module tb_mac;
     g = xg_gap;
     xg_dic = xg_dic + 12 - g > 0 ? xg_dic + 12 - g : 0;
     f.lane = (xg_lanes.size() % 8 == 0) ? 7 : 3;
-    if (f.kind == KindSmd) begin
+    if (f.code != Sfd) begin
       f.seq = -1;
     end else begin
       f.seq = rx_seq[PortXg];
@@ -296,7 +401,7 @@ module tb_mac;
     if (rx_window[PortXg]) f.optional = 1;
     xg_push(1'b1, 8'hFB, null, 0);
     for (int i = 0; i < 6; i++) xg_push(1'b0, 8'h55, null, 0);
-    xg_push(1'b0, f.kind == KindSmd ? 8'hE6 : 8'hD5, f, 1);
+    xg_push(1'b0, f.code, f, 1);
     foreach (f.data[i]) begin
       if (i == f.err_pos) xg_push(1'b1, 8'hFE, null, 0);
       else xg_push(1'b0, f.data[i], null, 0);
@@ -313,8 +418,11 @@ module tb_mac;
   always @(negedge clk_rx[PortXg]) begin
     bit [8:0] lane;
     automatic bit has_start = 0;
-    if (xg_lanes.size() < 8 && rx_send_q[PortXg].size() != 0)
+    if (xg_lanes.size() < 8 && rx_send_q[PortXg].size() != 0) begin
+      rx_sent_log[PortXg].push_back(rx_send_q[PortXg][0]);
+      if (rx_sent_log[PortXg].size() > 8) void'(rx_sent_log[PortXg].pop_front());
       xg_append(rx_send_q[PortXg].pop_front());
+    end
     while (xg_lanes.size() < 8) begin
       xg_push(1'b1, 8'h07, null, 0);
       xg_gap++;
@@ -356,7 +464,7 @@ module tb_mac;
   function automatic void g_append(rx_frame f);
     for (int i = 0; i < 12 + f.extra_idle; i++) g_push(1'b0, 1'b0, 8'h00, null, 0);
     f.lane = 0;
-    if (f.kind == KindSmd) begin
+    if (f.code != Sfd) begin
       f.seq = -1;
     end else begin
       f.seq = rx_seq[PortG];
@@ -364,14 +472,18 @@ module tb_mac;
     end
     if (rx_window[PortG]) f.optional = 1;
     for (int i = 0; i < 7; i++) g_push(1'b1, 1'b0, 8'h55, null, 0);
-    g_push(1'b1, 1'b0, f.kind == KindSmd ? 8'hE6 : 8'hD5, f, 1);
+    g_push(1'b1, 1'b0, f.code, f, 1);
     foreach (f.data[i]) g_push(1'b1, i == f.err_pos, f.data[i], null, 0);
     g_push(1'b0, 1'b0, 8'h00, f, 2);
   endfunction
 
   always @(negedge clk_rx[PortG]) begin
     bit [9:0] item;
-    if (g_bytes.size() == 0 && rx_send_q[PortG].size() != 0) g_append(rx_send_q[PortG].pop_front());
+    if (g_bytes.size() == 0 && rx_send_q[PortG].size() != 0) begin
+      rx_sent_log[PortG].push_back(rx_send_q[PortG][0]);
+      if (rx_sent_log[PortG].size() > 8) void'(rx_sent_log[PortG].pop_front());
+      g_append(rx_send_q[PortG].pop_front());
+    end
     if (g_bytes.size() == 0) g_push(1'b0, 1'b0, 8'h00, null, 0);
     item = g_bytes.pop_front();
     gmii_rx_dv <= item[9];
@@ -397,19 +509,20 @@ module tb_mac;
     void'(g_mark_kind.pop_front());
   end
 
-  // core model, receive: pops cells and events, reassembles frames
+  // core model, receive: pops cells and events, reassembles the frames of both streams
   int rx_ready_mode[NumPorts] = '{default: 0};
-  bytes_t rx_partial[NumPorts];
-  bit rx_in_frame[NumPorts] = '{default: 0};
-  int rx_partial_tag[NumPorts] = '{default: 0};
-  ts_event_t rx_events[NumPorts][$];
-  time rx_event_time[NumPorts][$];
+  bytes_t rx_partial[NumPorts][2];
+  bit rx_in_frame[NumPorts][2] = '{default: 0};
+  int rx_partial_tag[NumPorts][2] = '{default: 0};
+  ts_event_t rx_events[NumPorts][2][$];
+  time rx_event_time[NumPorts][2][$];
   int rx_tag_offset[NumPorts] = '{default: 0};
   bit rx_tag_known[NumPorts] = '{default: 0};
   int rx_delivered[NumPorts] = '{default: 0};
+  int rx_preemptable[NumPorts] = '{default: 0};
+  int rx_partials[NumPorts] = '{default: 0};
   int rx_lost[NumPorts] = '{default: 0};
   int rx_aborted[NumPorts] = '{default: 0};
-  int rx_smd[NumPorts] = '{default: 0};
   int rx_cuts[NumPorts] = '{default: 0};
   int rx_status_count[NumPorts][4] = '{default: 0};
   time rx_ts_min[NumPorts] = '{default: 0};
@@ -422,36 +535,73 @@ module tb_mac;
     return 1;
   endfunction
 
-  function automatic void rx_deliver(int port, rx_status_e status, int tag);
+  function automatic void clear_rx_events(int port);
+    for (int s = 0; s < 2; s++) begin
+      rx_events[port][s].delete();
+      rx_event_time[port][s].delete();
+    end
+  endfunction
+
+  // the capture of a frame's own tag, and its delay from the SFD or SMD-S on the wire
+  function automatic void rx_check_event(int port, int stream, rx_frame head, int tag);
+    rx_frame start = head.origin != null ? head.origin : head;
+    time delay;
+    while (rx_events[port][stream].size() != 0 && rx_events[port][stream][0].tag != 4'(tag)) begin
+      void'(rx_events[port][stream].pop_front());
+      void'(rx_event_time[port][stream].pop_front());
+    end
+    if (rx_events[port][stream].size() == 0) begin
+      if (!head.optional)
+        fail($sformatf("port %0d stream %0d: no timestamp event for tag %0d", port, stream, tag));
+      return;
+    end
+    delay = rx_event_time[port][stream][0] - start.sfd_time;
+    if (rx_events[port][stream][0].lane != 3'(start.lane))
+      fail($sformatf("port %0d stream %0d: event lane %0d, expected %0d", port, stream,
+                     rx_events[port][stream][0].lane, start.lane));
+    if (!head.optional) begin
+      if (rx_ts_checked[port] == 0 || delay < rx_ts_min[port]) rx_ts_min[port] = delay;
+      if (rx_ts_checked[port] == 0 || delay > rx_ts_max[port]) rx_ts_max[port] = delay;
+      rx_ts_checked[port]++;
+    end
+    void'(rx_events[port][stream].pop_front());
+    void'(rx_event_time[port][stream].pop_front());
+  endfunction
+
+  function automatic void rx_deliver(int port, int stream, rx_status_e status, int tag);
     rx_frame head;
     bit matched;
-    bytes_t got = rx_partial[port];
+    bytes_t got = rx_partial[port][stream];
     rx_status_count[port][status]++;
     forever begin
-      if (rx_exp_q[port].size() == 0) begin
-        fail($sformatf(
-             "port %0d: unexpected frame, %0d bytes, status %s", port, got.size(), status.name()));
+      if (rx_exp_q[port][stream].size() == 0) begin
+        fail($sformatf("port %0d stream %0d: unexpected frame, %0d bytes, status %s", port, stream,
+                       got.size(), status.name()));
         return;
       end
-      head = rx_exp_q[port][0];
+      head = rx_exp_q[port][stream][0];
       matched = 0;
       case (head.kind)
         KindOver, KindEndless:
         matched = status == RxCut && got.size() == CutBytes &&
             bytes_equal(got, head.data, CutBytes);
-        KindErr, KindSmd: matched = status == RxPhyErr && got.size() == head.data.size();
+        KindErr: matched = status == RxPhyErr && got.size() == head.data.size();
         KindFcs:
         matched = status == RxFcsErr && got.size() == head.data.size() &&
             bytes_equal(got, head.data, got.size());
+        // the end word of a discarded partial frame may hold bytes of the mPacket that ended it
+        KindPartial:
+        matched = status != RxOk && got.size() <= head.data.size() + 8 &&
+            bytes_equal(got, head.data, got.size() > head.data.size() ? head.data.size() - 8 :
+                                            (got.size() > 8 ? got.size() - 8 : 0));
         default:
         matched = status == RxOk && got.size() == head.data.size() &&
             bytes_equal(got, head.data, got.size());
       endcase
       // an aborted frame shows its cells before the abort cell
-      if (!matched && head.optional && status == RxPhyErr && head.kind != KindErr && head.kind != KindSmd &&
-          got.size() >= CellBytes && bytes_equal(
-              got, head.data, got.size() - CellBytes
-          )) begin
+      if (!matched && head.optional && status == RxPhyErr && head.kind != KindErr &&
+          head.kind != KindPartial && got.size() >= CellBytes &&
+          bytes_equal(got, head.data, got.size() - CellBytes)) begin
         rx_aborted[port]++;
         matched = 1;
       end
@@ -460,76 +610,53 @@ module tb_mac;
                        head.seq));
       if (matched) break;
       if (!head.optional) begin
-        fail($sformatf(
-             "port %0d: frame seq %0d kind %0d len %0d mismatch: got %0d bytes status %s",
-             port,
-             head.seq,
-             head.kind,
-             head.data.size(),
-             got.size(),
-             status.name()
-             ));
-        void'(rx_exp_q[port].pop_front());
+        fail($sformatf("port %0d stream %0d: frame seq %0d kind %0d len %0d mismatch: got %0d bytes status %s",
+                       port, stream, head.seq, head.kind, head.data.size(), got.size(),
+                       status.name()));
+        void'(rx_exp_q[port][stream].pop_front());
         return;
       end
-      rx_lost[port]++;
-      void'(rx_exp_q[port].pop_front());
+      // a partial frame that had not reached the stream is not ended on it
+      if (head.kind != KindPartial) rx_lost[port]++;
+      void'(rx_exp_q[port][stream].pop_front());
     end
-    void'(rx_exp_q[port].pop_front());
+    void'(rx_exp_q[port][stream].pop_front());
     rx_delivered[port]++;
-    // frame tag and its timestamp event
-    if (head.seq < 0) begin
-      rx_smd[port]++;
+    if (stream == 1) begin
+      if (head.kind == KindPartial) rx_partials[port]++;
+      else rx_preemptable[port]++;
+      if (head.kind == KindWhole) rx_check_event(port, 1, head, tag);
       return;
     end
+    // express frames are tagged in arrival order
     if (!rx_tag_known[port] && !head.optional) begin
       rx_tag_offset[port] = tag - head.seq;
       rx_tag_known[port]  = 1;
     end
     if (head.optional) begin
     end else if (4'(head.seq + rx_tag_offset[port]) != 4'(tag)) begin
-      if (!head.optional)
-        fail($sformatf(
-             "port %0d: frame seq %0d tag %0d, expected %0d",
-             port,
-             head.seq,
-             tag,
-             4'(head.seq + rx_tag_offset[port])
-             ));
+      string sent = "";
+      foreach (rx_sent_log[port][i])
+      if (i + 4 >= rx_sent_log[port].size())
+        sent = {sent, $sformatf(" kind %0d code %02h,", rx_sent_log[port][i].kind,
+                                rx_sent_log[port][i].code)};
+      fail($sformatf("port %0d: frame seq %0d tag %0d, expected %0d; last sent:%s", port, head.seq,
+                     tag, int'(4'(head.seq + rx_tag_offset[port])), sent));
     end else begin
-      while (rx_events[port].size() != 0 && rx_events[port][0].tag != 4'(tag)) begin
-        void'(rx_events[port].pop_front());
-        void'(rx_event_time[port].pop_front());
-      end
-      if (rx_events[port].size() == 0) begin
-        if (!head.optional) fail($sformatf("port %0d: no timestamp event for tag %0d", port, tag));
-      end else begin
-        time delay = rx_event_time[port][0] - head.sfd_time;
-        if (rx_events[port][0].lane != 3'(head.lane) || rx_events[port][0].preempt)
-          fail($sformatf(
-               "port %0d: event lane %0d, expected %0d", port, rx_events[port][0].lane, head.lane));
-        if (!head.optional) begin
-          if (rx_ts_checked[port] == 0 || delay < rx_ts_min[port]) rx_ts_min[port] = delay;
-          if (rx_ts_checked[port] == 0 || delay > rx_ts_max[port]) rx_ts_max[port] = delay;
-          rx_ts_checked[port]++;
-        end
-        void'(rx_events[port].pop_front());
-        void'(rx_event_time[port].pop_front());
-      end
+      rx_check_event(port, 0, head, tag);
     end
   endfunction
 
   always @(negedge clk_core) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (!rst_core_n) begin
-        rx_in_frame[p] = 0;
-        rx_events[p].delete();
-        rx_event_time[p].delete();
+        rx_in_frame[p] = '{0, 0};
+        clear_rx_events(p);
         rx_cell_ready[p] = 1'b0;
         rx_ts_ready[p]   = 1'b0;
         continue;
       end
-      if (rx_in_reset[p]) rx_in_frame[p] = 0;
+      if (rx_in_reset[p]) rx_in_frame[p] = '{0, 0};
       case (rx_ready_mode[p])
         0: rx_cell_ready[p] = 1'b1;
         1: rx_cell_ready[p] = 1'b0;
@@ -537,27 +664,27 @@ module tb_mac;
       endcase
       rx_ts_ready[p] = 1'b1;
       if (rx_ts_valid[p]) begin
-        rx_events[p].push_back(rx_ts_event[p]);
-        rx_event_time[p].push_back($time + CoreHalf);
+        rx_events[p][rx_ts_event[p].preempt].push_back(rx_ts_event[p]);
+        rx_event_time[p][rx_ts_event[p].preempt].push_back($time + CoreHalf);
       end
       if (rx_cut[p]) rx_cuts[p]++;
       if (rx_cell_valid[p] && rx_cell_ready[p]) begin
         automatic rx_cell_t c = rx_cell[p];
-        if (c.preempt) fail($sformatf("port %0d: preemptable cell", p));
+        automatic int s = int'(c.preempt);
         if (!c.eof && c.last_byte != 7'h7F) fail($sformatf("port %0d: short middle cell", p));
         if (c.sof) begin
-          if (rx_in_frame[p]) fail($sformatf("port %0d: frame without end", p));
-          rx_partial[p].delete();
-          rx_in_frame[p] = 1;
-          rx_partial_tag[p] = int'(c.tag);
+          if (rx_in_frame[p][s]) fail($sformatf("port %0d stream %0d: frame without end", p, s));
+          rx_partial[p][s].delete();
+          rx_in_frame[p][s] = 1;
+          rx_partial_tag[p][s] = int'(c.tag);
         end
         // the port never sends the rest of a frame whose start the core did not get
-        if (!rx_in_frame[p]) fail($sformatf("port %0d: cell outside a frame", p));
-        if (rx_in_frame[p]) begin
-          for (int i = 0; i <= int'(c.last_byte); i++) rx_partial[p].push_back(c.data[8*i+:8]);
+        if (!rx_in_frame[p][s]) fail($sformatf("port %0d stream %0d: cell outside a frame", p, s));
+        if (rx_in_frame[p][s]) begin
+          for (int i = 0; i <= int'(c.last_byte); i++) rx_partial[p][s].push_back(c.data[8*i+:8]);
           if (c.eof) begin
-            rx_in_frame[p] = 0;
-            rx_deliver(p, c.status, rx_partial_tag[p]);
+            rx_in_frame[p][s] = 0;
+            rx_deliver(p, s, c.status, rx_partial_tag[p][s]);
           end
         end
       end
@@ -566,9 +693,11 @@ module tb_mac;
 
   // marks frames whose bytes were near or inside a reset window as allowed to be lost
   function automatic void rx_mark_window(int port, time margin);
-    foreach (rx_exp_q[port][i]) begin
-      if (rx_exp_q[port][i].end_time == 0 || rx_exp_q[port][i].end_time + margin > $time)
-        rx_exp_q[port][i].optional = 1;
+    for (int s = 0; s < 2; s++)
+    foreach (rx_exp_q[port][s][i]) begin
+      rx_frame f = rx_exp_q[port][s][i];
+      rx_frame start = f.origin != null ? f.origin : f;
+      if (start.end_time == 0 || start.end_time + margin > $time) f.optional = 1;
     end
   endfunction
 
@@ -585,14 +714,20 @@ module tb_mac;
     time permit_time;
     bit stale;
     bit [3:0] tag;
+    time sent_time;
   endclass
 
+  // The model writes both FIFOs at once, one beat a cycle with the express FIFO first. Frames
+  // leave the todo queue in order, each when the writer of its FIFO is free, or one at a time
+  // while tx_sequential is set, which the tests of the MAC alone keep.
   tx_frame tx_todo[NumPorts][$];
   tx_frame tx_exp[NumPorts][2][$];
-  tx_frame tx_cur[NumPorts];
-  int tx_beat_idx[NumPorts] = '{default: 0};
-  int tx_stall[NumPorts] = '{default: 0};
-  bit tx_stalled[NumPorts] = '{default: 0};
+  tx_frame tx_cur[NumPorts][2];
+  int tx_beat_idx[NumPorts][2] = '{default: 0};
+  int tx_stall[NumPorts][2] = '{default: 0};
+  bit tx_stalled[NumPorts][2] = '{default: 0};
+  int tx_hold_cls[NumPorts] = '{default: 0};
+  bit tx_sequential = 1;
   // permits are issued in frame order per FIFO, a held one holds back those behind it
   tx_frame tx_permit_q[NumPorts][2][$];
   longint core_cycle = 0;
@@ -601,8 +736,9 @@ module tb_mac;
   int tx_started_count[NumPorts][2] = '{default: 0};
   int tx_reports[NumPorts][2][4] = '{default: 0};
   int tx_underruns[NumPorts] = '{default: 0};
-  ts_event_t tx_events[NumPorts][$];
-  time tx_event_time[NumPorts][$];
+  ts_event_t tx_events[NumPorts][2][$];
+  time tx_event_time[NumPorts][2][$];
+  int tx_withdrawn_expected[NumPorts] = '{default: 0};
   bit tx_window[NumPorts] = '{default: 0};
   bit tx_hold_valid[NumPorts] = '{default: 0};
   int tx_markers[NumPorts] = '{default: 0};
@@ -620,12 +756,16 @@ module tb_mac;
       cut += tx_reports[p][c][ReportAborted];
       dropped += tx_reports[p][c][ReportDiscarded];
       starts += tx_started_count[p][c];
-      if (tx_reports[p][c][ReportWithdrawn] != 0) fail("withdrawn report without a withdrawal");
     end
-    if (sent != tx_frames[p] || cut != tx_aborts[p])
+    if (tx_reports[p][1][ReportWithdrawn] != tx_withdrawn_expected[p] ||
+        tx_reports[p][0][ReportWithdrawn] != 0)
+      fail($sformatf("port %0d: %0d and %0d withdrawn reports, expected 0 and %0d", p,
+                     tx_reports[p][0][ReportWithdrawn], tx_reports[p][1][ReportWithdrawn],
+                     tx_withdrawn_expected[p]));
+    if (sent != tx_frames[p] || cut < tx_aborts[p] || cut > tx_aborts[p] + tx_flexible[p])
       fail($sformatf("port %0d: %0d sent and %0d aborted reports for %0d and %0d on the wire", p,
                      sent, cut, tx_frames[p], tx_aborts[p]));
-    if (starts < sent + cut || starts > sent + cut + dropped)
+    if (starts < sent + cut || starts > sent + cut + dropped + tx_withdrawn_expected[p] + tx_flexible[p])
       fail($sformatf("port %0d: %0d starts against %0d sent, %0d aborted, %0d discarded reports",
                      p, starts, sent, cut, dropped));
   endtask
@@ -689,7 +829,7 @@ module tb_mac;
       if (!rst_core_n) begin
         tx_valid[p] = '0;
         tx_hold_valid[p] = 0;
-        tx_cur[p] = null;
+        tx_cur[p] = '{null, null};
         tx_permit_q[p][0].delete();
         tx_permit_q[p][1].delete();
         continue;
@@ -722,51 +862,62 @@ module tb_mac;
         tx_valid[p] = '0;
         tx_after_marker[p] = 0;
       end else if (!tx_hold_valid[p]) begin
+        automatic int pick = -1;
+        automatic bit ready_beat[2] = '{0, 0};
         tx_valid[p] = '0;
-        if (tx_cur[p] == null && tx_todo[p].size() != 0) begin
-          tx_cur[p] = tx_todo[p].pop_front();
-          tx_beat_idx[p] = 0;
-          tx_stalled[p] = 0;
-          if (tx_cur[p].kind != TxMarker) begin
-            tx_cur[p].permit_due = core_cycle + longint'(tx_cur[p].permit_hold);
-            tx_permit_q[p][tx_cur[p].cls].push_back(tx_cur[p]);
-            tx_taken[p][tx_cur[p].cls]++;
-            tx_exp[p][tx_cur[p].cls].push_back(tx_cur[p]);
+        if (tx_todo[p].size() != 0 && tx_cur[p][tx_todo[p][0].cls] == null &&
+            !(tx_sequential && tx_cur[p][1-tx_todo[p][0].cls] != null)) begin
+          automatic tx_frame f = tx_todo[p].pop_front();
+          tx_cur[p][f.cls] = f;
+          tx_beat_idx[p][f.cls] = 0;
+          tx_stalled[p][f.cls] = 0;
+          if (f.kind != TxMarker) begin
+            f.permit_due = core_cycle + longint'(f.permit_hold);
+            tx_permit_q[p][f.cls].push_back(f);
+            tx_taken[p][f.cls]++;
+            tx_exp[p][f.cls].push_back(f);
           end
         end
-        if (tx_cur[p] != null && tx_cur[p].stall_beat == tx_beat_idx[p] && !tx_stalled[p]) begin
-          tx_stalled[p] = 1;
-          tx_stall[p]   = tx_cur[p].stall_cycles;
+        for (int c = 0; c < 2; c++) begin
+          automatic tx_frame f = tx_cur[p][c];
+          if (f != null && f.stall_beat == tx_beat_idx[p][c] && !tx_stalled[p][c]) begin
+            tx_stalled[p][c] = 1;
+            tx_stall[p][c] = f.stall_cycles;
+          end
+          if (tx_stall[p][c] > 0) tx_stall[p][c]--;
+          else if (f != null) ready_beat[c] = 1;
         end
-        if (tx_stall[p] > 0) begin
-          tx_stall[p]--;
-        end else if (tx_cur[p] != null) begin
-          tx_beat[p] = beat_of(tx_cur[p], tx_beat_idx[p]);
-          tx_valid[p][tx_cur[p].cls] = 1'b1;
+        if (ready_beat[0]) pick = 0;
+        else if (ready_beat[1]) pick = 1;
+        if (pick >= 0) begin
+          tx_beat[p] = beat_of(tx_cur[p][pick], tx_beat_idx[p][pick]);
+          tx_valid[p][pick] = 1'b1;
           tx_hold_valid[p] = 1;
+          tx_hold_cls[p] = pick;
         end
       end
       // the core never holds a marker back, whatever the fifo
-      if (tx_hold_valid[p] && ((tx_valid[p] & tx_ready[p]) != '0 || tx_cur[p].kind == TxMarker))
-      begin
+      if (tx_hold_valid[p] && ((tx_valid[p] & tx_ready[p]) != '0 ||
+                               tx_cur[p][tx_hold_cls[p]].kind == TxMarker)) begin
+        automatic int c = tx_hold_cls[p];
         tx_hold_valid[p] = 0;
         // a flush marker retires every frame written before it to its fifo, sent or not
-        if (tx_cur[p].kind == TxMarker) begin
-          foreach (tx_exp[p][tx_cur[p].cls][i]) tx_exp[p][tx_cur[p].cls][i].stale = 1;
-          tx_permit_q[p][tx_cur[p].cls].delete();
+        if (tx_cur[p][c].kind == TxMarker) begin
+          foreach (tx_exp[p][c][i]) tx_exp[p][c][i].stale = 1;
+          tx_permit_q[p][c].delete();
           tx_markers[p]++;
           tx_after_marker[p] = 1;
           tx_marker_cycle[p] = core_cycle;
         end
-        if (tx_beat[p].eof) tx_cur[p] = null;
-        else tx_beat_idx[p]++;
+        if (tx_beat[p].eof) tx_cur[p][c] = null;
+        else tx_beat_idx[p][c]++;
       end
       for (int c = 0; c < 2; c++) if (tx_started[p][c]) tx_started_count[p][c]++;
       for (int c = 0; c < 2; c++) if (tx_report_valid[p][c]) tx_reports[p][c][tx_report[p][c]]++;
       if (tx_underrun[p]) tx_underruns[p]++;
       if (tx_sfd_valid[p]) begin
-        tx_events[p].push_back(tx_sfd_event[p]);
-        tx_event_time[p].push_back($time + CoreHalf);
+        tx_events[p][tx_sfd_event[p].preempt].push_back(tx_sfd_event[p]);
+        tx_event_time[p][tx_sfd_event[p].preempt].push_back($time + CoreHalf);
       end
     end
   end
@@ -784,7 +935,6 @@ module tb_mac;
   bit gap_measure[NumPorts] = '{default: 0};
   bit gap_skip[NumPorts] = '{default: 0};
   bit tx_in_frame[NumPorts] = '{default: 0};
-  time tx_sfd_time[NumPorts] = '{default: 0};
   time tx_ts_min[NumPorts] = '{default: 0};
   time tx_ts_max[NumPorts] = '{default: 0};
   int tx_ts_checked[NumPorts] = '{default: 0};
@@ -792,7 +942,7 @@ module tb_mac;
   time tx_first_start[NumPorts] = '{default: 0};
   time tx_last_end[NumPorts] = '{default: 0};
 
-  function automatic void tx_check(int port, bytes_t got, bit aborted, int sfd_lane);
+  function automatic void tx_check(int port, bytes_t got, bit aborted, int sfd_lane, time sfd_time);
     int cls = -1;
     bit stale = 0;
     bit [3:0] tag;
@@ -840,40 +990,127 @@ module tb_mac;
     end
     if (stale && !aborted) fail($sformatf("port %0d: frame from before a reset sent", port));
     if (!stale && (tx_exp[port][cls][0].permit_time == 0 ||
-        tx_sfd_time[port] < tx_exp[port][cls][0].permit_time))
+        sfd_time < tx_exp[port][cls][0].permit_time))
       fail($sformatf("port %0d: frame started before its permit", port));
     if (tx_exp[port][cls][0].permit_hold > 0) tx_held_starts[port]++;
+    tx_exp[port][cls][0].sent_time = sfd_time;
+    tx_last_sent[port] = tx_exp[port][cls][0];
     if (stale) tx_stale_seen[port]++;
     tag = tx_exp[port][cls][0].tag;
     void'(tx_exp[port][cls].pop_front());
     if (aborted) tx_aborts[port]++;
     else tx_frames[port]++;
     tx_wire_bytes[port] += got.size() + 20;
-    // egress sfd event of this frame
-    if (tx_events[port].size() == 0) begin
-      if (!stale) fail($sformatf("port %0d: no egress sfd event", port));
+    // egress sfd event of this frame, from the queue of its FIFO
+    if (stale) begin
+      for (int k = 0; k < 2; k++)
+      if (tx_events[port][k].size() != 0 && tx_events[port][k][0].tag == tag) begin
+        void'(tx_events[port][k].pop_front());
+        void'(tx_event_time[port][k].pop_front());
+        break;
+      end
     end else begin
-      ts_event_t ev = tx_events[port].pop_front();
-      time at = tx_event_time[port].pop_front();
-      if (!stale) begin
-        if (ev.preempt != 1'(cls) || ev.lane != 3'(sfd_lane) || ev.tag != tag)
-          fail($sformatf(
-               "port %0d: egress event preempt %0d lane %0d tag %0d, expected %0d %0d %0d",
-               port,
-               ev.preempt,
-               ev.lane,
-               ev.tag,
-               cls,
-               sfd_lane,
-               tag
-               ));
-        if (tx_ts_checked[port] == 0 || at - tx_sfd_time[port] < tx_ts_min[port])
-          tx_ts_min[port] = at - tx_sfd_time[port];
-        if (tx_ts_checked[port] == 0 || at - tx_sfd_time[port] > tx_ts_max[port])
-          tx_ts_max[port] = at - tx_sfd_time[port];
+      int from = -1;
+      if (tx_events[port][cls].size() != 0 && tx_events[port][cls][0].tag == tag) from = cls;
+      else if (tx_events[port][1-cls].size() != 0 && tx_events[port][1-cls][0].tag == tag)
+        from = 1 - cls;
+      if (from < 0) begin
+        fail($sformatf("port %0d: no egress sfd event with tag %0d for a frame of FIFO %0d (%0d bytes, aborted %0d); queued events %0d and %0d, first tags %0d and %0d",
+                       port, tag, cls, got.size(), aborted, tx_events[port][0].size(),
+                       tx_events[port][1].size(),
+                       tx_events[port][0].size() != 0 ? int'(tx_events[port][0][0].tag) : -1,
+                       tx_events[port][1].size() != 0 ? int'(tx_events[port][1][0].tag) : -1));
+      end else begin
+        ts_event_t ev = tx_events[port][from].pop_front();
+        time at = tx_event_time[port][from].pop_front();
+        if (from != cls)
+          fail($sformatf("port %0d: egress event of a frame of FIFO %0d marked preempt %0d", port,
+                         cls, ev.preempt));
+        if (ev.lane != 3'(sfd_lane))
+          fail($sformatf("port %0d: egress event lane %0d, expected %0d", port, ev.lane, sfd_lane));
+        if (tx_ts_checked[port] == 0 || at - sfd_time < tx_ts_min[port])
+          tx_ts_min[port] = at - sfd_time;
+        if (tx_ts_checked[port] == 0 || at - sfd_time > tx_ts_max[port])
+          tx_ts_max[port] = at - sfd_time;
         tx_ts_checked[port]++;
       end
     end
+  endfunction
+
+  // Every packet on the transmit wire goes through the MAC merge rules of the model, which hands
+  // whole and reassembled frames on to tx_check.
+  typedef struct {
+    byte unsigned code;
+    int length;
+    bit aborted;
+    time sfd_time;
+    time end_time;
+  } wire_packet_t;
+
+  mm_decoder tx_model[NumPorts];
+  frame_list tx_model_out[NumPorts];
+  wire_packet_t tx_log[NumPorts][$];
+  tx_frame tx_last_sent[NumPorts];
+  int tx_errored_packets[NumPorts] = '{default: 0};
+  int tx_unforced[NumPorts] = '{default: 0};
+  bit tx_fragment_open[NumPorts] = '{default: 0};
+  bit tx_express_since[NumPorts] = '{default: 0};
+  time tx_fragment_start[NumPorts] = '{default: 0};
+  time hold_last_high[NumPorts] = '{default: 0};
+  byte unsigned tx_wire_code[NumPorts];
+  time tx_wire_sfd[NumPorts] = '{default: 0};
+
+  function automatic bit is_smd(byte unsigned code);
+    return smd_start_index(code) >= 0 || smd_cont_index(code) >= 0;
+  endfunction
+
+  function automatic void tx_packet(int port, byte unsigned code, bytes_t body, bit aborted,
+                                    int sfd_lane, time sfd_time);
+    tb_frame t = new();
+    wire_packet_t w;
+    w.code = code;
+    w.length = body.size();
+    w.aborted = aborted;
+    w.sfd_time = sfd_time;
+    w.end_time = $time;
+    tx_log[port].push_back(w);
+    if (code == Sfd) tx_express_since[port] = 1;
+
+    // a preempted mPacket needs an express frame behind it or hold
+    if (smd_cont_index(code) >= 0 && tx_fragment_open[port] && !tx_express_since[port] &&
+        hold_last_high[port] < tx_fragment_start[port]) begin
+      tx_unforced[port]++;
+      fail($sformatf("port %0d: mPacket preempted with no express frame sent and no hold", port));
+    end
+
+    // an mPacket ended with an error is a link loss or a reset
+    if (aborted && code != Sfd) begin
+      tx_errored_packets[port]++;
+      if (!tx_window[port])
+        fail($sformatf("port %0d: mPacket with SMD 0x%02h ended with an error", port, code));
+      tx_model[port].link_loss();
+      tx_fragment_open[port] = 0;
+      return;
+    end
+
+    t.data = body;
+    t.sfd = code;
+    t.err = aborted;
+    t.port = port;
+    t.start_lane = sfd_lane;
+    t.t_start = realtime'(sfd_time);
+    t.t_sfd = realtime'(sfd_time);
+    tx_model[port].put(t);
+    if (is_smd(code)) begin
+      tx_fragment_open[port] = tx_model[port].assembling;
+      tx_fragment_start[port] = sfd_time;
+      tx_express_since[port] = 0;
+    end
+    foreach (tx_model_out[port].frames[i]) begin
+      tb_frame f = tx_model_out[port].frames[i];
+      tx_check(port, f.data, f.err, f.start_lane, time'(f.t_sfd));
+    end
+    tx_model_out[port].frames.delete();
   endfunction
 
   // 10G monitor
@@ -882,6 +1119,8 @@ module tb_mac;
   int xm_gap = 0;
   bit xm_gap_valid = 0;
   int xm_lane = 0;
+  byte unsigned xm_code;
+  time xm_sfd_time;
   bytes_t xm_bytes;
 
   always @(negedge clk_tx[PortXg]) begin
@@ -916,8 +1155,11 @@ module tb_mac;
         1: begin
           if (xm_pre < 6 && (ctrl || value != 8'h55)) fail("10G preamble");
           if (xm_pre == 6) begin
-            if (ctrl || value != 8'hD5) fail("10G sfd");
-            tx_sfd_time[PortXg] = $time - XgTxHalf;
+            if (ctrl) fail("10G sfd");
+            xm_code = value;
+            xm_sfd_time = $time - XgTxHalf;
+            tx_wire_code[PortXg] = value;
+            tx_wire_sfd[PortXg] = xm_sfd_time;
             xm_state = 2;
           end
           xm_pre++;
@@ -932,7 +1174,8 @@ module tb_mac;
             tx_in_frame[PortXg] = 0;
             tx_last_end[PortXg] = $time;
             if (value == 8'hFD || value == 8'hFE) begin
-              tx_check(PortXg, xm_bytes, value == 8'hFE, xm_lane == 0 ? 7 : 3);
+              tx_packet(PortXg, xm_code, xm_bytes, value == 8'hFE, xm_lane == 0 ? 7 : 3,
+                        xm_sfd_time);
             end else if (!tx_window[PortXg]) begin
               fail($sformatf("10G frame ended by %h", value));
             end
@@ -953,6 +1196,7 @@ module tb_mac;
   bit gm_er = 0;
   int gm_idle = 0;
   bit gm_idle_valid = 0;
+  time gm_sfd_time;
   bytes_t gm_bytes;
 
   always @(negedge clk_tx[PortG]) begin
@@ -973,7 +1217,11 @@ module tb_mac;
         gm_bytes.delete();
         tx_in_frame[PortG] = 1;
       end
-      if (gm_bytes.size() == 7) tx_sfd_time[PortG] = $time - GTxHalf;
+      if (gm_bytes.size() == 7) begin
+        gm_sfd_time = $time - GTxHalf;
+        tx_wire_code[PortG] = gmii_txd;
+        tx_wire_sfd[PortG] = gm_sfd_time;
+      end
       gm_bytes.push_back(gmii_txd);
       gm_er |= gmii_tx_er;
     end else begin
@@ -985,10 +1233,10 @@ module tb_mac;
         tx_in_frame[PortG] = 0;
         tx_last_end[PortG] = $time;
         if (!tx_window[PortG]) begin
-          for (int i = 0; i < 8; i++)
-          if (gm_bytes[i] != (i == 7 ? 8'hD5 : 8'h55)) fail("1G preamble");
+          for (int i = 0; i < 7; i++) if (gm_bytes[i] != 8'h55) fail("1G preamble");
           for (int i = 8; i < gm_bytes.size(); i++) body.push_back(gm_bytes[i]);
-          tx_check(PortG, body, gm_er, 0);
+          if (gm_bytes.size() >= 8) tx_packet(PortG, gm_bytes[7], body, gm_er, 0, gm_sfd_time);
+          else fail("1G burst shorter than its preamble");
         end
       end
       gm_idle++;
@@ -1026,9 +1274,8 @@ module tb_mac;
   endfunction
 
   task automatic wait_tx_idle(int port);
-    while (tx_todo[port].size() != 0 || tx_cur[port] != null || pending_tx(
-        port
-    ) != 0 || tx_in_frame[port])
+    while (tx_todo[port].size() != 0 || tx_cur[port][0] != null || tx_cur[port][1] != null ||
+           pending_tx(port) != 0 || tx_in_frame[port])
       @(posedge clk_core);
     wait_core(200);
     for (int c = 0; c < 2; c++) begin
@@ -1045,15 +1292,17 @@ module tb_mac;
   function automatic void drop_tx_stale(int port, bit keep_writing = 0);
     tx_todo[port].delete();
     if (!keep_writing) begin
-      tx_cur[port] = null;
+      tx_cur[port] = '{null, null};
       tx_hold_valid[port] = 0;
       tx_valid[port] = '0;
     end
     tx_permit_q[port][0].delete();
     tx_permit_q[port][1].delete();
-    tx_stall[port] = 0;
-    tx_events[port].delete();
-    tx_event_time[port].delete();
+    tx_stall[port] = '{0, 0};
+    for (int c = 0; c < 2; c++) begin
+      tx_events[port][c].delete();
+      tx_event_time[port][c].delete();
+    end
   endfunction
 
   task automatic rx_traffic(int port, int count, bit mixed);
@@ -1133,8 +1382,7 @@ module tb_mac;
            ));
     rx_ready_mode[port] = 2;
     rx_window[port] = 0;
-    rx_events[port].delete();
-    rx_event_time[port].delete();
+    clear_rx_events(port);
     rx_traffic(port, 4, 0);
     wait_rx_idle(port);
   endtask
@@ -1148,8 +1396,7 @@ module tb_mac;
     rx_tag_known[PortG] = 0;
     wait_core(50);
     // events of frames lost in earlier windows would match the new tags
-    rx_events[PortG].delete();
-    rx_event_time[PortG].delete();
+    clear_rx_events(PortG);
     g_release_at_preamble = 1;
     delivered = rx_delivered[PortG];
     queue_rx(PortG, make_rx(PortG, KindGood, 200));
@@ -1205,7 +1452,8 @@ module tb_mac;
     mark_tx_stale(port);
     rst_tx_n[port] = 1'b0;
     wait_core(40);
-    if (keep_writing && tx_cur[port] == null) fail("transmit reset not placed while writing");
+    if (keep_writing && tx_cur[port][0] == null && tx_cur[port][1] == null)
+      fail("transmit reset not placed while writing");
     drop_tx_stale(port, keep_writing);
     tx_traffic(port, 10, 0);
     rst_tx_n[port] = 1'b1;
@@ -1231,7 +1479,8 @@ module tb_mac;
     end
     queue_tx(port, make_marker(0));
     queue_tx(port, make_marker(1));
-    while (tx_todo[port].size() != 0 || tx_cur[port] != null) @(posedge clk_core);
+    while (tx_todo[port].size() != 0 || tx_cur[port][0] != null || tx_cur[port][1] != null)
+      @(posedge clk_core);
     if (!tx_in_frame[port]) fail($sformatf("port %0d: flush marker written after the frame ended", port));
     wait_tx_idle(port);
     if (tx_aborts[port] != aborts_before + 1)
@@ -1346,10 +1595,10 @@ module tb_mac;
     #3000;
     rst_core_n = 1'b1;
     for (int p = 0; p < NumPorts; p++) begin
-      foreach (rx_exp_q[p][i]) begin
-        if (rx_exp_q[p][i].sfd_time != 0 && (rx_exp_q[p][i].end_time == 0 ||
-                                              rx_exp_q[p][i].end_time >= t_reset))
-          rx_exp_q[p][i].forbidden = 1;
+      foreach (rx_exp_q[p][0][i]) begin
+        if (rx_exp_q[p][0][i].sfd_time != 0 && (rx_exp_q[p][0][i].end_time == 0 ||
+                                                 rx_exp_q[p][0][i].end_time >= t_reset))
+          rx_exp_q[p][0][i].forbidden = 1;
       end
     end
     if (!victim.forbidden) fail("core reset not placed inside the frame");
@@ -1362,15 +1611,725 @@ module tb_mac;
     queue_rx(port, after);
   endtask
 
+  // MAC merge counter events and status in the core domain
+  localparam int EvAssembly = 0;
+  localparam int EvSmd = 1;
+  localparam int EvReassembled = 2;
+  localparam int EvFragmentReceived = 3;
+  localparam int EvFragmentSent = 4;
+  localparam int EvHold = 5;
+  localparam int EvAbandoned = 6;
+  localparam int EvTmr = 7;
+  localparam string EvName[8] = '{
+      "assembly errors",
+      "SMD errors",
+      "reassembled frames",
+      "fragments received",
+      "fragments sent",
+      "holds",
+      "abandoned remainders",
+      "TMR mismatches"
+  };
+
+  int mm_count[NumPorts][8] = '{default: 0};
+  int hold_rises[NumPorts] = '{default: 0};
+  bit hold_before[NumPorts] = '{default: 0};
+  int succeeded_entries[NumPorts] = '{default: 0};
+  verify_state_e state_before[NumPorts];
+  int rx_extra_assembly[NumPorts] = '{default: 0};
+  int tx_flexible[NumPorts] = '{default: 0};
+
+  always @(negedge clk_core) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      bit [7:0] ev = {
+        mm_events[p].tmr_mismatch,
+        mm_events[p].abandoned,
+        mm_events[p].hold_rise,
+        mm_events[p].fragment_sent,
+        mm_events[p].fragment_received,
+        mm_events[p].reassembled,
+        mm_events[p].smd_error,
+        mm_events[p].assembly_error
+      };
+      if (!rst_core_n) continue;
+      for (int k = 0; k < 8; k++) if (ev[k]) mm_count[p][k]++;
+      if (ev[EvTmr] && mm_count[p][EvTmr] == 1)
+        fail($sformatf("port %0d: TMR mismatch reported", p));
+      if (hold[p] && !hold_before[p]) hold_rises[p]++;
+      hold_before[p] = hold[p];
+      if (hold[p]) hold_last_high[p] = $time;
+      if (mm_state[p] == MmVerifySucceeded && state_before[p] != MmVerifySucceeded)
+        succeeded_entries[p]++;
+      state_before[p] = mm_state[p];
+      if (mm_active[p] && !(mm_state[p] inside {MmVerifySucceeded, MmVerifyDisabled}))
+        fail($sformatf("port %0d: preemption active in verify state %0d", p, mm_state[p]));
+    end
+  end
+
+  function automatic void expected_counts(int port, output int want[8]);
+    want[EvAssembly] = rx_model[port].assembly_errors + rx_extra_assembly[port];
+    want[EvSmd] = rx_model[port].smd_errors;
+    want[EvReassembled] = rx_model[port].reassembled;
+    want[EvFragmentReceived] = rx_model[port].fragments_received;
+    want[EvFragmentSent] = tx_model[port].fragments;
+    want[EvHold] = hold_rises[port];
+    want[EvAbandoned] = tx_model[port].errored_finals;
+    want[EvTmr] = 0;
+  endfunction
+
+  // counter events against the models, once the port is quiet
+  function automatic void check_mm_counts(int port, string when);
+    int want[8];
+    expected_counts(port, want);
+    for (int k = 0; k < 8; k++)
+    if (mm_count[port][k] != want[k])
+      fail($sformatf("port %0d %s: %0d %s counted, model %0d", port, when, mm_count[port][k],
+                     EvName[k], want[k]));
+    if (tx_model[port].violations != 0)
+      fail($sformatf("port %0d %s: %0d MAC merge violations on the wire, first: %s", port, when,
+                     tx_model[port].violations, tx_model[port].first_violation));
+  endfunction
+
+  function automatic void snapshot(int port, output int counts[8]);
+    for (int k = 0; k < 8; k++) counts[k] = mm_count[port][k];
+  endfunction
+
+  // receive counter deltas of a directed case, from the rules of the specification
+  function automatic void check_case(int port, string name, int earlier[8], int assembly, int smd,
+                                     int reassembled, int fragments);
+    int got[4];
+    int want[4] = '{assembly, smd, reassembled, fragments};
+    for (int k = 0; k < 4; k++) got[k] = mm_count[port][k] - earlier[k];
+    if (got != want)
+      fail($sformatf("port %0d %s: %0d assembly, %0d SMD, %0d reassembled, %0d fragments; expected %0d %0d %0d %0d",
+                     port, name, got[0], got[1], got[2], got[3], want[0], want[1], want[2],
+                     want[3]));
+  endfunction
+
+  function automatic real byte_ps(int port);
+    return port == PortXg ? 800.0 : 8000.0;
+  endfunction
+
+  // the configuration is static while preempt_enable is set
+  task automatic mm_configure(int port, bit enable, bit verify_disable, int add_frag_size);
+    if (mm_cfg[port].preempt_enable) begin
+      mm_cfg[port].preempt_enable = 1'b0;
+      wait_core(100);
+    end
+    mm_cfg[port].verify_disable = verify_disable;
+    mm_cfg[port].verify_time = 8'(VerifyTimeMs);
+    mm_cfg[port].add_frag_size = 2'(add_frag_size);
+    tx_model[port].min_fragment = 64 * (1 + add_frag_size);
+    wait_core(20);
+    mm_cfg[port].preempt_enable = enable;
+  endtask
+
+  task automatic wait_active(int port, time limit);
+    time deadline = $time + limit;
+    while (!mm_active[port] && $time < deadline) @(posedge clk_core);
+    if (!mm_active[port]) fail($sformatf("port %0d: not active in verify state %0d", port, mm_state[port]));
+  endtask
+
+  task automatic wait_state(int port, verify_state_e want, time limit, string when);
+    time deadline = $time + limit;
+    while (mm_state[port] != want && $time < deadline) @(posedge clk_core);
+    if (mm_state[port] != want)
+      fail($sformatf("port %0d %s: verify state %0d, expected %0d", port, when, mm_state[port],
+                     want));
+  endtask
+
+  // link partner on the receive wire: 0 silent, 1 answers every verify, 2 answers the first
+  // verify only after the second has been sent
+  int partner_mode[NumPorts] = '{default: 0};
+  mm_encoder rx_enc[NumPorts];
+
+  task automatic merge_partner(int port);
+    int answered = 0;
+    forever begin
+      @(posedge clk_core);
+      if (tx_model[port].verifies <= answered || !link_up[port]) continue;
+      if (partner_mode[port] == 2 && tx_model[port].verifies - answered < 2) continue;
+      while (answered < tx_model[port].verifies) begin
+        answered++;
+        if (partner_mode[port] != 0) queue_rx_packet(port, rx_enc[port].verify_packet(1));
+      end
+    end
+  endtask
+
+  // data bytes before each cut of a preemptable frame, at legal preemption points
+  function automatic void legal_cuts(int length, int min_fragment, int pieces, ref int cuts[$]);
+    int at = 0;
+    cuts.delete();
+    for (int k = 1; k < pieces; k++) begin
+      int low = at + min_fragment - 4;
+      int high = length - 64 - (pieces - 1 - k) * (min_fragment - 4);
+      if (low > high) break;
+      at = $urandom_range(high < low + 300 ? high : low + 300, low);
+      cuts.push_back(at);
+    end
+  endfunction
+
+  function automatic bytes_t random_frame(int length);
+    bytes_t data;
+    for (int i = 0; i < length - 4; i++) data.push_back(8'($urandom));
+    append_fcs(data);
+    return data;
+  endfunction
+
+  function automatic void split_frame(int port, int length, int pieces, int min_fragment,
+                                      ref mm_packet parts[$], ref bytes_t data);
+    int cuts[$];
+    data = random_frame(length);
+    legal_cuts(length, min_fragment, pieces, cuts);
+    parts.delete();
+    rx_enc[port].split(data, cuts, parts);
+  endfunction
+
+  function automatic void queue_express(int port, int length);
+    queue_rx(port, make_rx(port, KindGood, length));
+  endfunction
+
+  // random preemptable frames in mPackets with express frames between them, and now and then a
+  // verify that the port must answer
+  task automatic rx_interleave(int port, int count, int add_frag_size);
+    int responds_before = tx_model[port].responds;
+    int verifies = 0;
+    int reassembled_before = rx_model[port].reassembled;
+    for (int n = 0; n < count; n++) begin
+      mm_packet parts[$];
+      bytes_t data;
+      split_frame(port, $urandom_range(1522, 64), $urandom_range(6, 1), 64 * (1 + add_frag_size),
+                  parts, data);
+      foreach (parts[k]) begin
+        queue_rx_packet(port, parts[k]);
+        if (k + 1 < parts.size())
+          repeat ($urandom_range(2, 1))
+            queue_express(port, $urandom_range(3) == 0 ? $urandom_range(1522, 64) : 64);
+      end
+      if ($urandom_range(3) == 0) queue_express(port, $urandom_range(600, 64));
+      if ($urandom_range(15) == 0) begin
+        queue_rx_packet(port, rx_enc[port].verify_packet(0));
+        verifies++;
+      end
+    end
+    wait_rx_idle(port);
+    if (tx_model[port].responds != responds_before + verifies)
+      fail($sformatf("port %0d: %0d responds to %0d verifies", port,
+                     tx_model[port].responds - responds_before, verifies));
+    if (rx_model[port].reassembled == reassembled_before)
+      fail($sformatf("port %0d: no frame of several mPackets in %0d", port, count));
+  endtask
+
+  // the receive errors of the error outcome table and the directed cases, one at a time, each
+  // followed by a frame that must be reassembled
+  task automatic rx_error_cases(int port);
+    int earlier[8];
+    mm_packet a[$];
+    mm_packet b[$];
+    bytes_t data_a;
+    bytes_t data_b;
+    int n;
+
+    // MM-3: preempted five times, the fragment count wraps
+    snapshot(port, earlier);
+    split_frame(port, 64 * 7 + 100, 6, 64, a, data_a);
+    if (a.size() != 6) fail("MM-3 frame not cut six times");
+    foreach (a[k]) begin
+      queue_rx_packet(port, a[k]);
+      if (k < 5) queue_express(port, 64);
+    end
+    wait_rx_idle(port);
+    check_case(port, "MM-3", earlier, 0, 0, 1, 5);
+
+    // MM-4: a continuation lost, the rest discarded up to the next SMD-S
+    snapshot(port, earlier);
+    split_frame(port, 64 * 6 + 50, 5, 64, a, data_a);
+    foreach (a[k]) if (k != 2) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "MM-4", earlier, 1, 1, 1, 3);
+
+    // MM-2: the final mPacket lost, the partial frame discarded at the next SMD-S
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    for (int k = 0; k < 2; k++) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "MM-2", earlier, 1, 0, 1, 2);
+
+    // SMD-S lost
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    for (int k = 1; k < 3; k++) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "SMD-S lost", earlier, 0, 2, 1, 1);
+
+    // SMD-S undefined
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    a[0].smd = undefined_code();
+    foreach (a[k]) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "SMD-S undefined", earlier, 0, 3, 1, 1);
+
+    // SMD-C undefined, the frame discarded at its next continuation
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    a[1].smd = undefined_code();
+    foreach (a[k]) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "SMD-C undefined", earlier, 1, 1, 1, 2);
+
+    // MM-6: bad mCRC
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    n = a[1].data.size();
+    a[1].data[n-1] ^= 8'h01;
+    foreach (a[k]) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "MM-6", earlier, 1, 1, 1, 2);
+
+    // bad FCS on the last of several mPackets
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    n = a[2].data.size();
+    a[2].data[n-1] ^= 8'h80;
+    foreach (a[k]) queue_rx_packet(port, a[k]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "bad final FCS", earlier, 1, 0, 1, 3);
+
+    // MM-5: an express frame with an undefined SFD between two fragments
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
+    queue_rx_packet(port, a[0]);
+    begin
+      rx_frame x = make_rx(port, KindSmd, 100);
+      queue_rx(port, x);
+    end
+    for (int k = 1; k < 3; k++) queue_rx_packet(port, a[k]);
+    wait_rx_idle(port);
+    check_case(port, "MM-5", earlier, 0, 1, 1, 2);
+
+    // MM-10: A loses its only continuation and B its SMD-S, so B's first continuation carries the
+    // count expected for A
+    snapshot(port, earlier);
+    split_frame(port, 64 * 3 + 50, 2, 64, a, data_a);
+    split_frame(port, 64 * 3 + 50, 2, 64, b, data_b);
+    queue_rx_packet(port, a[0]);
+    queue_rx_packet(port, b[1]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "MM-10", earlier, 1, 0, 1, 2);
+
+    // MM-1 on the receiver: the errored final fragment of an abandon, then the resent copy
+    // without its SMD-S
+    snapshot(port, earlier);
+    split_frame(port, 64 * 4 + 50, 2, 64, a, data_a);
+    queue_rx_packet(port, a[0]);
+    begin
+      bytes_t sent;
+      for (int i = 0; i < a[0].data.size() - 4; i++) sent.push_back(a[0].data[i]);
+      queue_rx_packet(port, rx_enc[port].errored_final(a[1].smd, 0, sent));
+    end
+    begin
+      int cuts[$];
+      legal_cuts(data_a.size(), 64, 2, cuts);
+      b.delete();
+      rx_enc[port].split(data_a, cuts, b);
+    end
+    queue_rx_packet(port, b[1]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "MM-1", earlier, 1, 1, 1, 2);
+
+    // a frame of one mPacket with neither check good
+    snapshot(port, earlier);
+    split_frame(port, 200, 1, 64, a, data_a);
+    a[0].data[10] ^= 8'h04;
+    queue_rx_packet(port, a[0]);
+    rx_good_frame(port);
+    wait_rx_idle(port);
+    check_case(port, "bad SMD-S mPacket", earlier, 0, 0, 1, 1);
+    check_mm_counts(port, "after the receive error cases");
+  endtask
+
+  // a frame of two mPackets with an express frame between them
+  task automatic rx_good_frame(int port);
+    mm_packet parts[$];
+    bytes_t data;
+    split_frame(port, 64 * 3 + 50, 2, 64, parts, data);
+    if (parts.size() != 2) fail("good frame not cut in two");
+    queue_rx_packet(port, parts[0]);
+    queue_express(port, 64);
+    queue_rx_packet(port, parts[1]);
+  endtask
+
+  // transmit: random preemptable and express frames back to back, each express frame released at
+  // a random point of the preemptable frame ahead of it
+  task automatic tx_interleave(int port, int count, int add_frag_size);
+    int preempted_before = tx_model[port].preempted;
+    real cycles_per_byte = byte_ps(port) / (2.0 * CoreHalf);
+    for (int n = 0; n < count; n++) begin
+      int length = $urandom_range(1522, 64);
+      tx_frame p = make_tx(1, TxNormal, length);
+      tx_frame x = make_tx(0, TxNormal, $urandom_range(3) == 0 ? $urandom_range(1522, 64) :
+                                                               $urandom_range(128, 64));
+      x.permit_hold = $urandom_range(int'(real'(length) * cycles_per_byte) + 40);
+      queue_tx(port, p);
+      queue_tx(port, x);
+    end
+    wait_tx_idle(port);
+    if (tx_model[port].preempted == preempted_before)
+      fail($sformatf("port %0d: no frame preempted at add_frag_size %0d", port, add_frag_size));
+  endtask
+
+  // express latency with and without long preemptable frames on the wire
+  task automatic tx_express_latency(int port, int count, output time idle, output time loaded);
+    tx_frame x[$];
+    real cycles_per_frame = 1530.0 * byte_ps(port) / (2.0 * CoreHalf);
+    idle = 0;
+    loaded = 0;
+    for (int n = 0; n < 6; n++) begin
+      tx_frame f = make_tx(0, TxNormal, 64);
+      f.permit_hold = 200;
+      queue_tx(port, f);
+      x.push_back(f);
+      wait_tx_idle(port);
+    end
+    foreach (x[i]) if (x[i].sent_time - x[i].permit_time > idle) idle = x[i].sent_time - x[i].permit_time;
+    x.delete();
+    for (int n = 0; n < count; n++) begin
+      tx_frame f = make_tx(0, TxNormal, 64);
+      f.permit_hold = $urandom_range(int'(cycles_per_frame) - 1, 40);
+      queue_tx(port, make_tx(1, TxNormal, 1522));
+      queue_tx(port, f);
+      x.push_back(f);
+    end
+    wait_tx_idle(port);
+    foreach (x[i]) if (x[i].sent_time - x[i].permit_time > loaded) loaded = x[i].sent_time - x[i].permit_time;
+  endtask
+
+  // wait for a preemptable mPacket on the wire with at least the given bytes sent
+  task automatic wait_in_mpacket(int port, int bytes, bit start_only, time limit);
+    time deadline = $time + limit;
+    while ($time < deadline && !(tx_in_frame[port] && (start_only ? smd_start_index(
+        tx_wire_code[port]
+    ) >= 0 : is_smd(
+        tx_wire_code[port]
+    )) && $time > tx_wire_sfd[port] + time'(real'(bytes) * byte_ps(port))))
+      @(posedge clk_core);
+    if ($time >= deadline) fail($sformatf("port %0d: no preemptable mPacket on the wire", port));
+  endtask
+
+  // no SMD-S or SMD-C mPacket starts inside the window, the errored final fragment excepted
+  function automatic int smd_packets_between(int port, time from, time to, bit count_errored);
+    int n = 0;
+    foreach (tx_log[port][i]) begin
+      wire_packet_t w = tx_log[port][i];
+      if (!is_smd(w.code) || w.sfd_time < from || w.sfd_time > to) continue;
+      if (!count_errored && smd_cont_index(w.code) >= 0 && w.length == 5) continue;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // hold: the frame in progress is preempted at its next legal point, express frames pass, no
+  // further mPacket and no new preemptable frame starts deadline hold is released
+  task automatic tx_hold(int port);
+    tx_frame p = make_tx(1, TxNormal, 1522);
+    tx_frame q = make_tx(1, TxNormal, 400);
+    tx_frame x[$];
+    time reaction = time'(400_000.0 + 80.0 * byte_ps(port));
+    time held = port == PortXg ? 4_000_000 : 30_000_000;
+    time t_hold;
+    time t_release;
+    int preempted_before = tx_model[port].preempted;
+    queue_tx(port, p);
+    wait_in_mpacket(port, 200, 1, 50_000_000);
+    hold[port] = 1'b1;
+    t_hold = $time;
+    for (int n = 0; n < 2; n++) begin
+      x.push_back(make_tx(0, TxNormal, $urandom_range(300, 64)));
+      queue_tx(port, x[n]);
+    end
+    queue_tx(port, q);
+    #(held);
+    t_release = $time;
+    hold[port] = 1'b0;
+    wait_tx_idle(port);
+    if (smd_packets_between(port, t_hold + reaction, t_release, 1) != 0)
+      fail($sformatf("port %0d: preemptable mPacket sent while held", port));
+    if (tx_model[port].preempted != preempted_before + 1)
+      fail($sformatf("port %0d: held frame not preempted once", port));
+    if (p.sent_time == 0 || q.sent_time < t_release)
+      fail($sformatf("port %0d: preemptable frame started while held", port));
+    foreach (x[n])
+    if (x[n].sent_time == 0 || x[n].sent_time > t_release)
+      fail($sformatf("port %0d: express frame held back by hold", port));
+  endtask
+
+  // abandon: the gate of the held remainder closes, the errored final fragment is sent, the
+  // frame is reported withdrawn and its copy is sent again whole in the next window
+  task automatic tx_abandon(int port);
+    tx_frame p = make_tx(1, TxNormal, 1522);
+    tx_frame copy;
+    tx_frame x = make_tx(0, TxNormal, 64);
+    int finals_before = tx_model[port].errored_finals;
+    int withdrawn_before = tx_reports[port][1][ReportWithdrawn];
+    int frames_before = tx_frames[port];
+    time t_close;
+    time t_open;
+    time deadline;
+    time reaction = time'(400_000.0 + 80.0 * byte_ps(port));
+    queue_tx(port, p);
+    wait_in_mpacket(port, 200, 1, 50_000_000);
+    hold[port] = 1'b1;
+    wait_core(port == PortXg ? 400 : 2000);
+    pre_open[port] = 1'b0;
+    t_close = $time;
+    queue_tx(port, x);
+
+    // the report and the errored final fragment
+    deadline = $time + 20_000_000;
+    while ($time < deadline && (tx_reports[port][1][ReportWithdrawn] == withdrawn_before ||
+                             tx_model[port].errored_finals == finals_before))
+      @(posedge clk_core);
+    if (tx_reports[port][1][ReportWithdrawn] != withdrawn_before + 1)
+      fail($sformatf("port %0d: abandoned frame not reported withdrawn", port));
+    if (tx_model[port].errored_finals != finals_before + 1)
+      fail($sformatf("port %0d: no errored final fragment after the abandon", port));
+    tx_withdrawn_expected[port]++;
+    if (tx_exp[port][1].size() != 0 && tx_exp[port][1][0] == p) void'(tx_exp[port][1].pop_front());
+    else fail($sformatf("port %0d: abandoned frame not at the head of its FIFO", port));
+    foreach (tx_events[port][1][i])
+    if (tx_events[port][1][i].tag == p.tag) begin
+      tx_events[port][1].delete(i);
+      tx_event_time[port][1].delete(i);
+      break;
+    end
+
+    // the core resumes the FIFO once the rest of the frame is written, and writes the copy again
+    // in the next window of the class
+    while (tx_cur[port][1] == p) @(posedge clk_core);
+    @(negedge clk_core);
+    tx_resume[port][1] = 1'b1;
+    @(negedge clk_core);
+    tx_resume[port][1] = 1'b0;
+    wait_core(port == PortXg ? 2000 : 8000);
+    hold[port] = 1'b0;
+    wait_core(port == PortXg ? 2000 : 8000);
+    t_open = $time;
+    pre_open[port] = 1'b1;
+    copy = make_tx(1, TxNormal, 64);
+    copy.data = p.data;
+    queue_tx(port, copy);
+    wait_tx_idle(port);
+    if (smd_packets_between(port, t_close + reaction, t_open, 0) != 0)
+      fail($sformatf("port %0d: preemptable bytes while the gate of the class was closed", port));
+    if (copy.sent_time == 0)
+      fail($sformatf("port %0d: copy of the abandoned frame not sent", port));
+    if (x.sent_time == 0 || x.sent_time > t_open)
+      fail($sformatf("port %0d: express frame waited for the window of the preemptable class", port));
+    if (tx_frames[port] != frames_before + 2)
+      fail($sformatf("port %0d: %0d frames after the abandon, expected the express frame and the copy",
+                     port, tx_frames[port] - frames_before));
+  endtask
+
+  // link loss as the core sees it: both FIFOs flushed behind what was written
+  task automatic lose_link(int port);
+    tx_window[port] = 1;
+    link_up[port] = 1'b0;
+    mark_tx_stale(port);
+    tx_todo[port].delete();
+    tx_permit_q[port][0].delete();
+    tx_permit_q[port][1].delete();
+    queue_tx(port, make_marker(0));
+    queue_tx(port, make_marker(1));
+    // the receiver discards the frame in assembly
+    if (rx_model[port].assembling) begin
+      rx_frame e = new();
+      e.kind = KindPartial;
+      e.optional = 1;
+      e.err_pos = -1;
+      e.seq = -1;
+      e.data = rx_model[port].assembled;
+      rx_exp_q[port][1].push_back(e);
+    end
+    rx_model[port].link_loss();
+    while (tx_todo[port].size() != 0 || tx_cur[port][0] != null || tx_cur[port][1] != null)
+      @(posedge clk_core);
+    wait_core(port == PortXg ? 2000 : 10000);
+    // the frame in progress ends without a final mPacket
+    tx_model[port].link_loss();
+    tx_fragment_open[port] = 0;
+    drop_tx_stale(port);
+    tx_window[port] = 0;
+  endtask
+
+  task automatic restore_link(int port);
+    link_up[port] = 1'b1;
+  endtask
+
+  // verification with a partner that answers, late answers, link loss in a fragment and with a
+  // held remainder (MM-8, MM-9)
+  task automatic verify_answered(int port);
+    int verifies;
+    int earlier[8];
+    int succeeded;
+    time deadline;
+    partner_mode[port] = 1;
+    verifies = tx_model[port].verifies;
+    mm_configure(port, 1, 0, 0);
+    wait_state(port, MmVerifySucceeded, 100_000_000, "with a partner that answers");
+    if (tx_model[port].verifies != verifies + 1)
+      fail($sformatf("port %0d: %0d verifies before succeeded, expected 1", port,
+                     tx_model[port].verifies - verifies));
+    wait_active(port, 10_000_000);
+    tx_interleave(port, 10, 0);
+
+    // MM-8: the first verify answered late, after the second
+    partner_mode[port] = 2;
+    lose_link(port);
+    restore_link(port);
+    verifies = tx_model[port].verifies;
+    succeeded = succeeded_entries[port];
+    wait_state(port, MmVerifySucceeded, 64'd4_000_000_000, "with a late respond");
+    #(64'd1_500_000_000);
+    if (tx_model[port].verifies != verifies + 2)
+      fail($sformatf("port %0d: %0d verifies with a late respond, expected 2", port,
+                     tx_model[port].verifies - verifies));
+    if (succeeded_entries[port] != succeeded + 1 || mm_state[port] != MmVerifySucceeded)
+      fail($sformatf("port %0d: entered succeeded %0d times with two responds, state %0d", port,
+                     succeeded_entries[port] - succeeded, mm_state[port]));
+    partner_mode[port] = 1;
+
+    // link loss in the middle of a fragment
+    for (int n = 0; n < 4; n++) begin
+      queue_tx(port, make_tx(1, TxNormal, 1522));
+      queue_tx(port, make_tx(0, TxNormal, 64));
+    end
+    wait_in_mpacket(port, 150, 0, 50_000_000);
+    snapshot(port, earlier);
+    verifies = tx_model[port].verifies;
+    lose_link(port);
+    if (mm_state[port] != MmVerifyInitial && mm_state[port] != MmVerifyDisabled)
+      fail($sformatf("port %0d: verify state %0d while the link is down", port, mm_state[port]));
+    tx_flexible[port]++;
+    restore_link(port);
+    wait_state(port, MmVerifySucceeded, 100_000_000, "after the link came back");
+    if (tx_model[port].verifies != verifies + 1)
+      fail($sformatf("port %0d: %0d verifies after the link came back", port,
+                     tx_model[port].verifies - verifies));
+    tx_interleave(port, 6, 0);
+
+    // MM-9: a frame in assembly on the receiver and a held remainder on the transmitter
+    begin
+      mm_packet a[$];
+      bytes_t data;
+      tx_frame p = make_tx(1, TxNormal, 1522);
+      split_frame(port, 600, 3, 64, a, data);
+      queue_rx_packet(port, a[0]);
+      wait_rx_idle(port);
+      queue_tx(port, p);
+      wait_in_mpacket(port, 200, 1, 50_000_000);
+      hold[port] = 1'b1;
+      wait_core(port == PortXg ? 400 : 2000);
+      snapshot(port, earlier);
+      verifies = tx_model[port].verifies;
+      lose_link(port);
+      hold[port] = 1'b0;
+      tx_flexible[port]++;
+      wait_core(200);
+      check_case(port, "MM-9", earlier, 1, 0, 0, 0);
+      if (p.sent_time != 0) fail($sformatf("port %0d: held remainder sent after the link loss", port));
+      restore_link(port);
+      wait_state(port, MmVerifySucceeded, 100_000_000, "after MM-9");
+      if (tx_model[port].verifies != verifies + 1)
+        fail($sformatf("port %0d: verification not restarted after MM-9", port));
+    end
+    tx_interleave(port, 6, 0);
+  endtask
+
+  // MM-7: a silent partner, three verifies a verify time apart, failed with frames sent whole,
+  // then link down and up with a partner that answers
+  task automatic verify_silent(int port);
+    int verifies = tx_model[port].verifies;
+    int whole_before = tx_model[port].preemptable;
+    time t_first;
+    partner_mode[port] = 0;
+    mm_configure(port, 1, 0, 0);
+    while (tx_model[port].verifies == verifies) @(posedge clk_core);
+    t_first = $time;
+    if (mm_state[port] != MmVerifyVerifying)
+      fail($sformatf("port %0d: verify state %0d after the first verify", port, mm_state[port]));
+    tx_interleave_whole(port, 4);
+    #(64'd3_000_000_000 - ($time - t_first) - 200_000);
+    if (mm_state[port] != MmVerifyVerifying)
+      fail($sformatf("port %0d: verify state %0d before the third timer expired", port,
+                     mm_state[port]));
+    wait_state(port, MmVerifyFailed, 10_000_000, "after the third verify time");
+    if (tx_model[port].verifies != verifies + 3)
+      fail($sformatf("port %0d: %0d verifies to a silent partner, expected 3", port,
+                     tx_model[port].verifies - verifies));
+    for (int k = verifies + 1; k < verifies + 3 && k < tx_model[port].verify_times.size(); k++) begin
+      real ms = (tx_model[port].verify_times[k] - tx_model[port].verify_times[k-1]) / 1.0e9;
+      if (ms < 0.99 * VerifyTimeMs || ms > 1.01 * VerifyTimeMs)
+        fail($sformatf("port %0d: verifies %0.4f ms apart", port, ms));
+    end
+    tx_interleave_whole(port, 4);
+    #(64'd1_200_000_000);
+    if (tx_model[port].verifies != verifies + 3 || mm_state[port] != MmVerifyFailed)
+      fail($sformatf("port %0d: failed state left or verify sent, state %0d", port, mm_state[port]));
+    if (tx_model[port].preemptable != whole_before)
+      fail($sformatf("port %0d: SMD-S sent before verification succeeded", port));
+    partner_mode[port] = 1;
+    lose_link(port);
+    restore_link(port);
+    wait_state(port, MmVerifySucceeded, 100_000_000, "after link up with an answering partner");
+    tx_interleave(port, 6, 0);
+  endtask
+
+  // preemptable frames go whole while preemption is not active
+  task automatic tx_interleave_whole(int port, int count);
+    for (int n = 0; n < count; n++) begin
+      tx_frame x = make_tx(0, TxNormal, 64);
+      x.permit_hold = 200;
+      queue_tx(port, make_tx(1, TxNormal, 1522));
+      queue_tx(port, x);
+    end
+    wait_tx_idle(port);
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     time t0;
     time t1;
     int  xg_frames;
+    time idle_latency;
+    time loaded_latency;
+    if ($test$plusargs("no_assert")) $assertoff;
+    void'($value$plusargs("max_errors=%d", max_errors));
     for (int p = 0; p < NumPorts; p++) begin
       rx_ready_mode[p] = 0;
       gap_min[p] = 0;
       gap_max[p] = 0;
+      rx_model_out[p] = new();
+      rx_model[p] = new(rx_model_out[p], p, 0);
+      tx_model_out[p] = new();
+      tx_model[p] = new(tx_model_out[p], p, 1);
+      rx_enc[p] = new();
+      state_before[p] = MmVerifyInitial;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      automatic int port = p;
+      fork
+        merge_partner(port);
+      join_none
     end
     #1;
     rst_core_n = 1'b0;
@@ -1382,210 +2341,292 @@ module tb_mac;
     rst_tx_n   = '1;
     wait_core(100);
 
-    // mixed traffic on both ports, core pops at 3/4 of cycles
-    for (int p = 0; p < NumPorts; p++) rx_ready_mode[p] = 2;
-    rx_traffic(PortXg, 300, 1);
-    rx_traffic(PortG, 40, 1);
-    tx_traffic(PortXg, 300, 1);
-    tx_traffic(PortG, 40, 1);
-    fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
-    join
-    for (int p = 0; p < NumPorts; p++) begin
-      if (rx_cuts[p] != rx_expected_cuts[p])
-        fail($sformatf("port %0d: %0d cut events, expected %0d", p, rx_cuts[p], rx_expected_cuts[p]
-             ));
-      for (int c = 0; c < 2; c++)
-      if (tx_started_count[p][c] != tx_taken[p][c])
-        fail($sformatf(
-             "port %0d fifo %0d: %0d start events for %0d frames",
-             p,
-             c,
-             tx_started_count[p][c],
-             tx_taken[p][c]
-             ));
-      if (rx_lost[p] != 0) fail($sformatf("port %0d: %0d frames lost", p, rx_lost[p]));
-      check_reports(p);
-    end
-    $display("mixed traffic done at %0t", $time);
-
-    // underrun: the core stops after ten beats of a long frame
-    for (int p = 0; p < NumPorts; p++) begin
-      automatic tx_frame f = make_tx(0, TxUnderrun, 1200);
-      f.stall_beat   = 10;
-      f.stall_cycles = 20000;
-      queue_tx(p, f);
-      queue_tx(p, make_tx(1, TxNormal, 300));
-      queue_tx(p, make_tx(0, TxErrFirst, 500));
-      queue_tx(p, make_tx(0, TxNormal, 100));
-      // permit held back well after the frame is in the FIFO, then a token ahead of its frame
-      f = make_tx(1, TxNormal, 200);
-      f.permit_hold = 3000;
-      queue_tx(p, f);
-      f = make_tx(0, TxNormal, 400);
-      f.stall_beat = 0;
-      f.stall_cycles = 2000;
-      queue_tx(p, f);
-    end
-    fork
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
-    join
-    for (int p = 0; p < NumPorts; p++) begin
-      if (tx_held_starts[p] != 1) fail($sformatf("port %0d: held permit frame not seen", p));
-      if (tx_underruns[p] != 1)
-        fail($sformatf("port %0d: %0d underrun events", p, tx_underruns[p]));
-      for (int c = 0; c < 2; c++)
-      if (tx_started_count[p][c] != tx_taken[p][c])
-        fail($sformatf("port %0d fifo %0d: start events", p, c));
-      check_reports(p);
-    end
-    $display("aborts done at %0t", $time);
-
-    // 10G line rate: back-to-back minimum frames in both directions, core pops every cycle
-    rx_ready_mode[PortXg] = 0;
-    xg_frames = 2000;
-    for (int i = 0; i < xg_frames; i++) queue_rx(PortXg, make_rx(PortXg, KindGood, 64));
-    for (int i = 0; i < xg_frames; i++) queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, 64));
-    gap_measure[PortXg] = 1;
-    gap_skip[PortXg] = 1;
-    tx_wire_bytes[PortXg] = 0;
-    tx_first_start[PortXg] = 0;
-    t0 = $time;
-    fork
-      wait_rx_idle(PortXg);
-      wait_tx_idle(PortXg);
-    join
-    t1 = tx_last_end[PortXg];
-    gap_measure[PortXg] = 0;
-    if (rx_lost[PortXg] != 0) fail("10G receive lost frames at line rate");
-    $display(
-        "10G 64-byte: %0d frames each way, tx utilization %0.2f%%, IPG mean %0.3f min %0d max %0d",
-        xg_frames,
-        100.0 * real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]),
-        real'(gap_sum[PortXg]) / gap_count[PortXg], gap_min[PortXg], gap_max[PortXg]);
-    if (real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]) < 0.995)
-      fail("10G transmit below line rate");
-
-    // deficit idle count with random lengths
-    gap_sum[PortXg]   = 0;
-    gap_count[PortXg] = 0;
-    for (int i = 0; i < 400; i++)
-    queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, $urandom_range(1522, 64)));
-    for (int i = 0; i < 100; i++)
-    queue_tx(PortG, make_tx($urandom_range(1), TxNormal, $urandom_range(200, 64)));
-    gap_measure = '{1, 1};
-    gap_skip = '{1, 1};
-    fork
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
-    join
-    gap_measure = '{0, 0};
-    $display("10G random lengths: IPG mean %0.4f over %0d gaps, min %0d max %0d",
-             real'(gap_sum[PortXg]) / gap_count[PortXg], gap_count[PortXg], gap_min[PortXg],
-             gap_max[PortXg]);
-    $display("1G: IPG mean %0.3f over %0d gaps, min %0d max %0d",
-             real'(gap_sum[PortG]) / gap_count[PortG], gap_count[PortG], gap_min[PortG],
-             gap_max[PortG]);
-    if (real'(gap_sum[PortXg]) / gap_count[PortXg] > 12.05 || real'(gap_sum[PortXg]) / gap_count[PortXg] < 11.95)
-      fail("10G mean IPG not 12 bytes");
-    if (gap_min[PortXg] < 9 || gap_max[PortXg] > 15) fail("10G IPG outside 9..15 back to back");
-    if (gap_max[PortG] != 12 || gap_min[PortG] != 12) fail("1G IPG not 12 bytes back to back");
-
-    // full RX FIFO: the core stops popping while long frames arrive
-    rx_ready_mode[PortXg] = 1;
-    rx_ready_mode[PortG]  = 1;
-    for (int p = 0; p < NumPorts; p++) begin
-      rx_window[p] = 1;
-      for (int i = 0; i < 12; i++) begin
-        automatic rx_frame f = make_rx(p, KindGood, i == 0 ? 1500 : $urandom_range(1500, 300));
-        queue_rx(p, f);
+    // +mm_only starts with the MAC merge, for a quicker look at it
+    if (!$test$plusargs("mm_only")) begin
+      // mixed traffic on both ports, core pops at 3/4 of cycles
+      for (int p = 0; p < NumPorts; p++) rx_ready_mode[p] = 2;
+      rx_traffic(PortXg, 300, 1);
+      rx_traffic(PortG, 40, 1);
+      tx_traffic(PortXg, 300, 1);
+      tx_traffic(PortG, 40, 1);
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rx_cuts[p] != rx_expected_cuts[p])
+          fail($sformatf("port %0d: %0d cut events, expected %0d", p, rx_cuts[p], rx_expected_cuts[p]
+               ));
+        for (int c = 0; c < 2; c++)
+        if (tx_started_count[p][c] != tx_taken[p][c])
+          fail($sformatf(
+               "port %0d fifo %0d: %0d start events for %0d frames",
+               p,
+               c,
+               tx_started_count[p][c],
+               tx_taken[p][c]
+               ));
+        if (rx_lost[p] != 0) fail($sformatf("port %0d: %0d frames lost", p, rx_lost[p]));
+        check_reports(p);
       end
-    end
-    wait_core(p_wait(PortG, 12 * 1500));
-    rx_ready_mode[PortXg] = 2;
-    rx_ready_mode[PortG]  = 2;
-    for (int p = 0; p < NumPorts; p++) begin
-      rx_window[p] = 0;
-      rx_mark_window(p, 0);
-      rx_traffic(p, 10, 0);
-    end
-    fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-    join
-    for (int p = 0; p < NumPorts; p++)
-    if (rx_lost[p] == 0 || rx_aborted[p] == 0)
-      fail($sformatf(
-           "port %0d: full FIFO gave %0d drops and %0d aborts", p, rx_lost[p], rx_aborted[p]));
-    $display("full RX FIFO: 10G %0d dropped %0d aborted, 1G %0d dropped %0d aborted",
-             rx_lost[PortXg], rx_aborted[PortXg], rx_lost[PortG], rx_aborted[PortG]);
+      $display("mixed traffic done at %0t", $time);
 
-    // resets of one domain at a time
-    reset_rx(PortXg);
-    reset_rx(PortG);
-    reset_rx_in_preamble();
-    reset_rx_discards(PortXg);
-    reset_rx_discards(PortG);
-    rx_headless_bursts(3);
-    $display("receive resets done at %0t", $time);
-    reset_tx(PortXg, 1);
-    reset_tx(PortG, 0);
-    $display("transmit resets done at %0t", $time);
-    flush_tx(PortXg);
-    flush_tx(PortG);
-    if (tx_markers[PortXg] != 3 || tx_markers[PortG] != 3) fail("flush markers not all taken");
-    $display("transmit flushes done at %0t", $time);
-    reset_core(PortXg);
+      // underrun: the core stops after ten beats of a long frame
+      for (int p = 0; p < NumPorts; p++) begin
+        automatic tx_frame f = make_tx(0, TxUnderrun, 1200);
+        f.stall_beat   = 10;
+        f.stall_cycles = 20000;
+        queue_tx(p, f);
+        queue_tx(p, make_tx(1, TxNormal, 300));
+        queue_tx(p, make_tx(0, TxErrFirst, 500));
+        queue_tx(p, make_tx(0, TxNormal, 100));
+        // permit held back well after the frame is in the FIFO, then a token ahead of its frame
+        f = make_tx(1, TxNormal, 200);
+        f.permit_hold = 3000;
+        queue_tx(p, f);
+        f = make_tx(0, TxNormal, 400);
+        f.stall_beat = 0;
+        f.stall_cycles = 2000;
+        queue_tx(p, f);
+      end
+      fork
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      for (int p = 0; p < NumPorts; p++) begin
+        if (tx_held_starts[p] != 1) fail($sformatf("port %0d: held permit frame not seen", p));
+        if (tx_underruns[p] != 1)
+          fail($sformatf("port %0d: %0d underrun events", p, tx_underruns[p]));
+        for (int c = 0; c < 2; c++)
+        if (tx_started_count[p][c] != tx_taken[p][c])
+          fail($sformatf("port %0d fifo %0d: start events", p, c));
+        check_reports(p);
+      end
+      $display("aborts done at %0t", $time);
+
+      // 10G line rate: back-to-back minimum frames in both directions, core pops every cycle
+      rx_ready_mode[PortXg] = 0;
+      xg_frames = 2000;
+      for (int i = 0; i < xg_frames; i++) queue_rx(PortXg, make_rx(PortXg, KindGood, 64));
+      for (int i = 0; i < xg_frames; i++) queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, 64));
+      gap_measure[PortXg] = 1;
+      gap_skip[PortXg] = 1;
+      tx_wire_bytes[PortXg] = 0;
+      tx_first_start[PortXg] = 0;
+      t0 = $time;
+      fork
+        wait_rx_idle(PortXg);
+        wait_tx_idle(PortXg);
+      join
+      t1 = tx_last_end[PortXg];
+      gap_measure[PortXg] = 0;
+      if (rx_lost[PortXg] != 0) fail("10G receive lost frames at line rate");
+      $display(
+          "10G 64-byte: %0d frames each way, tx utilization %0.2f%%, IPG mean %0.3f min %0d max %0d",
+          xg_frames,
+          100.0 * real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]),
+          real'(gap_sum[PortXg]) / gap_count[PortXg], gap_min[PortXg], gap_max[PortXg]);
+      if (real'(tx_wire_bytes[PortXg]) * 800.0 / real'(t1 - tx_first_start[PortXg]) < 0.995)
+        fail("10G transmit below line rate");
+
+      // deficit idle count with random lengths
+      gap_sum[PortXg]   = 0;
+      gap_count[PortXg] = 0;
+      for (int i = 0; i < 400; i++)
+      queue_tx(PortXg, make_tx($urandom_range(1), TxNormal, $urandom_range(1522, 64)));
+      for (int i = 0; i < 100; i++)
+      queue_tx(PortG, make_tx($urandom_range(1), TxNormal, $urandom_range(200, 64)));
+      gap_measure = '{1, 1};
+      gap_skip = '{1, 1};
+      fork
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      gap_measure = '{0, 0};
+      $display("10G random lengths: IPG mean %0.4f over %0d gaps, min %0d max %0d",
+               real'(gap_sum[PortXg]) / gap_count[PortXg], gap_count[PortXg], gap_min[PortXg],
+               gap_max[PortXg]);
+      $display("1G: IPG mean %0.3f over %0d gaps, min %0d max %0d",
+               real'(gap_sum[PortG]) / gap_count[PortG], gap_count[PortG], gap_min[PortG],
+               gap_max[PortG]);
+      if (real'(gap_sum[PortXg]) / gap_count[PortXg] > 12.05 || real'(gap_sum[PortXg]) / gap_count[PortXg] < 11.95)
+        fail("10G mean IPG not 12 bytes");
+      if (gap_min[PortXg] < 9 || gap_max[PortXg] > 15) fail("10G IPG outside 9..15 back to back");
+      if (gap_max[PortG] != 12 || gap_min[PortG] != 12) fail("1G IPG not 12 bytes back to back");
+
+      // full RX FIFO: the core stops popping while long frames arrive
+      rx_ready_mode[PortXg] = 1;
+      rx_ready_mode[PortG]  = 1;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_window[p] = 1;
+        for (int i = 0; i < 12; i++) begin
+          automatic rx_frame f = make_rx(p, KindGood, i == 0 ? 1500 : $urandom_range(1500, 300));
+          queue_rx(p, f);
+        end
+      end
+      wait_core(p_wait(PortG, 12 * 1500));
+      rx_ready_mode[PortXg] = 2;
+      rx_ready_mode[PortG]  = 2;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_window[p] = 0;
+        rx_mark_window(p, 0);
+        rx_traffic(p, 10, 0);
+      end
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+      join
+      for (int p = 0; p < NumPorts; p++)
+      if (rx_lost[p] == 0 || rx_aborted[p] == 0)
+        fail($sformatf(
+             "port %0d: full FIFO gave %0d drops and %0d aborts", p, rx_lost[p], rx_aborted[p]));
+      $display("full RX FIFO: 10G %0d dropped %0d aborted, 1G %0d dropped %0d aborted",
+               rx_lost[PortXg], rx_aborted[PortXg], rx_lost[PortG], rx_aborted[PortG]);
+
+      // resets of one domain at a time
+      reset_rx(PortXg);
+      reset_rx(PortG);
+      reset_rx_in_preamble();
+      reset_rx_discards(PortXg);
+      reset_rx_discards(PortG);
+      rx_headless_bursts(3);
+      $display("receive resets done at %0t", $time);
+      reset_tx(PortXg, 1);
+      reset_tx(PortG, 0);
+      $display("transmit resets done at %0t", $time);
+      flush_tx(PortXg);
+      flush_tx(PortG);
+      if (tx_markers[PortXg] != 3 || tx_markers[PortG] != 3) fail("flush markers not all taken");
+      $display("transmit flushes done at %0t", $time);
+      reset_core(PortXg);
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      reset_core(PortG);
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      reset_core_frame_start(PortXg);
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      reset_core_frame_start(PortG);
+      fork
+        wait_rx_idle(PortXg);
+        wait_rx_idle(PortG);
+        wait_tx_idle(PortXg);
+        wait_tx_idle(PortG);
+      join
+      $display("core reset done at %0t", $time);
+    end
+
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "before preemption");
+    tx_sequential = 0;
+
+    // MAC merge receive: random interleaving at every add_frag_size, then each receive error
+    for (int size = 0; size < 4; size++)
+      fork
+        rx_interleave(PortXg, 24, size);
+        rx_interleave(PortG, 6, size);
+      join
     fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
+      rx_error_cases(PortXg);
+      rx_error_cases(PortG);
     join
-    reset_core(PortG);
+    $display("MAC merge receive done at %0t: 10G %0d reassembled, 1G %0d reassembled", $time,
+             rx_model[PortXg].reassembled, rx_model[PortG].reassembled);
+
+    // MAC merge transmit without verification, every add_frag_size
+    for (int size = 0; size < 4; size++) begin
+      for (int p = 0; p < NumPorts; p++) mm_configure(p, 1, 1, size);
+      for (int p = 0; p < NumPorts; p++) begin
+        wait_state(p, MmVerifyDisabled, 1_000_000, "disabled");
+        wait_active(p, 10_000_000);
+      end
+      fork
+        tx_interleave(PortXg, 30, size);
+        tx_interleave(PortG, 8, size);
+      join
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      mm_configure(p, 1, 1, 0);
+      check_mm_counts(p, "after interleaving");
+    end
+    $display("MAC merge transmit done at %0t: 10G %0d of %0d preempted, 1G %0d of %0d", $time,
+             tx_model[PortXg].preempted, tx_model[PortXg].preemptable, tx_model[PortG].preempted,
+             tx_model[PortG].preemptable);
+
+    // express latency bounded by one minimum fragment, not a whole preemptable frame
+    for (int p = 0; p < NumPorts; p++) begin
+      time bound;
+      tx_express_latency(p, p == PortXg ? 12 : 4, idle_latency, loaded_latency);
+      bound = idle_latency + time'(real'(64 + 64 + 8 + 15 + 4 + 8 + 84) * byte_ps(p));
+      $display("port %0d express latency: %0d ps idle, %0d ps against 1522-byte frames, bound %0d ps",
+               p, idle_latency, loaded_latency, bound);
+      if (loaded_latency > bound)
+        fail($sformatf("port %0d: express latency %0d ps under preemptable load, bound %0d ps", p,
+                       loaded_latency, bound));
+    end
+
+    // hold and abandon
     fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
+      begin
+        tx_hold(PortXg);
+        tx_abandon(PortXg);
+      end
+      begin
+        tx_hold(PortG);
+        tx_abandon(PortG);
+      end
     join
-    reset_core_frame_start(PortXg);
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
+    $display("hold and abandon done at %0t", $time);
+
+    // verification
     fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
+      verify_answered(PortXg);
+      verify_silent(PortG);
     join
-    reset_core_frame_start(PortG);
-    fork
-      wait_rx_idle(PortXg);
-      wait_rx_idle(PortG);
-      wait_tx_idle(PortXg);
-      wait_tx_idle(PortG);
-    join
-    $display("core reset done at %0t", $time);
+    $display("verification done at %0t", $time);
 
     // final checks
     for (int p = 0; p < NumPorts; p++) begin
-      if (rx_exp_q[p].size() != 0) begin
-        foreach (rx_exp_q[p][i])
-        if (!rx_exp_q[p][i].optional) fail($sformatf("port %0d: frame never delivered", p));
-      end
-      if (rx_in_frame[p]) fail($sformatf("port %0d: frame left open", p));
+      for (int s = 0; s < 2; s++)
+      foreach (rx_exp_q[p][s][i])
+      if (!rx_exp_q[p][s][i].optional)
+        fail($sformatf("port %0d stream %0d: frame never delivered", p, s));
+      if (rx_in_frame[p][0] || rx_in_frame[p][1]) fail($sformatf("port %0d: frame left open", p));
+      check_reports(p);
+      check_mm_counts(p, "at the end");
+      if (tx_model[p].bad_checks != 0)
+        fail($sformatf("port %0d: %0d verify or respond mPackets with a bad check", p,
+                       tx_model[p].bad_checks));
     end
     $display(
-        "receive: 10G %0d delivered (ok %0d fcs %0d phy %0d cut %0d smd %0d), 1G %0d delivered (smd %0d)",
+        "receive: 10G %0d delivered (ok %0d fcs %0d phy %0d cut %0d preemptable %0d), 1G %0d delivered (preemptable %0d)",
         rx_delivered[PortXg], rx_status_count[PortXg][0], rx_status_count[PortXg][1],
-        rx_status_count[PortXg][2], rx_status_count[PortXg][3], rx_smd[PortXg],
-        rx_delivered[PortG], rx_smd[PortG]);
+        rx_status_count[PortXg][2], rx_status_count[PortXg][3], rx_preemptable[PortXg],
+        rx_delivered[PortG], rx_preemptable[PortG]);
     $display(
         "transmit: 10G %0d frames %0d aborts %0d discards, 1G %0d frames %0d aborts %0d discards",
         tx_frames[PortXg], tx_aborts[PortXg], tx_discards[PortXg], tx_frames[PortG],
         tx_aborts[PortG], tx_discards[PortG]);
+    for (int p = 0; p < NumPorts; p++)
+      $display("port %0d MAC merge: %0d assembly, %0d SMD, %0d reassembled, %0d fragments received, %0d sent, %0d holds, %0d abandoned",
+               p, mm_count[p][EvAssembly], mm_count[p][EvSmd], mm_count[p][EvReassembled],
+               mm_count[p][EvFragmentReceived], mm_count[p][EvFragmentSent], mm_count[p][EvHold],
+               mm_count[p][EvAbandoned]);
     $display(
         "sfd event latency spread: rx 10G %0d..%0d ps, rx 1G %0d..%0d ps, tx 10G %0d..%0d ps, tx 1G %0d..%0d ps",
         rx_ts_min[PortXg], rx_ts_max[PortXg], rx_ts_min[PortG], rx_ts_max[PortG],

@@ -79,6 +79,9 @@ module tb_sched;
   logic [15:0] sent_wire;
   tbl_req_t tbl_req;
   tbl_rsp_t tbl_rsp;
+  logic [NP-1:0] pre_open;
+  logic [NP-1:0][7:0] gate_mii;
+  logic [NP-1:0] pre_sending;
 
   tsn_egress_permit #(
       .Cfg(Cfg)
@@ -86,11 +89,13 @@ module tb_sched;
       .clk           (clk),
       .rst_n         (rst_n),
       .gate          (gate),
+      .gate_mii      (gate_mii),
       .gate_left     (gate_left),
       .gate_opens    (gate_opens),
       .gate_hold     (gate_hold),
       .preempt       (preempt),
       .active        (active),
+      .pre_sending   (pre_sending),
       .margin        (margin),
       .hold_lead     (hold_lead),
       .pending       (pending),
@@ -99,9 +104,11 @@ module tb_sched;
       .pending_ready (pending_ready),
       .started       (started),
       .granted       (granted),
+      .revoke        ('0),
       .fits          (fits),
       .opens_soon    (opens_soon),
-      .hold          (hold)
+      .hold          (hold),
+      .pre_open      (pre_open)
   );
 
   tsn_egress_shaper #(
@@ -407,6 +414,55 @@ module tb_sched;
     endtask
 
     // hold before the preemptable class in transmission closes, only if its remainder would cross
+    // the gate of the preemptable class in transmission, one cycle behind the states sent to the
+    // MAC, and open while no preemptable frame is in transmission
+    task automatic test_pre_open();
+      int checks = 0;
+      for (int p = 0; p < NP - 1; p++) begin
+        quiet();
+        gate_mii = '0;
+        pre_sending = '0;
+        step(2);
+        if (pre_open != '1) fail("gate of a preemptable frame shown while none is sent");
+        pending[p][1] = 1'b1;
+        pending_class[p][1] = 3'(p % 8);
+        pending_length[p][1] = 11'd300;
+        step(8);
+        if (!fits[p][1]) fail($sformatf("port %0d preemptable frame without permit", p));
+        granted[p][1] = 1'b1;
+        step(1);
+        granted[p][1] = 1'b0;
+        pending[p][1] = 1'b0;
+        started[p][1] = 1'b1;
+        step(1);
+        started[p][1] = 1'b0;
+        pre_sending[p] = 1'b1;
+        for (int i = 0; i < 40; i++) begin
+          logic [7:0] states;
+          logic expect_open;
+          states = 8'($urandom);
+          gate_mii[p] = states;
+          expect_open = states[p%8];
+          if (pre_open[p] == expect_open && i > 0 && states[p%8] != gate_mii_last[p%8])
+            fail($sformatf("port %0d gate state sent without its lag", p));
+          step(1);
+          if (pre_open[p] != expect_open)
+            fail($sformatf("port %0d gate of class %0d sent as %0d", p, p % 8, pre_open[p]));
+          if ((pre_open | NP'(1 << p)) != {NP{1'b1}}) fail("gate of another port's frame sent");
+          gate_mii_last = states;
+          checks++;
+        end
+        pre_sending[p] = 1'b0;
+        gate_mii[p] = '0;
+        step(1);
+        if (!pre_open[p]) fail($sformatf("port %0d gate sent after its frame ended", p));
+      end
+      gate_mii = '1;
+      $display("gate of the preemptable frame: %0d states checked", checks);
+    endtask
+
+    logic [7:0] gate_mii_last;
+
     task automatic test_hold_close();
       for (int c = 0; c < 2; c++) begin
         real close;
@@ -711,6 +767,8 @@ module tb_sched;
     gate_hold = '0;
     preempt = '0;
     active = '0;
+    gate_mii = '1;
+    pre_sending = '0;
     pending = '0;
     pending_class = '0;
     pending_length = '0;
@@ -741,6 +799,7 @@ module tb_sched;
     t.test_shaper_rate(FastPort, 0, 5, 0.25, 300_000);
     t.test_shaper_rate(SlowPort, 1, 2, 0.5, 400_000);
     t.test_shaper_credit();
+    t.test_pre_open();
     if (errors == 0) $display("PASS tb_sched");
     else $display("FAIL tb_sched: %0d errors", errors);
     $finish;
