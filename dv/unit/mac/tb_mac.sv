@@ -1641,7 +1641,7 @@ module tb_mac;
 
   always @(negedge clk_core) begin
     for (int p = 0; p < NumPorts; p++) begin
-      bit [7:0] ev = {
+      automatic bit [7:0] ev = {
         mm_events[p].tmr_mismatch,
         mm_events[p].abandoned,
         mm_events[p].hold_rise,
