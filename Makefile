@@ -76,15 +76,21 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/$*.f
 
 # unit tests
-unit: $(addprefix unit-,$(UNITS))
+unit: $(addprefix unit-,$(UNITS)) unit-mac_preempt
+
+# A name with a suffix (unit-mac_preempt) runs the bench before the underscore with its own
+# arguments.
+UNIT_ARGS_mac := +preempt_off
+UNIT_ARGS_mac_preempt := +mm_only
+bench = $(firstword $(subst _, ,$*))
 
 unit-%:
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
-		--top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$(bench)/files.f \
+		--top-module tb_$(bench) >$(BUILD)/unit-$*.build.log 2>&1 || \
 		(tail -30 $(BUILD)/unit-$*.build.log; echo "FAIL  unit-$* (build)"; exit 1)
-	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS) \
-		$(call cov_file,unit-$*)
+	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$(bench) $(RUNFLAGS) \
+		$(UNIT_ARGS_$*) $(call cov_file,unit-$*)
 
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
@@ -138,7 +144,7 @@ measure-upsets: $(TOP_BIN)
 # the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
 # so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
-	$(addprefix unit-,$(filter-out gate,$(UNITS))) top
+	$(addprefix unit-,$(filter-out gate,$(UNITS))) unit-mac_preempt top
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first

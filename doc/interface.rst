@@ -773,7 +773,10 @@ with the core reset, except one already sent whole as described below.
 Link down (``link_up`` low) has the same effect on queued copies and on the TX FIFOs as a transmit
 reset. A frame is never sent twice, and never started from before a transmit reset or link loss
 of its port. Of the frames from before a reset of the core, only one whose last data word had left
-the transmit MAC by the third transmit clock edge after the reset is sent whole.
+the transmit MAC by the third transmit clock edge after the reset is sent whole. The MAC merge
+sublayer and the encoder hold at most 20 words of 8 bytes behind the transmit MAC (the look-ahead
+buffer of a preemptable frame, the express word, the packer and the encoder word), so such a frame
+ends at the MII within 20 word times after that edge.
 
 A reset of one domain reaches every other domain only as a synchronous clear, two to three clock
 cycles of that domain after the reset is asserted. It is captured even when it is shorter than a

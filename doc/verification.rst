@@ -49,7 +49,9 @@ Unit testbenches
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6), and
-       every counter event of ``mm_events`` against the decoders
+       every counter event of ``mm_events`` against the decoders. ``unit-mac`` runs the bench with
+       ``+preempt_off``, which leaves out every part with preemption on, and ``unit-mac_preempt``
+       runs the MAC merge parts alone (``+mm_only``) from the same bench
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the

@@ -472,11 +472,13 @@ class core_reset_tail extends frame_sink;
 endclass
 
 // Edges from the core reset to the last data word at the monitor: three until the MAC sees it,
-// then on XGMII the merge hold and output words, the encoder register, a carried half word and
-// the monitor's sample, and on GMII three words of eight bytes, the output register and the
-// monitor's sample.
+// then the words that the MAC merge sublayer and the encoder may hold behind the transmit MAC,
+// and on XGMII a carried half word, the output register and the monitor's sample, on GMII the
+// output register and the monitor's sample.
+localparam int MergeTailWords = 20;
+
 function automatic int tail_edges(int port);
-  return port < NumXg ? 3 + 5 : 3 + 3 * 8 + 2;
+  return port < NumXg ? 3 + MergeTailWords + 3 : 3 + MergeTailWords * 8 + 2;
 endfunction
 
 function automatic frame_sink tx_sink(int port);
@@ -595,6 +597,8 @@ task automatic test_first_access();
   @(posedge clk_core);
   #1;
   t0 = $realtime;
+  // learning frames still on the slower ports may end whole by the tail rule
+  core_reset_tails(t0);
   rst_core_n = 0;
   tsn_dpi_core_reset();
   tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);

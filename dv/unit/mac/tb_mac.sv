@@ -762,7 +762,8 @@ module tb_mac;
       fail($sformatf("port %0d: %0d and %0d withdrawn reports, expected 0 and %0d", p,
                      tx_reports[p][0][ReportWithdrawn], tx_reports[p][1][ReportWithdrawn],
                      tx_withdrawn_expected[p]));
-    if (sent != tx_frames[p] || cut < tx_aborts[p] || cut > tx_aborts[p] + tx_flexible[p])
+    if (sent != tx_frames[p] || cut < tx_aborts[p] - tx_stale_aborts[p] ||
+        cut > tx_aborts[p] + tx_flexible[p])
       fail($sformatf("port %0d: %0d sent and %0d aborted reports for %0d and %0d on the wire", p,
                      sent, cut, tx_frames[p], tx_aborts[p]));
     if (starts < sent + cut || starts > sent + cut + dropped + tx_withdrawn_expected[p] + tx_flexible[p])
@@ -925,6 +926,7 @@ module tb_mac;
   // transmit monitors
   int tx_frames[NumPorts] = '{default: 0};
   int tx_aborts[NumPorts] = '{default: 0};
+  int tx_stale_aborts[NumPorts] = '{default: 0};
   int tx_discards[NumPorts] = '{default: 0};
   int tx_stale_seen[NumPorts] = '{default: 0};
   int tx_held_starts[NumPorts] = '{default: 0};
@@ -1000,6 +1002,8 @@ module tb_mac;
     void'(tx_exp[port][cls].pop_front());
     if (aborted) tx_aborts[port]++;
     else tx_frames[port]++;
+    // a frame cut by a flush or a reset needs no report, because its copy is already released
+    if (aborted && stale) tx_stale_aborts[port]++;
     tx_wire_bytes[port] += got.size() + 20;
     // egress sfd event of this frame, from the queue of its FIFO
     if (stale) begin
@@ -2547,58 +2551,61 @@ module tb_mac;
     $display("MAC merge receive done at %0t: 10G %0d reassembled, 1G %0d reassembled", $time,
              rx_model[PortXg].reassembled, rx_model[PortG].reassembled);
 
-    // MAC merge transmit without verification, every add_frag_size
-    for (int size = 0; size < 4; size++) begin
-      for (int p = 0; p < NumPorts; p++) mm_configure(p, 1, 1, size);
+    // +preempt_off leaves out every part with preemption on
+    if (!$test$plusargs("preempt_off")) begin
+      // MAC merge transmit without verification, every add_frag_size
+      for (int size = 0; size < 4; size++) begin
+        for (int p = 0; p < NumPorts; p++) mm_configure(p, 1, 1, size);
+        for (int p = 0; p < NumPorts; p++) begin
+          wait_state(p, MmVerifyDisabled, 1_000_000, "disabled");
+          wait_active(p, 10_000_000);
+        end
+        fork
+          tx_interleave(PortXg, 30, size);
+          tx_interleave(PortG, 8, size);
+        join
+      end
       for (int p = 0; p < NumPorts; p++) begin
-        wait_state(p, MmVerifyDisabled, 1_000_000, "disabled");
-        wait_active(p, 10_000_000);
+        mm_configure(p, 1, 1, 0);
+        check_mm_counts(p, "after interleaving");
       end
+      $display("MAC merge transmit done at %0t: 10G %0d of %0d preempted, 1G %0d of %0d", $time,
+               tx_model[PortXg].preempted, tx_model[PortXg].preemptable, tx_model[PortG].preempted,
+               tx_model[PortG].preemptable);
+
+      // express latency bounded by one minimum fragment, not a whole preemptable frame
+      for (int p = 0; p < NumPorts; p++) begin
+        time bound;
+        tx_express_latency(p, p == PortXg ? 12 : 4, idle_latency, loaded_latency);
+        bound = idle_latency + time'(real'(64 + 64 + 8 + 15 + 4 + 8 + 84) * byte_ps(p));
+        $display("port %0d express latency: %0d ps idle, %0d ps against 1522-byte frames, bound %0d ps",
+                 p, idle_latency, loaded_latency, bound);
+        if (loaded_latency > bound)
+          fail($sformatf("port %0d: express latency %0d ps under preemptable load, bound %0d ps", p,
+                         loaded_latency, bound));
+      end
+
+      // hold and abandon
       fork
-        tx_interleave(PortXg, 30, size);
-        tx_interleave(PortG, 8, size);
+        begin
+          tx_hold(PortXg);
+          tx_abandon(PortXg);
+        end
+        begin
+          tx_hold(PortG);
+          tx_abandon(PortG);
+        end
       join
-    end
-    for (int p = 0; p < NumPorts; p++) begin
-      mm_configure(p, 1, 1, 0);
-      check_mm_counts(p, "after interleaving");
-    end
-    $display("MAC merge transmit done at %0t: 10G %0d of %0d preempted, 1G %0d of %0d", $time,
-             tx_model[PortXg].preempted, tx_model[PortXg].preemptable, tx_model[PortG].preempted,
-             tx_model[PortG].preemptable);
+      for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
+      $display("hold and abandon done at %0t", $time);
 
-    // express latency bounded by one minimum fragment, not a whole preemptable frame
-    for (int p = 0; p < NumPorts; p++) begin
-      time bound;
-      tx_express_latency(p, p == PortXg ? 12 : 4, idle_latency, loaded_latency);
-      bound = idle_latency + time'(real'(64 + 64 + 8 + 15 + 4 + 8 + 84) * byte_ps(p));
-      $display("port %0d express latency: %0d ps idle, %0d ps against 1522-byte frames, bound %0d ps",
-               p, idle_latency, loaded_latency, bound);
-      if (loaded_latency > bound)
-        fail($sformatf("port %0d: express latency %0d ps under preemptable load, bound %0d ps", p,
-                       loaded_latency, bound));
+      // verification
+      fork
+        verify_answered(PortXg);
+        verify_silent(PortG);
+      join
+      $display("verification done at %0t", $time);
     end
-
-    // hold and abandon
-    fork
-      begin
-        tx_hold(PortXg);
-        tx_abandon(PortXg);
-      end
-      begin
-        tx_hold(PortG);
-        tx_abandon(PortG);
-      end
-    join
-    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
-    $display("hold and abandon done at %0t", $time);
-
-    // verification
-    fork
-      verify_answered(PortXg);
-      verify_silent(PortG);
-    join
-    $display("verification done at %0t", $time);
 
     // final checks
     for (int p = 0; p < NumPorts; p++) begin

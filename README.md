@@ -37,7 +37,7 @@ checked again on the way out.
 | Clock-domain crossings cleared by a reset handshake, receive reset discard counters | built |
 | Transmit FIFO flush on link loss and transmit reset | built |
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
-| Frame preemption (802.3br/802.1Qbu) | not built; the MAC merge sublayer carries express frames only |
+| Frame preemption (802.3br/802.1Qbu): MAC merge sublayer in both directions on every line port, verify with three voted copies, configuration and 802.3br counters on table port 13 | built; preemption and verify are off at reset, and with preemption on the cases in `dv/known_issues.txt` still fail |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
@@ -128,7 +128,7 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption | not built; the MAC merge sublayer carries express frames only, so the five top-level preemption tests fail and are listed. The MAC merge link is specified and model-checked (`make model`). Transmit and receive MAC merge bodies, their table port and their wiring exist outside this tree and are not merged, because with them the merged design still failed its own unit bench (`unit-mac`) and several top-level tests, among them tests that pass without them |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the tests listed in `dv/known_issues.txt` still fail; the MAC merge link is specified and model-checked (`make model`) |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
@@ -147,5 +147,5 @@ print `KNOWN` and do not fail the suite.
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is checked at four ports by k-induction (depth 8), one task per line port, and the three tasks fail: a fall of `preempt_active` within three cycles of a permit gives an express frame that ends after its gate closes. Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the closed-gate checker (`tsn_egress_permit_check`) repeats runs of the permit unit's wire-time estimate in its shadow of `run_q`, so that comparison is not independent of the unit (`duplicates --change`); the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
-| Mutant waivers | six rows are waived as equivalent: four by eqy or a Yosys equivalence proof and two without a full proof, the most allowed. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost four rows whose lines are gone or which do not build |
+| Mutant waivers | six rows are waived as equivalent: four by eqy or a Yosys equivalence proof and two without a full proof, the most allowed. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost five rows whose lines are gone or which do not build (the last, a guard-band line of the permit unit, to the count of the other MAC's permitted frame) |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
