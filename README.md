@@ -104,9 +104,9 @@ measured it.
 | Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make measure-all_ports_uniform`, `make measure-all_ports_hotspot` |
 | Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make measure-gig_ports` |
 | Egress utilization, 10G and 1G ports mixed, a quarter of the streams on two ports, frames marked for preemption | at least 99.5% | 99.992% worst (port 0) in the 30 us CI window, no drop; the test is listed because the MAC merge configuration it writes is refused while preemption is not built | `make top-all_ports_mixed`, `make measure-all_ports_mixed` |
-| Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
-| Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
-| Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
+| Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 263.5 ns max, 260.6 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 276.3 ns max, 262.2 ns mean | `make top-latency` |
+| Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 276.3 ns max, 264.6 ns mean | `make top-latency_host_load` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns | `make top-timestamp_sweep` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
@@ -128,7 +128,7 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the tests listed in `dv/known_issues.txt` still fail; the MAC merge link is specified and model-checked (`make model`) |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the tests listed in `dv/known_issues.txt` still fail; the MAC merge link is specified and model-checked (`make model`). The transmit packer of the MAC merge adds two transmit clock cycles to every frame, so the 64-byte latency of `top-latency` grew by 12.8 ns over the express-only transmit path (250.7 to 263.5 ns idle) |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
