@@ -54,6 +54,13 @@ module tsn_mm_tx_pack (
 
   localparam logic [31:0] VerifyCheck = verify_check();
 
+  // A whole express or unfragmented frame bypasses the run stages while they are empty, so that
+  // the MAC merge adds no latency to a port without active preemption. Such a word waits while
+  // the output is stalled, because a word taken into the empty stages then would leave a gap.
+  logic direct;
+  logic pack_idle;
+  logic plain;
+
   // input register
   logic a_valid_q;
   logic a_preamble_q;
@@ -75,7 +82,7 @@ module tsn_mm_tx_pack (
   logic a_err_q;
   logic a_ready;
 
-  assign op_ready = !a_valid_q || a_ready;
+  assign op_ready = (!a_valid_q || a_ready) && !(pack_idle && plain && out_valid && !out_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +102,7 @@ module tsn_mm_tx_pack (
       a_end_q <= 1'b0;
       a_err_q <= 1'b0;
     end else if (op_ready) begin
-      a_valid_q <= op_valid;
+      a_valid_q <= op_valid && !direct;
       a_preamble_q <= op_preamble;
       a_start_q <= op_start;
       a_preempt_q <= op_preempt;
@@ -255,6 +262,25 @@ module tsn_mm_tx_pack (
   logic emit_full;
 
   assign load = !out_valid || out_ready;
+
+  // direct path
+  logic [tsn_pkg::WordBits-1:0] direct_data;
+
+  assign pack_idle = !a_valid_q && !b_valid_q && !pre_valid_q && fill_q == '0 && !end_q;
+  assign plain = op_preamble ? op_start && !op_preempt && !op_wait :
+      op_lo == '0 && !op_header && !op_check && !op_crc_init && !op_crc_update &&
+      (op_end || op_count == 4'(WordBytes));
+  assign direct = op_valid && pack_idle && plain && load;
+
+  always_comb begin
+    direct_data = '0;
+    for (int n = 0; n < WordBytes; n++) begin
+      if (4'(n) < op_count) begin
+        direct_data[8*n+:8] = op_data[8*n+:8];
+      end
+    end
+  end
+
   assign take_preamble = load && b_valid_q && b_preamble_q && !pre_valid_q && fill_q == '0 &&
       !end_q;
   assign take_run = load && b_valid_q && !b_preamble_q && !end_q &&
@@ -288,6 +314,19 @@ module tsn_mm_tx_pack (
       out_err <= 1'b0;
       out_start <= 1'b0;
       out_preempt <= 1'b0;
+    end else if (direct) begin
+      out_valid <= 1'b1;
+      out_last <= !op_preamble && op_end ? 3'(op_count - 1'b1) : 3'd7;
+      out_sof <= op_preamble;
+      out_eof <= !op_preamble && op_end;
+      out_err <= !op_preamble && op_end && op_err;
+      out_start <= op_preamble;
+      out_preempt <= 1'b0;
+      if (op_preamble) begin
+        in_packet_q <= 1'b1;
+      end else if (op_end) begin
+        in_packet_q <= 1'b0;
+      end
     end else if (load) begin
       out_valid <= emit_held || emit_preamble || emit_end || emit_full;
       out_last <= 3'd7;
@@ -335,7 +374,9 @@ module tsn_mm_tx_pack (
     if (take_preamble) begin
       pre_code_q <= b_code_q;
     end
-    if (load) begin
+    if (direct) begin
+      out_data <= op_preamble ? {op_code, {(WordBytes - 1) {PreambleByte}}} : direct_data;
+    end else if (load) begin
       if (emit_held) begin
         out_data <= {pre_code_q, {(WordBytes - 1) {PreambleByte}}};
       end else if (emit_preamble) begin
@@ -348,7 +389,8 @@ module tsn_mm_tx_pack (
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_packet_q && load |-> emit_held || emit_end || emit_full);
+                   in_packet_q && load |-> emit_held || emit_end || emit_full || direct);
+  assert property (@(posedge clk) disable iff (!rst_n) direct |-> op_ready);
   assert property (@(posedge clk) disable iff (!rst_n) total <= FillW'(CombinedBytes - 4));
   assert property (@(posedge clk) disable iff (!rst_n) !(take_preamble && take_run));
   assert property (@(posedge clk) disable iff (!rst_n) a_valid_q |-> a_count_q <= 4'(WordBytes));
