@@ -86,6 +86,16 @@ unit-%:
 	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS) \
 		$(call cov_file,unit-$*)
 
+# unit-mac runs at two more seeds from the same build, because its traffic and timing are drawn
+# at random
+MAC_SEEDS := 2 3
+
+unit: $(addprefix unit-mac-seed,$(MAC_SEEDS))
+
+$(addprefix unit-mac-seed,$(MAC_SEEDS)): unit-mac-seed%: unit-mac
+	$(RUN) unit-mac-seed$* $(BUILD)/unit-mac/run-seed$*.log $(BUILD)/unit-mac/obj/Vtb_mac \
+		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-mac-seed$*)
+
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
@@ -138,7 +148,7 @@ measure-upsets: $(TOP_BIN)
 # the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
 # so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
-	$(addprefix unit-,$(filter-out gate,$(UNITS))) top
+	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) top
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first
