@@ -530,6 +530,13 @@ permit to it. Once every copy held for the FIFO has returned to its queue or bee
 sends the resume pulse and waits 15 core cycles before it selects for that MAC again, so that the
 pulse reaches the MAC ahead of the next frame. The copies of the FIFO return newest first.
 
+A transmit MAC also reads the gate of the frame's class when it starts a frame. The scheduler
+sends the class of the permitted frame with each permit (``tx_permit_class``), and the MAC takes it
+when the permit arrives. If the MAC's synchronized gate state of that class is closed at the start,
+for example because a clock step has closed every gate after the permit was sent, the frame is not
+started. The MAC sends its start event, reports it ``ReportWithdrawn`` and then behaves as after an
+abandon, so the scheduler returns the copy and resumes the FIFO.
+
 A returned copy keeps its cells, its copy descriptor and its share of the queue and port cell
 counts, and is read again from its head cell in a later window of its class. It is released once,
 when the MAC reports the resent frame. A flush (link loss or transmit reset) ends a withdrawal or
@@ -556,6 +563,10 @@ an abandon, and the frames concerned are discarded and released like every other
      - scheduler, transmit MAC
      - 2 per line port
      - one-cycle pulse in the core clock domain: the FIFO leaves the state entered at an abandon
+   * - ``tx_permit_class``
+     - scheduler, transmit MAC
+     - 3 bits per FIFO
+     - class of the latest permit of the FIFO, held until the next permit
    * - ``tx_report`` = ``ReportWithdrawn``
      - transmit MAC, scheduler
      - 2 bits per FIFO

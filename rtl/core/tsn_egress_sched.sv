@@ -43,20 +43,21 @@ module tsn_egress_sched #(
     output tsn_pkg::release_req_t          requeue_req,
 
     // ports
-    input  logic                [NP-1:0][1:0][4:0] tx_space,
-    input  logic                [NP-1:0][1:0]      tx_started,
-    input  logic                [NP-1:0][1:0]      tx_report_valid,
-    input  tsn_pkg::tx_report_e [NP-1:0][1:0]      tx_report,
-    input  logic                [NP-1:0][1:0]      tx_lost,
-    output logic                [NP-1:0][1:0]      tx_permit,
-    output logic                [NP-1:0][1:0]      tx_withdraw,
-    output logic                [NP-1:0][1:0]      tx_resume,
+    input  logic                [NP-1:0][1:0][                4:0] tx_space,
+    input  logic                [NP-1:0][1:0]                      tx_started,
+    input  logic                [NP-1:0][1:0]                      tx_report_valid,
+    input  tsn_pkg::tx_report_e [NP-1:0][1:0]                      tx_report,
+    input  logic                [NP-1:0][1:0]                      tx_lost,
+    output logic                [NP-1:0][1:0]                      tx_permit,
+    output logic                [NP-1:0][1:0][tsn_pkg::ClassW-1:0] tx_permit_class,
+    output logic                [NP-1:0][1:0]                      tx_withdraw,
+    output logic                [NP-1:0][1:0]                      tx_resume,
     // transmitters that take withdrawals; the host port has none
-    input  logic                [NP-1:0]           tx_can_withdraw,
-    input  logic                [NP-1:0]           tx_underrun,
-    input  logic                [NP-1:0]           tx_clear,
-    input  logic                [NP-1:0]           port_up,
-    output logic                [NP-1:0]           port_flush,
+    input  logic                [NP-1:0]                           tx_can_withdraw,
+    input  logic                [NP-1:0]                           tx_underrun,
+    input  logic                [NP-1:0]                           tx_clear,
+    input  logic                [NP-1:0]                           port_up,
+    output logic                [NP-1:0]                           port_flush,
 
     // gate engine, shapers and preemption control
     input  logic [                NP-1:0][7:0]                gate_open,
@@ -475,6 +476,21 @@ module tsn_egress_sched #(
       .ctx_recover    (ctx_recover),
       .pre_sending    (pre_sending)
   );
+
+  // class of each permit, held until the MAC's next permit, so the MAC can check its gate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_permit_class <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          if (permit_issue[p][m]) begin
+            tx_permit_class[p][m] <= pending_class_q[p][m];
+          end
+        end
+      end
+    end
+  end
 
   // port drain: set while down, cleared once the port is up with nothing queued or in flight
   logic [NP-1:0] drain_busy;

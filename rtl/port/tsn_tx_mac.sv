@@ -9,6 +9,8 @@ module tsn_tx_mac #(
     input  tsn_pkg::tx_beat_t                                                    tx_beat,
     output logic                [                    1:0][                  4:0] tx_space,
     input  logic                [                    1:0]                        tx_permit,
+    // class of the latest permit of each FIFO, held by the core until the next one
+    input  logic                [                    1:0][  tsn_pkg::ClassW-1:0] tx_permit_class,
     input  logic                [                    1:0]                        tx_withdraw,
     input  logic                [                    1:0]                        tx_resume,
     output logic                [                    1:0]                        tx_started,
@@ -65,11 +67,9 @@ module tsn_tx_mac #(
 
   assign crossing_reset = |beat_blocked;
 
-  // gate states, hold and the gate of the preemptable frame in transmission; starts are permitted
-  // by the core, so the gate states are not read here
-  // verilator lint_off UNUSEDSIGNAL
+  // gate states, hold and the gate of the preemptable frame in transmission
   logic [SyncW-1:0] control_tx;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [tsn_pkg::NumClasses-1:0] gate_tx;
 
   tsn_sync #(
       .Width (SyncW),
@@ -83,6 +83,7 @@ module tsn_tx_mac #(
 
   assign pre_open_tx = control_tx[SyncW-1];
   assign hold_tx = control_tx[SyncW-2];
+  assign gate_tx = control_tx[tsn_pkg::NumClasses-1:0];
 
   logic [NumFifos-1:0] started_tx;
   logic [NumFifos-1:0] underrun_tx;
@@ -251,6 +252,7 @@ module tsn_tx_mac #(
     // until the core has taken back all copies of the FIFO and resumes it.
     logic resume_tx;
     logic abandon_now;
+    logic refuse;
     logic recover_q;
 
     tsn_pulse_sync u_resume_sync (
@@ -267,7 +269,7 @@ module tsn_tx_mac #(
         recover_q <= 1'b0;
       end else if (crossing_reset || (flush_tx && flush_owed_q != '1) || resume_tx) begin
         recover_q <= 1'b0;
-      end else if (abandon_now) begin
+      end else if (abandon_now || refuse) begin
         recover_q <= 1'b1;
       end
     end
@@ -275,6 +277,7 @@ module tsn_tx_mac #(
     // start tokens
     logic permit_tx;
     logic [TokenW-1:0] tokens_q;
+    logic [tsn_pkg::ClassW-1:0] permit_class_q;
     logic take;
 
     tsn_pulse_sync u_permit_sync (
@@ -293,10 +296,19 @@ module tsn_tx_mac #(
         tokens_q <= '0;
       end else if (flush_tx && flush_owed_q != '1) begin
         tokens_q <= TokenW'(permit_tx);
-      end else if (recover_q || abandon_now) begin
+      end else if (recover_q || abandon_now || refuse) begin
         tokens_q <= '0;
       end else begin
         tokens_q <= tokens_q + TokenW'(permit_tx) - TokenW'(take);
+      end
+    end
+
+    // The core holds the class from the permit on, so it is stable when the pulse arrives.
+    always_ff @(posedge clk_tx or negedge rst_tx_n) begin
+      if (!rst_tx_n) begin
+        permit_class_q <= '0;
+      end else if (permit_tx) begin
+        permit_class_q <= tx_permit_class[f];
       end
     end
 
@@ -371,6 +383,10 @@ module tsn_tx_mac #(
         tokens_q != '0 && head_valid &&
         head.sof && !head_marker && (head_count >= (AddrW + 1)'(StartBeats) || whole_frame);
     assign discard_first = state_q == StIdle && ready_to_start && head.err;
+    // A permitted frame whose gate is closed here is not started, as after a clock step that
+    // closes the gates between the permit and the start. It is withdrawn, and the MAC recovers as
+    // after an abandon, because the core holds the frame as permitted.
+    assign refuse = state_q == StIdle && ready_to_start && !head.err && !gate_tx[permit_class_q];
     assign withdraw_first = state_q == StIdle && (withdraw_q || recover_q) && !crossing_reset &&
         !flushing &&
         report_ready && head_valid && head.sof && !head_marker && tokens_q == '0;
@@ -380,7 +396,7 @@ module tsn_tx_mac #(
     assign abort = state_q == StSend && !abandon_now && (!head_valid || head.err || flushing);
     assign word = head.data[tsn_pkg::WordBits*word_q+:tsn_pkg::WordBits];
     assign transfer = out_valid[f] && out_ready[f];
-    assign take = discard_first || (state_q == StIdle && transfer);
+    assign take = discard_first || refuse || (state_q == StIdle && transfer);
 
     always_comb begin
       out_valid[f] = 1'b0;
@@ -390,7 +406,7 @@ module tsn_tx_mac #(
       out_eof[f]   = head.eof && word_is_last;
       out_err[f]   = 1'b0;
       unique case (state_q)
-        StIdle:  out_valid[f] = ready_to_start && !head.err;
+        StIdle:  out_valid[f] = ready_to_start && !head.err && !refuse;
         StSend:  out_valid[f] = !abandon_now;
         default: out_valid[f] = 1'b0;
       endcase
@@ -423,7 +439,7 @@ module tsn_tx_mac #(
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
     assign head_pop = (transfer && !abort && word_is_last) || discard_first || withdraw_first ||
-        discard_pop;
+        refuse || discard_pop;
     assign pop_end = head_pop && head.eof;
 
     always_ff @(posedge clk_tx or negedge rst_tx_n) begin
@@ -434,7 +450,7 @@ module tsn_tx_mac #(
       end else begin
         unique case (state_q)
           StIdle: begin
-            if (discard_first || withdraw_first) begin
+            if (discard_first || withdraw_first || refuse) begin
               state_q <= head.eof ? StIdle : StDiscard;
             end else if (transfer) begin
               state_q <= out_eof[f] ? StIdle : StSend;
@@ -503,7 +519,7 @@ module tsn_tx_mac #(
       end else if (discard_first || (idle_pop && head.sof && !head_marker)) begin
         report_push = 1'b1;
         report_kind = tsn_pkg::ReportDiscarded;
-      end else if (withdraw_first) begin
+      end else if (withdraw_first || refuse) begin
         report_push = 1'b1;
         report_kind = tsn_pkg::ReportWithdrawn;
       end
@@ -589,9 +605,11 @@ module tsn_tx_mac #(
                      permit_tx |-> !withdraw_q);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      abandon_now |-> report_ready);
-    // a frame starts only with a permit
+    // a frame starts only with a permit and with the gate of its class open
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n)
                      state_q == StIdle && transfer |-> tokens_q != '0);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n)
+                     state_q == StIdle && transfer |-> gate_tx[permit_class_q]);
   end
 
   // underrun counts

@@ -94,48 +94,49 @@ module tsn_switch_top
   );
 
   // port side, core view
-  logic          [ NumLine-1:0]            rx_cell_valid;
-  logic          [ NumLine-1:0]            rx_cell_ready;
-  rx_cell_t      [ NumLine-1:0]            rx_cell;
-  logic          [ NumLine-1:0]            rx_ts_valid;
-  logic          [ NumLine-1:0]            rx_ts_ready;
-  ts_event_t     [ NumLine-1:0]            rx_ts_event;
-  logic          [ NumLine-1:0]            rx_cut;
-  logic          [ NumLine-1:0]            rx_in_reset;
-  logic          [ NumLine-1:0]            rx_cross_error;
-  logic          [ NumLine-1:0][15:0]      rx_reset_cells;
-  logic          [ NumLine-1:0][15:0]      rx_reset_frames;
-  logic          [ NumLine-1:0][31:0]      rx_reset_counts;
-  logic          [ NumLine-1:0][ 1:0]      tx_valid;
-  logic          [ NumLine-1:0][ 1:0]      tx_ready;
-  tx_beat_t      [ NumLine-1:0]            tx_beat;
-  logic          [ NumLine-1:0][ 1:0][4:0] tx_space;
-  logic          [ NumLine-1:0][ 1:0]      tx_permit;
-  logic          [ NumLine-1:0][ 1:0]      tx_withdraw;
-  logic          [ NumLine-1:0][ 1:0]      tx_resume;
-  logic          [ NumLine-1:0][ 1:0]      tx_started;
-  logic          [ NumLine-1:0][ 1:0]      tx_report_valid;
-  tx_report_e    [ NumLine-1:0][ 1:0]      tx_report;
-  logic          [ NumLine-1:0][ 1:0]      tx_lost;
-  logic          [ NumLine-1:0]            tx_sfd_valid;
-  ts_event_t     [ NumLine-1:0]            tx_sfd_event;
-  logic          [ NumLine-1:0]            tx_underrun;
-  logic          [ NumLine-1:0]            tx_in_reset;
-  logic          [ NumLine-1:0]            link_up_async;
-  logic          [ NumLine-1:0]            link_up;
-  logic          [MaxPorts-1:0]            port_up;
-  mm_cfg_t       [ NumLine-1:0]            mm_cfg;
-  verify_state_e [ NumLine-1:0]            mm_state;
-  logic          [ NumLine-1:0]            mm_active;
-  mm_events_t    [ NumLine-1:0]            mm_events;
-  logic          [ NumLine-1:0]            merge_mismatch;
-  logic          [ NumLine-1:0][ 7:0]      line_class_preempt;
-  logic          [NumPorts-1:0][ 7:0]      class_preempt;
-  logic          [NumPorts-1:0]            preempt_active;
-  logic          [NumPorts-1:0]            pre_open;
-  logic          [NumPorts-1:0]            hold;
-  logic          [MaxPorts-1:0]            port_ready;
-  logic          [NumPorts-1:0]            sched_port_flush;
+  logic          [ NumLine-1:0]                   rx_cell_valid;
+  logic          [ NumLine-1:0]                   rx_cell_ready;
+  rx_cell_t      [ NumLine-1:0]                   rx_cell;
+  logic          [ NumLine-1:0]                   rx_ts_valid;
+  logic          [ NumLine-1:0]                   rx_ts_ready;
+  ts_event_t     [ NumLine-1:0]                   rx_ts_event;
+  logic          [ NumLine-1:0]                   rx_cut;
+  logic          [ NumLine-1:0]                   rx_in_reset;
+  logic          [ NumLine-1:0]                   rx_cross_error;
+  logic          [ NumLine-1:0][15:0]             rx_reset_cells;
+  logic          [ NumLine-1:0][15:0]             rx_reset_frames;
+  logic          [ NumLine-1:0][31:0]             rx_reset_counts;
+  logic          [ NumLine-1:0][ 1:0]             tx_valid;
+  logic          [ NumLine-1:0][ 1:0]             tx_ready;
+  tx_beat_t      [ NumLine-1:0]                   tx_beat;
+  logic          [ NumLine-1:0][ 1:0][       4:0] tx_space;
+  logic          [ NumLine-1:0][ 1:0]             tx_permit;
+  logic          [ NumLine-1:0][ 1:0][ClassW-1:0] tx_permit_class;
+  logic          [ NumLine-1:0][ 1:0]             tx_withdraw;
+  logic          [ NumLine-1:0][ 1:0]             tx_resume;
+  logic          [ NumLine-1:0][ 1:0]             tx_started;
+  logic          [ NumLine-1:0][ 1:0]             tx_report_valid;
+  tx_report_e    [ NumLine-1:0][ 1:0]             tx_report;
+  logic          [ NumLine-1:0][ 1:0]             tx_lost;
+  logic          [ NumLine-1:0]                   tx_sfd_valid;
+  ts_event_t     [ NumLine-1:0]                   tx_sfd_event;
+  logic          [ NumLine-1:0]                   tx_underrun;
+  logic          [ NumLine-1:0]                   tx_in_reset;
+  logic          [ NumLine-1:0]                   link_up_async;
+  logic          [ NumLine-1:0]                   link_up;
+  logic          [MaxPorts-1:0]                   port_up;
+  mm_cfg_t       [ NumLine-1:0]                   mm_cfg;
+  verify_state_e [ NumLine-1:0]                   mm_state;
+  logic          [ NumLine-1:0]                   mm_active;
+  mm_events_t    [ NumLine-1:0]                   mm_events;
+  logic          [ NumLine-1:0]                   merge_mismatch;
+  logic          [ NumLine-1:0][ 7:0]             line_class_preempt;
+  logic          [NumPorts-1:0][ 7:0]             class_preempt;
+  logic          [NumPorts-1:0]                   preempt_active;
+  logic          [NumPorts-1:0]                   pre_open;
+  logic          [NumPorts-1:0]                   hold;
+  logic          [MaxPorts-1:0]                   port_ready;
+  logic          [NumPorts-1:0]                   sched_port_flush;
 
   assign link_up_async = {g_link_up, xg_link_up};
 
@@ -179,6 +180,7 @@ module tsn_switch_top
         .tx_beat        (tx_beat[port]),
         .tx_space       (tx_space[port]),
         .tx_permit      (tx_permit[port]),
+        .tx_permit_class(tx_permit_class[port]),
         .tx_withdraw    (tx_withdraw[port]),
         .tx_resume      (tx_resume[port]),
         .tx_started     (tx_started[port]),
@@ -232,6 +234,7 @@ module tsn_switch_top
         .tx_beat        (tx_beat[Port]),
         .tx_space       (tx_space[Port]),
         .tx_permit      (tx_permit[Port]),
+        .tx_permit_class(tx_permit_class[Port]),
         .tx_withdraw    (tx_withdraw[Port]),
         .tx_resume      (tx_resume[Port]),
         .tx_started     (tx_started[Port]),
@@ -276,127 +279,128 @@ module tsn_switch_top
   end
 
   // configuration, tables and faults
-  csr_cfg_t                                                            csr_cfg;
-  tbl_req_t                   [    NumTblPorts-1:0]                    tbl_req;
-  tbl_rsp_t                   [    NumTblPorts-1:0]                    tbl_rsp;
-  fault_t                     [NumFaultSources-1:0]                    fault;
-  logic                                                                stream_id_init_done;
-  logic                                                                fwd_init_done;
-  logic                                                                psfp_init_done;
-  logic                                                                bufmgr_init_done;
-  logic                                                                frer_init_done;
-  logic                       [           PtpW-1:0]                    ptp_now;
-  logic                                                                step_announce;
-  logic                                                                gate_init_done;
-  scrub_req_t                 [ NumScrubOwners-1:0]                    scrub_req;
-  scrub_rsp_t                 [ NumScrubOwners-1:0]                    scrub_rsp;
-  logic                                                                fail_safe;
-  logic                       [ (1 << StreamW)-1:0]                    fail_safe_mark;
-  logic                                                                fail_safe_drop;
-  logic                       [       NumPorts-1:0]                    stats_underrun;
-  logic                       [                3:0][NumPorts-1:0]      stats_late_drop;
-  logic                       [       NumPorts-1:0]                    vlan_drop;
-  logic                       [       NumPorts-1:0]                    fail_safe_port_drop;
-  logic                       [       NumPorts-1:0]                    admission_drop;
+  csr_cfg_t                                                                   csr_cfg;
+  tbl_req_t                   [    NumTblPorts-1:0]                           tbl_req;
+  tbl_rsp_t                   [    NumTblPorts-1:0]                           tbl_rsp;
+  fault_t                     [NumFaultSources-1:0]                           fault;
+  logic                                                                       stream_id_init_done;
+  logic                                                                       fwd_init_done;
+  logic                                                                       psfp_init_done;
+  logic                                                                       bufmgr_init_done;
+  logic                                                                       frer_init_done;
+  logic                       [           PtpW-1:0]                           ptp_now;
+  logic                                                                       step_announce;
+  logic                                                                       gate_init_done;
+  scrub_req_t                 [ NumScrubOwners-1:0]                           scrub_req;
+  scrub_rsp_t                 [ NumScrubOwners-1:0]                           scrub_rsp;
+  logic                                                                       fail_safe;
+  logic                       [ (1 << StreamW)-1:0]                           fail_safe_mark;
+  logic                                                                       fail_safe_drop;
+  logic                       [       NumPorts-1:0]                           stats_underrun;
+  logic                       [                3:0][NumPorts-1:0]             stats_late_drop;
+  logic                       [       NumPorts-1:0]                           vlan_drop;
+  logic                       [       NumPorts-1:0]                           fail_safe_port_drop;
+  logic                       [       NumPorts-1:0]                           admission_drop;
 
   // timestamp lookup
-  logic                                                                ts_query_valid;
-  logic                       [          PortW-1:0]                    ts_query_port;
-  logic                                                                ts_query_preempt;
-  logic                       [           TagW-1:0]                    ts_query_tag;
-  logic                                                                ts_result_valid;
-  logic                                                                ts_result_found;
-  logic                       [           PtpW-1:0]                    ts_result;
+  logic                                                                       ts_query_valid;
+  logic                       [          PortW-1:0]                           ts_query_port;
+  logic                                                                       ts_query_preempt;
+  logic                       [           TagW-1:0]                           ts_query_tag;
+  logic                                                                       ts_result_valid;
+  logic                                                                       ts_result_found;
+  logic                       [           PtpW-1:0]                           ts_result;
 
   // cell writes
-  logic                                                                alloc_valid;
-  logic                       [        CellIdW-1:0]                    alloc_cell;
-  logic                                                                cell_wr_valid;
-  logic                                                                cell_wr_ready;
-  logic                       [       CellBits-1:0]                    cell_wr_data;
-  logic                                                                cell_wr_link_valid;
-  logic                       [        CellIdW-1:0]                    cell_wr_link_prev;
+  logic                                                                       alloc_valid;
+  logic                       [        CellIdW-1:0]                           alloc_cell;
+  logic                                                                       cell_wr_valid;
+  logic                                                                       cell_wr_ready;
+  logic                       [       CellBits-1:0]                           cell_wr_data;
+  logic                                                                       cell_wr_link_valid;
+  logic                       [        CellIdW-1:0]                           cell_wr_link_prev;
 
   // frame pipeline
-  logic                                                                arb_valid;
-  logic                                                                arb_ready;
-  frame_desc_t                                                         arb_desc;
-  logic                                                                sid_valid;
-  logic                                                                sid_ready;
-  frame_desc_t                                                         sid_desc;
-  logic                                                                psfp_valid;
-  logic                                                                psfp_ready;
-  frame_desc_t                                                         psfp_desc;
-  logic                                                                fwd_valid;
-  logic                                                                fwd_ready;
-  frame_desc_t                                                         fwd_desc;
-  logic                                                                adm_valid;
-  logic                                                                adm_ready;
-  frame_desc_t                                                         adm_desc;
-  logic                                                                repl_re;
-  logic                       [        StreamW-1:0]                    repl_stream;
-  logic                       [       MaxPorts-1:0]                    repl_ports;
-  logic                                                                enq_valid;
-  logic                                                                enq_ready;
-  frame_desc_t                                                         enq_desc;
+  logic                                                                       arb_valid;
+  logic                                                                       arb_ready;
+  frame_desc_t                                                                arb_desc;
+  logic                                                                       sid_valid;
+  logic                                                                       sid_ready;
+  frame_desc_t                                                                sid_desc;
+  logic                                                                       psfp_valid;
+  logic                                                                       psfp_ready;
+  frame_desc_t                                                                psfp_desc;
+  logic                                                                       fwd_valid;
+  logic                                                                       fwd_ready;
+  frame_desc_t                                                                fwd_desc;
+  logic                                                                       adm_valid;
+  logic                                                                       adm_ready;
+  frame_desc_t                                                                adm_desc;
+  logic                                                                       repl_re;
+  logic                       [        StreamW-1:0]                           repl_stream;
+  logic                       [       MaxPorts-1:0]                           repl_ports;
+  logic                                                                       enq_valid;
+  logic                                                                       enq_ready;
+  frame_desc_t                                                                enq_desc;
 
   // egress
-  logic                       [      NumQueues-1:0]                    queue_nonempty;
-  logic                                                                deq_valid;
-  logic                                                                deq_ready;
-  deq_req_t                                                            deq_req;
-  logic                                                                deq_rsp_valid;
-  deq_rsp_t                                                            deq_rsp;
-  logic                                                                rd_valid;
-  logic                                                                rd_ready;
-  cell_rd_req_t                                                        rd_req;
-  logic                                                                rd_rsp_valid;
-  cell_rd_rsp_t                                                        rd_rsp;
-  logic                                                                release_valid;
-  logic                                                                release_ready;
-  release_req_t                                                        release_req;
-  logic                                                                requeue_valid;
-  logic                                                                requeue_ready;
-  release_req_t                                                        requeue_req;
-  logic                       [          CellIdW:0]                    free_cells;
-  logic                       [          CopyIdW:0]                    free_copies;
-  logic                                                                edit_valid;
-  tsn_egress_pkg::edit_desc_t                                          edit_desc;
-  logic                                                                edit_credit;
-  logic                                                                edit_fin_valid;
-  tsn_egress_pkg::edit_fin_t                                           edit_fin;
-  logic                                                                editor_tx_valid;
-  logic                       [       ContextW-1:0]                    editor_tx_context;
-  tx_beat_t                                                            editor_tx_beat;
-  logic                       [       NumPorts-1:0][         1:0][4:0] sched_tx_space;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_started;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_report_valid;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_lost;
-  tx_report_e                 [       NumPorts-1:0][         1:0]      sched_tx_report;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_permit;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_withdraw;
-  logic                       [       NumPorts-1:0][         1:0]      sched_tx_resume;
-  logic                       [       NumPorts-1:0]                    sched_tx_underrun;
-  logic                       [       NumPorts-1:0]                    sched_tx_clear;
-  logic                                                                sent_valid;
-  logic                       [          PortW-1:0]                    sent_port;
-  logic                       [         ClassW-1:0]                    sent_class;
-  logic                       [      FrameLenW-1:0]                    sent_length;
+  logic                       [      NumQueues-1:0]                           queue_nonempty;
+  logic                                                                       deq_valid;
+  logic                                                                       deq_ready;
+  deq_req_t                                                                   deq_req;
+  logic                                                                       deq_rsp_valid;
+  deq_rsp_t                                                                   deq_rsp;
+  logic                                                                       rd_valid;
+  logic                                                                       rd_ready;
+  cell_rd_req_t                                                               rd_req;
+  logic                                                                       rd_rsp_valid;
+  cell_rd_rsp_t                                                               rd_rsp;
+  logic                                                                       release_valid;
+  logic                                                                       release_ready;
+  release_req_t                                                               release_req;
+  logic                                                                       requeue_valid;
+  logic                                                                       requeue_ready;
+  release_req_t                                                               requeue_req;
+  logic                       [          CellIdW:0]                           free_cells;
+  logic                       [          CopyIdW:0]                           free_copies;
+  logic                                                                       edit_valid;
+  tsn_egress_pkg::edit_desc_t                                                 edit_desc;
+  logic                                                                       edit_credit;
+  logic                                                                       edit_fin_valid;
+  tsn_egress_pkg::edit_fin_t                                                  edit_fin;
+  logic                                                                       editor_tx_valid;
+  logic                       [       ContextW-1:0]                           editor_tx_context;
+  tx_beat_t                                                                   editor_tx_beat;
+  logic                       [       NumPorts-1:0][         1:0][       4:0] sched_tx_space;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_started;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_report_valid;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_lost;
+  tx_report_e                 [       NumPorts-1:0][         1:0]             sched_tx_report;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_permit;
+  logic                       [       NumPorts-1:0][         1:0][ClassW-1:0] sched_tx_permit_class;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_withdraw;
+  logic                       [       NumPorts-1:0][         1:0]             sched_tx_resume;
+  logic                       [       NumPorts-1:0]                           sched_tx_underrun;
+  logic                       [       NumPorts-1:0]                           sched_tx_clear;
+  logic                                                                       sent_valid;
+  logic                       [          PortW-1:0]                           sent_port;
+  logic                       [         ClassW-1:0]                           sent_class;
+  logic                       [      FrameLenW-1:0]                           sent_length;
 
   // host port
-  logic                                                                host_cell_valid;
-  logic                                                                host_cell_ready;
-  rx_cell_t                                                            host_cell;
-  host_rx_user_t                                                       host_user;
-  logic                       [           PtpW-1:0]                    host_ts;
-  logic                                                                host_tx_valid;
-  tx_beat_t                                                            host_tx_beat;
-  logic                       [                4:0]                    host_tx_space;
-  logic                                                                host_tx_started;
-  logic                                                                host_info_valid;
-  host_tx_user_t                                                       host_info;
-  logic                       [  NumHostEvents-1:0]                    host_events;
-  logic                       [           TagW-1:0]                    beat_tag;
+  logic                                                                       host_cell_valid;
+  logic                                                                       host_cell_ready;
+  rx_cell_t                                                                   host_cell;
+  host_rx_user_t                                                              host_user;
+  logic                       [           PtpW-1:0]                           host_ts;
+  logic                                                                       host_tx_valid;
+  tx_beat_t                                                                   host_tx_beat;
+  logic                       [                4:0]                           host_tx_space;
+  logic                                                                       host_tx_started;
+  logic                                                                       host_info_valid;
+  host_tx_user_t                                                              host_info;
+  logic                       [  NumHostEvents-1:0]                           host_events;
+  logic                       [           TagW-1:0]                           beat_tag;
 
   // registers
   tsn_csr #(
@@ -723,6 +727,7 @@ module tsn_switch_top
       .tx_report      (sched_tx_report),
       .tx_lost        (sched_tx_lost),
       .tx_permit      (sched_tx_permit),
+      .tx_permit_class(sched_tx_permit_class),
       .tx_withdraw    (sched_tx_withdraw),
       .tx_resume      (sched_tx_resume),
       .tx_can_withdraw(NumPorts'((1 << NumLine) - 1)),
@@ -778,12 +783,13 @@ module tsn_switch_top
   // editor beats to the TX FIFO of their context
   always_comb begin
     for (int port = 0; port < NumLine; port++) begin
-      tx_beat[port]     = editor_tx_beat;
-      tx_beat[port].tag = beat_tag;
-      tx_valid[port]    = '0;
-      tx_permit[port]   = sched_tx_permit[port];
-      tx_withdraw[port] = sched_tx_withdraw[port];
-      tx_resume[port]   = sched_tx_resume[port];
+      tx_beat[port]         = editor_tx_beat;
+      tx_beat[port].tag     = beat_tag;
+      tx_valid[port]        = '0;
+      tx_permit[port]       = sched_tx_permit[port];
+      tx_permit_class[port] = sched_tx_permit_class[port];
+      tx_withdraw[port]     = sched_tx_withdraw[port];
+      tx_resume[port]       = sched_tx_resume[port];
       if (editor_tx_valid && editor_tx_context[ContextW-1:1] == PortW'(port)) begin
         tx_valid[port][editor_tx_context[0]] = 1'b1;
       end

@@ -37,6 +37,10 @@ module tb_mac;
 
   localparam int VerifyTimeMs = 1;
 
+  // traffic classes of the frames of each FIFO
+  localparam int ExpressClass = 7;
+  localparam int PreemptClass = 3;
+
   // clocks and resets
   logic clk_core = 1'b0;
   logic [NumPorts-1:0] clk_rx = '0;
@@ -68,6 +72,8 @@ module tb_mac;
   tx_beat_t tx_beat[NumPorts];
   logic [1:0][4:0] tx_space[NumPorts];
   logic [1:0] tx_permit[NumPorts];
+  logic [1:0][ClassW-1:0] tx_permit_class[NumPorts];
+  logic [NumClasses-1:0] gate_state[NumPorts];
   logic [1:0] tx_started[NumPorts];
   logic [1:0] tx_report_valid[NumPorts];
   tx_report_e [1:0] tx_report[NumPorts];
@@ -104,6 +110,8 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) begin
       tx_valid[p] = '0;
       tx_permit[p] = '0;
+      tx_permit_class[p] = '0;
+      gate_state[p] = '1;
       tx_beat[p] = '0;
       tx_withdraw[p] = '0;
       tx_resume[p] = '0;
@@ -130,6 +138,7 @@ module tb_mac;
       .tx_beat        (tx_beat[PortXg]),
       .tx_space       (tx_space[PortXg]),
       .tx_permit      (tx_permit[PortXg]),
+      .tx_permit_class(tx_permit_class[PortXg]),
       .tx_withdraw    (tx_withdraw[PortXg]),
       .tx_resume      (tx_resume[PortXg]),
       .tx_started     (tx_started[PortXg]),
@@ -140,7 +149,7 @@ module tb_mac;
       .tx_sfd_event   (tx_sfd_event[PortXg]),
       .tx_underrun    (tx_underrun[PortXg]),
       .tx_in_reset    (tx_in_reset[PortXg]),
-      .gate_open      ('1),
+      .gate_open      (gate_state[PortXg]),
       .hold           (hold[PortXg]),
       .pre_open       (pre_open[PortXg]),
       .mm_cfg         (mm_cfg[PortXg]),
@@ -176,6 +185,7 @@ module tb_mac;
       .tx_beat        (tx_beat[PortG]),
       .tx_space       (tx_space[PortG]),
       .tx_permit      (tx_permit[PortG]),
+      .tx_permit_class(tx_permit_class[PortG]),
       .tx_withdraw    (tx_withdraw[PortG]),
       .tx_resume      (tx_resume[PortG]),
       .tx_started     (tx_started[PortG]),
@@ -186,7 +196,7 @@ module tb_mac;
       .tx_sfd_event   (tx_sfd_event[PortG]),
       .tx_underrun    (tx_underrun[PortG]),
       .tx_in_reset    (tx_in_reset[PortG]),
-      .gate_open      ('1),
+      .gate_open      (gate_state[PortG]),
       .hold           (hold[PortG]),
       .pre_open       (pre_open[PortG]),
       .mm_cfg         (mm_cfg[PortG]),
@@ -705,6 +715,7 @@ module tb_mac;
   class tx_frame;
     bytes_t data;
     int cls;
+    int gate_class;
     int kind;
     int err_beat;
     int stall_beat;
@@ -738,12 +749,15 @@ module tb_mac;
   int tx_underruns[NumPorts] = '{default: 0};
   ts_event_t tx_events[NumPorts][2][$];
   time tx_event_time[NumPorts][2][$];
-  int tx_withdrawn_expected[NumPorts] = '{default: 0};
+  int tx_withdrawn_expected[NumPorts][2] = '{default: 0};
   bit tx_window[NumPorts] = '{default: 0};
   bit tx_hold_valid[NumPorts] = '{default: 0};
   int tx_markers[NumPorts] = '{default: 0};
   bit tx_after_marker[NumPorts] = '{default: 0};
   longint tx_marker_cycle[NumPorts] = '{default: 0};
+
+  // frames cut on the wire by a core reset, which the port never reports
+  int tx_unreported[NumPorts] = '{default: 0};
 
   // one report per frame: sent and aborted ones match the wire, and every start has a report
   task automatic check_reports(input int p);
@@ -751,21 +765,22 @@ module tb_mac;
     int cut = 0;
     int dropped = 0;
     int starts = 0;
+    int withdrawn = 0;
     for (int c = 0; c < 2; c++) begin
+      if (tx_reports[p][c][ReportWithdrawn] != tx_withdrawn_expected[p][c])
+        fail($sformatf("port %0d FIFO %0d: %0d withdrawn reports, expected %0d", p, c,
+                       tx_reports[p][c][ReportWithdrawn], tx_withdrawn_expected[p][c]));
+      withdrawn += tx_withdrawn_expected[p][c];
       sent += tx_reports[p][c][ReportSent];
       cut += tx_reports[p][c][ReportAborted];
       dropped += tx_reports[p][c][ReportDiscarded];
       starts += tx_started_count[p][c];
     end
-    if (tx_reports[p][1][ReportWithdrawn] != tx_withdrawn_expected[p] ||
-        tx_reports[p][0][ReportWithdrawn] != 0)
-      fail($sformatf("port %0d: %0d and %0d withdrawn reports, expected 0 and %0d", p,
-                     tx_reports[p][0][ReportWithdrawn], tx_reports[p][1][ReportWithdrawn],
-                     tx_withdrawn_expected[p]));
-    if (sent != tx_frames[p] || cut < tx_aborts[p] || cut > tx_aborts[p] + tx_flexible[p])
+    if (sent != tx_frames[p] || cut < tx_aborts[p] - tx_unreported[p] ||
+        cut > tx_aborts[p] - tx_unreported[p] + tx_flexible[p])
       fail($sformatf("port %0d: %0d sent and %0d aborted reports for %0d and %0d on the wire", p,
                      sent, cut, tx_frames[p], tx_aborts[p]));
-    if (starts < sent + cut || starts > sent + cut + dropped + tx_withdrawn_expected[p] + tx_flexible[p])
+    if (starts < sent + cut || starts > sent + cut + dropped + withdrawn + tx_flexible[p])
       fail($sformatf("port %0d: %0d starts against %0d sent, %0d aborted, %0d discarded reports",
                      p, starts, sent, cut, dropped));
   endtask
@@ -773,12 +788,14 @@ module tb_mac;
   function automatic tx_frame make_tx(int cls, int kind, int length);
     tx_frame f = new();
     f.cls = cls;
+    f.gate_class = cls == 0 ? ExpressClass : PreemptClass;
     f.kind = kind;
     f.err_beat = -1;
     f.stall_beat = -1;
     f.stall_cycles = 0;
     f.permit_hold = 0;
     f.permit_time = 0;
+    f.sent_time = 0;
     f.stale = 0;
     f.tag = 4'($urandom);
     for (int i = 0; i < length - 4; i++) f.data.push_back(8'($urandom));
@@ -794,6 +811,7 @@ module tb_mac;
     f.kind = TxMarker;
     f.err_beat = -1;
     f.stall_beat = -1;
+    f.sent_time = 0;
     return f;
   endfunction
 
@@ -853,6 +871,7 @@ module tb_mac;
           automatic tx_frame permitted = tx_permit_q[p][c].pop_front();
           permitted.permit_time = $time;
           tx_permit[p][c] = 1'b1;
+          tx_permit_class[p][c] = ClassW'(permitted.gate_class);
           tx_since_permit[p][c] = 0;
         end
       end
@@ -884,8 +903,11 @@ module tb_mac;
             tx_stalled[p][c] = 1;
             tx_stall[p][c] = f.stall_cycles;
           end
+          // The core reserves room before it reads a cell, so a beat goes only to a FIFO with
+          // room and a held preemptable frame never blocks the express one.
           if (tx_stall[p][c] > 0) tx_stall[p][c]--;
-          else if (f != null) ready_beat[c] = 1;
+          else if (f != null && (f.kind == TxMarker || tx_space[p][c] != '0 || tx_in_reset[p]))
+            ready_beat[c] = 1;
         end
         if (ready_beat[0]) pick = 0;
         else if (ready_beat[1]) pick = 1;
@@ -1502,6 +1524,7 @@ module tb_mac;
 
   task automatic reset_core(int port);
     int aborts_before;
+    int aborts_at_reset[NumPorts];
     rx_frame rx_long = make_rx(port, KindGood, 1500);
     tx_frame waiting = make_tx(1, TxNormal, 300);
     time limit = $time + 100_000_000;
@@ -1533,6 +1556,7 @@ module tb_mac;
       rx_mark_window(p, p == PortXg ? 2_000_000 : 10_000_000);
       mark_tx_stale(p);
       rx_ready_mode[p] = 0;
+      aborts_at_reset[p] = tx_aborts[p];
     end
     rst_core_n = 1'b0;
     wait_core(100);
@@ -1565,6 +1589,7 @@ module tb_mac;
       fail($sformatf("port %0d: no error-coded end after core reset", port));
     wait_core(3000);
     for (int p = 0; p < NumPorts; p++) begin
+      tx_unreported[p] += tx_aborts[p] - aborts_at_reset[p];
       rx_window[p] = 0;
       rx_traffic(p, 10, 0);
     end
@@ -1576,6 +1601,7 @@ module tb_mac;
     rx_frame after = make_rx(port, KindGood, 200);
     time limit = $time + 100_000_000;
     time t_reset;
+    int aborts_at_reset[NumPorts];
     queue_rx(port, victim);
     while (victim.sfd_time == 0 || $time < victim.sfd_time + (port == PortXg ? 20_000 : 160_000)) begin
       @(posedge clk_core);
@@ -1589,6 +1615,7 @@ module tb_mac;
       rx_mark_window(p, p == PortXg ? 2_000_000 : 10_000_000);
       mark_tx_stale(p);
       rx_ready_mode[p] = 0;
+      aborts_at_reset[p] = tx_aborts[p];
     end
     t_reset = $time;
     rst_core_n = 1'b0;
@@ -1607,7 +1634,10 @@ module tb_mac;
       drop_tx_stale(p);
     end
     wait_core(3000);
-    for (int p = 0; p < NumPorts; p++) rx_window[p] = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      tx_unreported[p] += tx_aborts[p] - aborts_at_reset[p];
+      rx_window[p] = 0;
+    end
     queue_rx(port, after);
   endtask
 
@@ -1798,8 +1828,13 @@ module tb_mac;
     for (int n = 0; n < count; n++) begin
       mm_packet parts[$];
       bytes_t data;
-      split_frame(port, $urandom_range(1522, 64), $urandom_range(6, 1), 64 * (1 + add_frag_size),
-                  parts, data);
+      // the first frame is always cut once
+      int min_fragment = 64 * (1 + add_frag_size);
+      if (n == 0)
+        split_frame(port, $urandom_range(1522, min_fragment + 64), 2, min_fragment, parts, data);
+      else
+        split_frame(port, $urandom_range(1522, 64), $urandom_range(6, 1), min_fragment, parts,
+                    data);
       foreach (parts[k]) begin
         queue_rx_packet(port, parts[k]);
         if (k + 1 < parts.size())
@@ -2103,7 +2138,7 @@ module tb_mac;
       fail($sformatf("port %0d: abandoned frame not reported withdrawn", port));
     if (tx_model[port].errored_finals != finals_before + 1)
       fail($sformatf("port %0d: no errored final fragment after the abandon", port));
-    tx_withdrawn_expected[port]++;
+    tx_withdrawn_expected[port][1]++;
     if (tx_exp[port][1].size() != 0 && tx_exp[port][1][0] == p) void'(tx_exp[port][1].pop_front());
     else fail($sformatf("port %0d: abandoned frame not at the head of its FIFO", port));
     foreach (tx_events[port][1][i])
@@ -2138,6 +2173,64 @@ module tb_mac;
     if (tx_frames[port] != frames_before + 2)
       fail($sformatf("port %0d: %0d frames after the abandon, expected the express frame and the copy",
                      port, tx_frames[port] - frames_before));
+  endtask
+
+  // a permit that reaches the MAC while the gate of its frame's class is closed there: the frame
+  // is withdrawn unstarted, the frame behind it as well, and both are sent once the core has
+  // resumed the FIFO and the gate is open again
+  task automatic tx_gate_closed(int port, int fifo);
+    tx_frame f = make_tx(fifo, TxNormal, $urandom_range(600, 64));
+    tx_frame behind = make_tx(fifo, TxNormal, $urandom_range(300, 64));
+    tx_frame copies[2];
+    int withdrawn_before = tx_reports[port][fifo][ReportWithdrawn];
+    int started_before = tx_started_count[port][fifo];
+    int frames_before;
+    time deadline;
+    wait_tx_idle(port);
+    frames_before = tx_frames[port];
+    gate_state[port][f.gate_class] = 1'b0;
+    queue_tx(port, f);
+    queue_tx(port, behind);
+
+    deadline = $time + 20_000_000;
+    while ($time < deadline && tx_reports[port][fifo][ReportWithdrawn] < withdrawn_before + 2)
+      @(posedge clk_core);
+    wait_core(200);
+    if (tx_reports[port][fifo][ReportWithdrawn] != withdrawn_before + 2)
+      fail($sformatf("port %0d FIFO %0d: %0d withdrawn reports with the gate closed, expected 2",
+                     port, fifo, tx_reports[port][fifo][ReportWithdrawn] - withdrawn_before));
+    if (tx_started_count[port][fifo] != started_before + 1)
+      fail($sformatf("port %0d FIFO %0d: %0d start events for the refused frame, expected 1", port,
+                     fifo, tx_started_count[port][fifo] - started_before));
+    if (tx_frames[port] != frames_before || tx_in_frame[port])
+      fail($sformatf("port %0d FIFO %0d: frame started with the gate of its class closed", port,
+                     fifo));
+    tx_withdrawn_expected[port][fifo] += 2;
+    foreach (copies[i]) begin
+      tx_frame gone = i == 0 ? f : behind;
+      if (tx_exp[port][fifo].size() != 0 && tx_exp[port][fifo][0] == gone)
+        void'(tx_exp[port][fifo].pop_front());
+      else fail($sformatf("port %0d FIFO %0d: withdrawn frame not at the head", port, fifo));
+    end
+
+    // the core resumes the FIFO and sends both copies once the gate has opened
+    while (tx_cur[port][fifo] != null || tx_todo[port].size() != 0) @(posedge clk_core);
+    @(negedge clk_core);
+    tx_resume[port][fifo] = 1'b1;
+    @(negedge clk_core);
+    tx_resume[port][fifo] = 1'b0;
+    wait_core(100);
+    gate_state[port][f.gate_class] = 1'b1;
+    foreach (copies[i]) begin
+      tx_frame gone = i == 0 ? f : behind;
+      copies[i] = make_tx(fifo, TxNormal, 64);
+      copies[i].data = gone.data;
+      queue_tx(port, copies[i]);
+    end
+    wait_tx_idle(port);
+    if (copies[0].sent_time == 0 || copies[1].sent_time == 0 ||
+        tx_frames[port] != frames_before + 2)
+      fail($sformatf("port %0d FIFO %0d: copies not sent after the resume", port, fifo));
   endtask
 
   // link loss as the core sees it: both FIFOs flushed behind what was written
@@ -2592,6 +2685,14 @@ module tb_mac;
     join
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
     $display("hold and abandon done at %0t", $time);
+
+    // gate closed at the MAC between the permit and the start, on both FIFOs
+    fork
+      for (int fifo = 0; fifo < 2; fifo++) tx_gate_closed(PortXg, fifo);
+      for (int fifo = 0; fifo < 2; fifo++) tx_gate_closed(PortG, fifo);
+    join
+    for (int p = 0; p < NumPorts; p++) check_reports(p);
+    $display("closed gates at the start done at %0t", $time);
 
     // verification
     fork
