@@ -48,8 +48,10 @@ Unit testbenches
        ``pre_open`` falls while the remainder is held, verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
-       receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6), and
-       every counter event of ``mm_events`` against the decoders
+       receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
+       every counter event of ``mm_events`` against the decoders, and on each FIFO of both ports a
+       permitted frame whose class gate is closed at the MAC, which is withdrawn unstarted. CI
+       runs it at seeds 1, 2 and 3 (``unit-mac``, ``unit-mac-seed2``, ``unit-mac-seed3``)
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
