@@ -374,8 +374,9 @@ task automatic test_frer_members();
   frer_identify(1, FrerMemberB, 11, written);
   frer_destination(FrerGroupDest, (1 << egress) | (1 << second));
 
-  // copies 600 ns apart, well past the difference of the receive latencies of the two port
-  // speeds, so the order of arrival is the order of sending
+  // A copy on the 10G port starts 600 ns after one on the 1G port, well past the difference of
+  // the receive latencies of the two port speeds, so copies arrive in the order sent. A 1G copy
+  // spends at least 576 ns on the wire, so 200 ns after a 10G copy are enough.
   for (int k = 0; k < numbers; k++) begin
     int seq = k;
     bit lose_a = rand_below(8) == 0;
@@ -389,13 +390,13 @@ task automatic test_frer_members();
       frer_offer(vector, egress, 1, FrerMemberA, -1);
       frer_offer(match, second, 1, FrerMemberA, -1);
       frer_send(port_a, frer_frame(1, FrerMemberA, 0, 80, FrerGroupDest, 0));
-      wait_ns(600);
+      wait_ns(200);
     end
     if (!lose_a) begin
       frer_offer(vector, egress, 1, FrerMemberA, seq);
       frer_offer(match, second, 1, FrerMemberA, seq);
       frer_send(port_a, frer_frame(1, FrerMemberA, seq, random_between(64, 300), FrerGroupDest));
-      wait_ns(600);
+      wait_ns(200);
     end
     if (!lose_b) begin
       int b_seq = swap ? seq + 1 : seq;
@@ -594,16 +595,28 @@ task automatic test_frer_admission();
   // three frames of 12 cells fill the class 0 queue of the 1G port to its limit of 36 cells
   set_limits(36, 4096, total_limit_reset(), 16);
   for (int r = 0; r < rounds; r++) begin
+    int cells;
+    int queued;
+    realtime limit;
     for (int k = 0; k < 4; k++) send_frame(filler, make_frame(filler, 0, 0, 1522, 0, 0, 0, filler_da));
     wait_port_idle(filler);
     wait_ns(500);
     frer_offer(inst_other, other, 7, FrerMemberA, 100 + r);
     frer_send(0, frer_frame(7, FrerMemberA, 100 + r, 64, FrerGroupDest));
-    wait_ns(80_000);
+
+    // member B once the port has sent and returned every cell of the filler
+    limit = $realtime + 80_000_000.0;
+    do begin
+      wait_ns(2_000);
+      port_cells(full, cells, queued);
+    end while (cells != 0 && $realtime < limit);
+    if (cells != 0) sb.fail($sformatf("port %0d still holds %0d cells after 80 us", full, cells));
     frer_offer(inst_full, full, 7, FrerMemberB, 100 + r);
     frer_offer(inst_other, other, 7, FrerMemberB, 100 + r);
     frer_send(1, frer_frame(7, FrerMemberB, 100 + r, 64, FrerGroupDest));
-    wait_ns(20_000);
+    limit = $realtime + 20_000_000.0;
+    while (frer_taps[full].frames < r + 1 && $realtime < limit) wait_ns(200);
+    wait_ns(2_000);
   end
   drain(100_000);
   set_limits(2048, 4096, total_limit_reset(), 16);
@@ -638,8 +651,9 @@ endfunction
 task automatic test_frer_latent();
   int egress = 2;
   int recovery = 50;
-  // the clock runs at 100 ns a core cycle, so a millisecond of the timers takes 18.75 us
-  int incr_ns = 100;
+  // the clock runs at 250 ns a core cycle, so a millisecond of the timers takes 4,000 cycles
+  // (7.5 us), which still leaves the walk of 1,024 instances room in every millisecond
+  int incr_ns = 250;
   int both_msec = 3;
   int alone_msec = 3;
   frer_config_t c;
@@ -684,13 +698,13 @@ task automatic test_frer_latent();
     bit both = msec < start_msec + both_msec;
     frer_offer(recovery, egress, 50, FrerMemberA, seq);
     frer_send(0, frer_frame(50, FrerMemberA, seq, 64, da));
-    wait_ns(500);
+    wait_ns(300);
     if (both) begin
       frer_offer(recovery, egress, 50, FrerMemberB, seq);
       frer_send(1, frer_frame(50, FrerMemberB, seq, 64, da));
     end
     seq++;
-    wait_ns(1_000);
+    wait_ns(400);
     now_msec = frer_ptp_msec();
     while (msec < now_msec) begin
       model_faults += tsn_dpi_frer_tick();

@@ -504,14 +504,17 @@ endtask
 task automatic gate_step_test(longint delta);
   entry_t e;
   longint base;
+  int step_ports[2] = '{1, NumXg};
   max_cycles = core_cycles + 160_000;
   gate_start('b1_0000_0011);
   gate_setup_two_ports(5_000, 2_500, 2_500, base);
+  // Two windows and a part of a third pass before the step, and a window takes three of the 10G
+  // frames and one of the 1G frames, so both ports still hold frames of the class at the step.
   fork
-    gate_send(0, 1, 24, 800, 7);
-    gate_send(0, NumXg, 8, 150, 7);
+    gate_send(0, 1, 12, 800, 7);
+    gate_send(0, NumXg, 5, 150, 7);
     begin
-      wait_ns(9_000);
+      wait_ns(4_000);
       gate_wait_phase(base, 5_000, 1_000);
       e = '0;
       // a second is beyond the step register, so the clock is set instead
@@ -528,6 +531,20 @@ task automatic gate_step_test(longint delta);
     end
   join
   if (gate_step_ps == 0) sb.fail("no clock step announced");
+
+  // frames of the class waited across the step on both ports
+  drain(100_000);
+  foreach (step_ports[i]) begin
+    int after = 0;
+    foreach (tx_tap[step_ports[i]].frames[k]) begin
+      tb_frame f = tx_tap[step_ports[i]].frames[k];
+      if (gate_step_ps > 0 && f.t_start >= gate_resume_ps && f.data.size() >= 16 &&
+          f.data[12] == 8'h81 && f.data[13] == 8'h00 && (f.data[14] >> 5) == 7)
+        after++;
+    end
+    if (after == 0)
+      sb.fail($sformatf("port %0d sent no class-7 frame after the lists realigned", step_ports[i]));
+  end
   gate_finish($sformatf("step of %0d ns", delta));
 endtask
 

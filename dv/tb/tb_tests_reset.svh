@@ -301,7 +301,9 @@ task automatic rx_crossing_case(int port, int dst, int frames, int lag = 0, int 
   longint passed0, abandoned0, passed1, abandoned1;
   int cells0, frames0, cells1, frames1;
   bytes_t burst[$];
-  bytes_t next = make_frame(port, 0, dst, 64 + rand_below(1459));
+  // the frame after the release is kept short at 1G, where a long one spends up to 24 us on the
+  // two wires and adds nothing to the case
+  bytes_t next = make_frame(port, 0, dst, 64 + rand_below(port < NumXg ? 1459 : 200));
   line_opts_t o = default_opts();
   realtime t_first, t0;
   int target, delivered = 0;
