@@ -3,8 +3,9 @@
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
 # Tests named in dv/known_issues.txt are run and reported but do not fail the suite. A run that
 # reaches its limit of processor time (TEST_TIMEOUT seconds, 480 by default) or of wall-clock time
-# (four times as long) is never a pass. The limit is on processor time, so that a loaded machine
-# does not stop a test that would pass, while a hung simulation still ends at the same cost.
+# (four times as long) fails, also when the test is listed. The limit is on processor time, so
+# that a loaded machine does not stop a test that would pass, while a hung simulation still ends
+# at the same cost.
 set -u
 name=$1
 log=$2
@@ -37,9 +38,15 @@ if [ "$status" -eq 0 ] && [ "$passes" -eq 1 ] && [ "$fails" -eq 0 ]; then
   exit 0
 fi
 grep -E '^(FAIL|%Error|%Fatal)|ssertion' "$log" | head -5
-[ "$status" -eq 124 ] && echo "$name reached its wall-clock limit of ${wall}s"
-[ "$status" -eq 152 ] || [ "$status" -eq 137 ] && echo "$name reached its processor time limit of ${limit}s"
-if [ "$known" -eq 1 ]; then
+limited=0
+if [ "$status" -eq 124 ]; then
+  echo "$name reached its wall-clock limit of ${wall}s"
+  limited=1
+elif [ "$status" -eq 152 ] || [ "$status" -eq 137 ]; then
+  echo "$name reached its processor time limit of ${limit}s"
+  limited=1
+fi
+if [ "$known" -eq 1 ] && [ "$limited" -eq 0 ]; then
   echo "KNOWN $name fails (listed in dv/known_issues.txt, $figures, exit $status)"
   exit 0
 fi
