@@ -4,6 +4,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
 FORMAL_TIMEOUT ?= 600
+FORMAL_KNOWN_TIMEOUT ?= 300
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -153,14 +154,17 @@ coverage:
 	$(RUN) coverage $(BUILD)/coverage.log dv/scripts/coverage.sh $(COV_DIR) 90
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails, unless it is
-# listed in dv/known_issues.txt
+# listed in dv/known_issues.txt. A listed task cannot fail the suite, so it is stopped after
+# FORMAL_KNOWN_TIMEOUT seconds, which leaves time for the base case of the closed-gate tasks.
 FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove gate-port0 gate-port1 gate-port2
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 
+formal_limit = $(if $(shell grep -E '^formal-$(1)([[:space:]]|$$)' dv/known_issues.txt),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT))
+
 formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* \
+	cd dv/formal && timeout $(call formal_limit,$*) sby -f -d $(abspath $(BUILD))/formal/$* \
 		$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) >$(abspath $(BUILD))/formal/$*.log 2>&1; \
 		status=$$?; tail -1 $(abspath $(BUILD))/formal/$*.log; \
 		if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/$*.log; then \
