@@ -8,20 +8,19 @@ FORMAL_KNOWN_TIMEOUT ?= 300
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
-# every top-level test, in the order of make top
-TOP_TESTS ?= preempt_reassembly preempt_timestamp frer_streams frer_admission reset_pulses \
-	rx_reset_count gig_ports frer_wrap host_reset random_init_walk timestamp_sweep \
-	tx_reset_midframe latency_host_load all_ports_mixed latency all_ports_hotspot \
-	all_ports_uniform safety_scrub_race frer_members psfp_meters psfp_shared_meter psfp_ipv gate_step_1s \
-	gate_step_back_1s bad_frames admission_limits reset_tx phase_sweep gate_idle_open \
-	gate_queued reset_core corner_swap_past reset_rx link_down_shared psfp_unmatched frer_latent \
-	gate_step_30us gate_step_back_30us pcap_cases frer_hazard flood_multicast port_fault \
-	gate_swap_past corner_link_down_shared psfp_max_sdu psfp_isolation corner_ue_replicated \
-	gate_swap_all csr_access first_access copy_exhaustion corner_frer_wrap_window smoke_10g \
-	fdb_learn_forward vlan_filter fault_lines preempt_latency preempt_load preempt_verify \
-	corner_gate_close_fragment release_abandon safety_scrub_pass safety_stats safety_fail_safe \
-	safety_residence safety_watchdog safety_inject host_to_line host_directed host_from_line \
-	host_backpressure host_ts_record ts_flush_tagged release_withdraw release_withdraw_load
+# every top-level test, longest simulated time first
+TOP_TESTS ?= preempt_latency safety_scrub_pass preempt_reassembly release_abandon frer_streams \
+	preempt_timestamp reset_pulses frer_admission phase_sweep psfp_meters psfp_shared_meter \
+	rx_reset_count bad_frames gig_ports timestamp_sweep frer_wrap preempt_verify random_init_walk \
+	host_reset all_ports_mixed admission_limits latency frer_members latency_host_load preempt_load \
+	gate_idle_open reset_core release_withdraw_load safety_stats tx_reset_midframe all_ports_hotspot \
+	all_ports_uniform psfp_ipv reset_rx reset_tx corner_swap_past link_down_shared safety_scrub_race \
+	gate_step_1s gate_step_back_1s gate_step_30us gate_step_back_30us release_withdraw frer_hazard \
+	corner_gate_close_fragment gate_queued gate_swap_past frer_latent pcap_cases flood_multicast \
+	psfp_unmatched port_fault psfp_max_sdu gate_swap_all safety_residence host_directed first_access \
+	copy_exhaustion ts_flush_tagged csr_access host_backpressure fdb_learn_forward safety_fail_safe \
+	psfp_isolation corner_link_down_shared corner_frer_wrap_window host_to_line corner_ue_replicated \
+	safety_watchdog smoke_10g host_from_line vlan_filter fault_lines host_ts_record safety_inject
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -109,9 +108,10 @@ TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
 # A test that reaches its limit of processor time fails. Each limit is at least twice the CPU time of its
-# tests (480 s by default in run_test.sh), so that one hung test delays CI by minutes only.
+# tests on an idle machine (480 s by default in run_test.sh), so that one hung test delays CI by
+# minutes only.
 top-fault_campaign top-safety_scrub_pass top-frer_admission top-preempt_reassembly \
-top-preempt_timestamp: \
+top-preempt_timestamp top-preempt_latency: \
 	export TEST_TIMEOUT := 900
 
 top-%: $(TOP_BIN)
