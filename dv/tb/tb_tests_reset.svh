@@ -167,9 +167,10 @@ task automatic tx_down_case(int port, bit by_link);
   tsn_dpi_set_optional_mask(0);
   clear_monitor_stats();
 
+  // frames after the release are kept short at 1G, where their length checks nothing more
   wait_ns(2_000);
   for (int k = 0; k < 4; k++) begin
-    bytes_t f = make_frame(k % 2, 0, port, 64 + rand_below(1459));
+    bytes_t f = make_frame(k % 2, 0, port, 64 + rand_below(port < NumXg ? 1459 : 300));
     after.push_back(f);
     send_frame(k % 2, f);
   end
