@@ -823,8 +823,8 @@ The top-level build runs alone first, with one compile job per core. The second 
 jobs in the order of its goals and their prerequisites. The elaboration checks of the full and the
 layout build each keep one core busy for about ten minutes, so they start first. ``make test``
 then starts the upset campaign, ``unit-gate``, the first 16 tests of ``TOP_TESTS``, the other unit
-benches and the rest of ``TOP_TESTS``, which lists the top-level tests by their run time on two
-cores, longest first. The formal tasks and lint are short and come last.
+benches and the rest of ``TOP_TESTS``, which lists the top-level tests by their simulated time,
+longest first. The formal tasks and lint come last.
 
 The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
 building its unit test with ``JOBS=2`` in its own copy. It takes the rows test by test in the order
@@ -844,35 +844,43 @@ Run time
 
 CI is stopped after 120 minutes and must also finish on a machine with two cores, where the CPU
 time of the suite sets its run time. Simulation of the top-level testbench runs at about 2 us of
-simulated time per second of CPU time, and the table walk after every core reset takes about
-31 us, so a top-level test is kept to the simulated time that its checks need. The throughput
-tests, the upset campaign and the timestamp sweep run at full length only in the ``measure-*``
-targets.
+simulated time per second of CPU time on an otherwise idle core, and the table walk after every
+core reset takes about 31 us, so a top-level test is kept to the simulated time that its checks
+need. The throughput tests, the upset campaign and the timestamp sweep run at full length only in
+the ``measure-*`` targets.
 
 Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of processor time
-(``TEST_TIMEOUT``) or at four times that limit in wall-clock time, and either counts as a failure.
-The limit is 480 s by default and 900 s for ``top-fault_campaign``, ``top-safety_scrub_pass``,
-``top-frer_admission``, ``top-preempt_reassembly`` and ``top-preempt_timestamp``, at least twice
-the CPU time of each test. It is a limit on processor time because a loaded machine stretched the
-wall-clock time of passing tests past a wall-clock limit of the same size (``top-fault_campaign``
-at 404 s of CPU time and 900 s of wall-clock time, ``top-reset_pulses`` at 172 s and 480 s), while
-a hung simulation still reaches it at the same cost. A formal task is stopped after
-``FORMAL_TIMEOUT`` (600 s). The result line of every test gives its wall-clock time, CPU time and
-simulated time.
+(``TEST_TIMEOUT``) or at four times that limit in wall-clock time. A run stopped at either limit
+fails, also when the test is listed in ``dv/known_issues.txt``, because the listed reason is then
+not what ended it. The limit is 480 s by default and 900 s for ``top-fault_campaign``,
+``top-safety_scrub_pass``, ``top-frer_admission``, ``top-preempt_reassembly``,
+``top-preempt_timestamp`` and ``top-preempt_latency``, at least twice the CPU time of each test on
+a machine without other load. ``top-preempt_latency`` reached the default limit on the loaded
+machine without ending, so its own CPU time is not known. It is a limit on processor time because a loaded machine stretches the
+wall-clock time of passing tests far more than their CPU time (``top-frer_admission`` took
+1,840 s of wall-clock time for 580 s of CPU time in the run below). One hung test therefore costs
+at most 900 s of one core, which adds at most 15 minutes to a two-core run. A formal task is
+stopped after ``FORMAL_TIMEOUT`` (600 s), or after ``FORMAL_KNOWN_TIMEOUT`` (300 s) while it is
+listed in ``dv/known_issues.txt``, since it cannot fail the suite then. The result line of every
+test gives its wall-clock time, CPU time and simulated time.
+
+Measured run time
+~~~~~~~~~~~~~~~~~
 
 The whole ``.ci/run`` passed in 27 min 22 s on the 8-core machine for commit ``84fb16c``, from a
 clean clone with an empty HOME and a cold object cache, with the machine otherwise almost idle.
+It has not been run in full on two cores.
 
-The table below lists the largest items of a run of ``.ci/run`` at commit ``4ec2ea9`` on two
-cores (``taskset -c 0,1``), from a clean clone with an empty HOME and a cold object cache, while
-the other six cores ran other builds and tests. The run took 82 min 14 s and ended with the
-elaboration of the full build stopped by the out-of-memory killer of the shared machine, so the
-formal tasks and the mutants did not run in it. The formal tasks and the CPU time of the
-top-level build were measured on the other six cores under load. The mutants took 5 min 14 s on eight cores for an earlier commit and have not been
-timed on two cores. Wall-clock times above the CPU time come from the jobs that shared the two
-cores.
+The table below lists the largest items of ``make build/top/obj/Vtb_top`` and then ``make -k
+test`` at commit ``5dc04c3`` (seed 1) on the 8-core machine, which other builds and simulations
+kept at a load average of 25 to 40 for the whole run. Under that load a test used about 2.1 times
+the CPU time of the same simulated time in the two-core run at commit ``4ec2ea9`` (1,881 s against
+910 s for ``top-frer_streams``, ``top-rx_reset_count``, ``top-frer_admission`` and
+``top-safety_scrub_pass`` together), so the CPU column is about twice what a test takes on a less
+loaded machine. The build times are wall-clock times under the same load. ccache was not
+installed on the machine, so every build compiled every file.
 
-.. list-table:: Largest items of ``.ci/run`` on two cores, commit ``4ec2ea9``, seed 1
+.. list-table:: Largest items of ``make test``, 8 cores under load, commit ``5dc04c3``, seed 1
    :header-rows: 1
    :widths: 52 16 16 16
 
@@ -880,110 +888,225 @@ cores.
      - Wall clock
      - CPU
      - Simulated
-   * - top-level build, 2 jobs (Verilator 60 s, C++ 448 s)
-     - 516 s
-     - about 16 min
+   * - top-level build, 8 jobs (Verilator 70 s of conversion, C++ 767 s)
+     - 848 s
+     - not measured
      -
-   * - ``elab-full``
-     - over 480 s (stopped)
+   * - ``unit-gate`` build, 2 jobs
+     - 1,650 s
+     - not measured
      -
-     -
-   * - ``elab-layout``
-     - 542 s
-     -
+   * - the other 13 unit benches, builds
+     - 14 s to 180 s, 1,240 s in all
+     - not measured
      -
    * - ``top-fault_campaign`` (1,000 upsets)
-     - 491 s
-     - 398 s
-     - 611 us
-   * - ``top-safety_scrub_pass``
-     - 438 s
-     - 334 s
-     - 479 us
-   * - ``unit-gate``, build and run
-     - 333 s and 132 s
-     - 130 s (run)
-     -
+     - 1,982 s
+     - 706 s
+     - 561 us
    * - ``top-frer_admission``
-     - 273 s
-     - 256 s
+     - 1,840 s
+     - 580 s
      - 457 us
-   * - ``top-preempt_reassembly``, ``top-preempt_timestamp`` (listed failures)
-     - 242 s, 212 s
-     - 232 s, 203 s
-     - 440 us, 389 us
+   * - ``top-safety_scrub_pass``
+     - 644 s
+     - 535 s
+     - 479 us
+   * - ``top-preempt_reassembly``
+     - 1,751 s
+     - 494 s
+     - 403 us
+   * - ``top-preempt_latency`` (stopped at its limit of 480 s)
+     - 609 s
+     - 478 s
+     -
    * - ``top-frer_streams``
-     - 169 s
-     - 164 s
+     - 1,672 s
+     - 428 s
      - 326 us
+   * - ``top-release_abandon`` (listed)
+     - 542 s
+     - 420 s
+     - 365 us
+   * - ``top-preempt_timestamp``
+     - 1,611 s
+     - 371 s
+     - 289 us
+   * - ``top-reset_pulses`` (failed)
+     - 1,596 s
+     - 356 s
+     - 269 us
    * - ``top-rx_reset_count``
-     - 158 s
-     - 156 s
+     - 375 s
+     - 338 s
      - 286 us
-   * - ``top-reset_pulses``, ``top-psfp_meters``, ``top-phase_sweep``, ``top-gig_ports``,
-       ``top-frer_wrap``
-     - 105 s to 132 s
-     - 103 s to 129 s
-     - 193 us to 269 us
-   * - the other 60 top-level tests
-     - 15 s to 210 s
-     - 15 s to 98 s
-     - 32 us to 198 us
-   * - the other eleven unit benches, builds
-     - 4 s to 148 s, 756 s in all
+   * - ``top-phase_sweep``, ``top-psfp_shared_meter``, ``top-psfp_meters``, ``top-bad_frames``
+     - 351 s to 451 s
+     - 242 s to 287 s
+     - 198 us to 242 us
+   * - ``unit-gate``, run
+     - 266 s
+     - 240 s
      -
+   * - the other 62 top-level tests
+     - 42 s to 806 s
+     - 33 s to 223 s, 7,971 s in all
+     - 33 us to 194 us
+   * - the other 13 unit benches, runs
+     - 0 s to 171 s
+     - 192 s in all (``unit-mac`` 143 s)
      -
-   * - the other eleven unit benches, runs
-     - 0 s to 10 s
-     - 37 s in all
-     -
-   * - ``lint-full``, ``lint-layout``, ``lint-formal`` (Verilator part)
-     - 67 s, 60 s, 43 s
-     - 60 s, 57 s, 41 s
-     -
-   * - ``formal-pool-prove4``, ``formal-pool-bmc16``, ``formal-recover-prove``
-     - 156 s, 305 s, 33 s (under load)
-     - 18 s, 39 s, 4 s
-     -
-   * - all 86 tests of ``make test``
-     - 107 min
-     - 97.7 min
+   * - all 90 tests of ``make test``
+     - 94 min (8 jobs)
+     - 236.8 min
      -
 
-The evaluation code stays at ``-O1``. With ``-O2`` the build of ``unit-gate`` took about five
-times as long and its run used 13% less CPU time, and with ``-O0`` the build of ``unit-egress``
-used 40% less CPU time and its run eight times as much, so neither level pays on the suite. The
-two copies of the gate core are 52 MB of the 160 MB of C++ of the top-level build and most of the
-``unit-gate`` build.
+Shortened tests
+~~~~~~~~~~~~~~~
+
+The tests below were shortened in simulated time and check the same rules as before. The gate
+step tests send 12 frames of 800 bytes at 10G and 5 of 150 bytes at 1G and step the clock 4 us
+after the first one, which still leaves frames of the class queued across the step on both ports,
+and they now fail if either port sends none after the lists have realigned.
+``top-frer_latent`` runs the PTP clock at 250 ns per core cycle, so a timer millisecond takes 4,000
+cycles (7.5 us), nearly four times the walk of the 1,024 instances. It sends the member copies of
+a number 0.3 us apart and the next number 0.4 us later, about ten numbers in each millisecond
+against a latent difference of 4. ``top-frer_admission``
+sends member B once the cell count of the full port has returned to zero and waits for its copy,
+instead of fixed waits of 80 us and 20 us, and fails if the port does not drain in 80 us.
+``top-frer_members`` waits 200 ns after a 10G copy, because a 1G copy that follows it spends at
+least 576 ns on the wire, and keeps 600 ns after a 1G copy. The receive and transmit reset cases
+send their frames after the release at 1G with at most 263 and 363 bytes, because a frame of up to
+1,522 bytes there only adds wire time.
+
+.. list-table:: Shortened tests, seed 1 (CPU time on the loaded 8-core machine)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test
+     - Simulated before
+     - Simulated after
+     - CPU before
+     - CPU after
+   * - ``top-gate_step_1s``
+     - 120 us
+     - 101 us
+     - 139 s
+     - 123 s
+   * - ``top-gate_step_back_1s``
+     - 119 us
+     - 99 us
+     - 121 s
+     - 124 s
+   * - ``top-gate_step_30us``
+     - 121 us
+     - 102 us
+     - 155 s
+     - 121 s
+   * - ``top-gate_step_back_30us``
+     - 121 us
+     - 102 us
+     - 153 s
+     - 122 s
+   * - ``top-frer_admission``
+     - 457 us
+     - not finished
+     - 580 s
+     - not finished
+   * - ``top-frer_latent``
+     - 146 us
+     - 79 us
+     - 176 s
+     - 96 s
+   * - ``top-frer_members``
+     - 164 us
+     - not finished
+     - 192 s
+     - not finished
+   * - ``top-rx_reset_count``
+     - 286 us
+     - not finished
+     - 338 s
+     - not finished
+   * - ``top-tx_reset_midframe``
+     - 161 us
+     - not finished
+     - 167 s
+     - not finished
+
+Build flags
+~~~~~~~~~~~
+
+With ``-O2`` for the evaluation code the build of ``unit-gate`` took about five times as long and
+its run used 13% less CPU time, and with ``-O0`` the build of ``unit-egress`` used 40% less CPU
+time and its run eight times as much, so neither level pays on the suite. The top-level build at
+``5dc04c3`` is 222 C++ files of 187 MB. The flattened module ``tb_top``, design and testbench
+together, makes up 115 MB of evaluation code and 35 MB of code that runs once, the 10G port
+wrapper 21 MB and the test class 6 MB. The tests spend their CPU time in the evaluation code of
+the design, so it stays at ``-O1``, and the test class is too small for a lower level to shorten
+the build noticeably. No other level or split was measured.
+
+One build of the top-level testbench serves every top-level test, and each unit bench has one
+build for its test and its mutants. The precompiled header takes in the header of the test class,
+and Verilator rewrites every generated file on each run, so a change to a test recompiles the
+whole top-level build unless ccache finds the unchanged files.
+
+Expected run time on two cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The expected run time on two cores is the serial part plus half of the CPU time of the jobs that
-run two at a time. For commit ``4ec2ea9`` the figures above give the table below, with the
-elaboration of the full build taken as ten minutes, of which it had run eight. This version starts
-the two long elaboration checks first, runs the formal tasks among the tests and starts the mutant
-rows of ``unit-gate`` first.
+run two at a time, with the CPU times of the tests divided by the load factor of 2.1 above. The
+top-level build, the unit benches, the elaboration checks and lint have not been timed on two
+cores since commit ``4ec2ea9``, whose figures are used for them: the top-level build took 516 s
+with two jobs, the unit builds 1,089 s of wall-clock time with two jobs each, ``elab-layout``
+542 s, and ``elab-full`` is taken as ten minutes, of which it had run eight before the
+out-of-memory killer stopped it. The three closed-gate formal tasks are listed as known issues
+and run two solvers each until their base case ends (228 s for port 0 on the loaded machine) and
+one solver until their limit.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
    :widths: 52 24 24
 
    * - Part
-     - Commit ``4ec2ea9``
+     - Commit ``5dc04c3``
      - This version
-   * - install and top-level build
+   * - install and top-level build, serial
      - 9 min
      - 9 min
-   * - tests, unit benches, lint and elaboration, two at a time
-     - 77 min
-     - 76 min
-   * - formal tasks
-     - about 1 min, one at a time
-     - in the line above
-   * - mutants
-     - about 10 min to 20 min (estimate)
-     - about 10 min to 20 min (estimate)
+   * - tests of ``make test``, CPU
+     - 114 min
+     - 113 min
+   * - unit bench builds, CPU
+     - 18 min
+     - 18 min
+   * - elaboration checks, CPU
+     - 20 min
+     - 20 min
+   * - formal tasks, CPU
+     - 42 min
+     - 27 min
+   * - lint, CPU
+     - 3 min
+     - 3 min
+   * - the five rows above, two at a time
+     - 99 min
+     - 91 min
+   * - mutants (estimate, not timed on two cores)
+     - 10 min to 20 min
+     - 10 min to 20 min
    * - total
-     - about 97 min to 107 min
-     - about 95 min to 105 min
+     - about 118 min to 128 min
+     - about 110 min to 120 min
+
+Neither total is well inside the limit, and a whole run on two cores has not been measured. The
+tests of this estimate include about 8 minutes of CPU time (on a less loaded machine) of listed
+tests that fail (``top-release_abandon``, ``top-all_ports_mixed``, ``top-preempt_load``,
+``top-corner_ue_replicated`` and ``unit-mac``) and about 11 minutes of tests that failed at
+``5dc04c3`` without being listed (``top-preempt_latency`` at its limit, ``top-reset_pulses``,
+``top-host_reset``, ``top-reset_core``, ``top-pcap_cases`` and ``top-first_access``). The three
+closed-gate formal tasks take 26 minutes of CPU time while they are listed, and the ``unit-gate``
+build is the longest single build after the top level.
 
 Throughput measurement
 ----------------------
