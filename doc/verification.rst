@@ -1106,7 +1106,8 @@ tests that fail (``top-release_abandon``, ``top-all_ports_mixed``, ``top-preempt
 ``5dc04c3`` without being listed (``top-preempt_latency`` at its limit, ``top-reset_pulses``,
 ``top-host_reset``, ``top-reset_core``, ``top-pcap_cases`` and ``top-first_access``). The three
 closed-gate formal tasks take 26 minutes of CPU time while they are listed, and the ``unit-gate``
-build is the longest single build after the top level.
+build took longer than the top-level build in the run above (1,650 s with two jobs against 848 s
+with eight).
 
 Throughput measurement
 ----------------------
