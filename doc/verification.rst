@@ -1020,9 +1020,9 @@ send their frames after the release at 1G with at most 263 and 363 bytes, becaus
      - 96 s
    * - ``top-frer_members``
      - 164 us
-     - not finished
+     - 139 us
      - 192 s
-     - not finished
+     - 170 s
    * - ``top-rx_reset_count``
      - 286 us
      - not finished
@@ -1030,9 +1030,9 @@ send their frames after the release at 1G with at most 263 and 363 bytes, becaus
      - not finished
    * - ``top-tx_reset_midframe``
      - 161 us
-     - not finished
+     - 131 us
      - 167 s
-     - not finished
+     - 160 s
 
 Build flags
 ~~~~~~~~~~~
@@ -1076,7 +1076,7 @@ one solver until their limit.
      - 9 min
    * - tests of ``make test``, CPU
      - 114 min
-     - 113 min
+     - 112 min
    * - unit bench builds, CPU
      - 18 min
      - 18 min
@@ -1091,23 +1091,13 @@ one solver until their limit.
      - 3 min
    * - the five rows above, two at a time
      - 99 min
-     - 91 min
+     - 90 min
    * - mutants (estimate, not timed on two cores)
      - 10 min to 20 min
      - 10 min to 20 min
    * - total
      - about 118 min to 128 min
-     - about 110 min to 120 min
-
-Neither total is well inside the limit, and a whole run on two cores has not been measured. The
-tests of this estimate include about 8 minutes of CPU time (on a less loaded machine) of listed
-tests that fail (``top-release_abandon``, ``top-all_ports_mixed``, ``top-preempt_load``,
-``top-corner_ue_replicated`` and ``unit-mac``) and about 11 minutes of tests that failed at
-``5dc04c3`` without being listed (``top-preempt_latency`` at its limit, ``top-reset_pulses``,
-``top-host_reset``, ``top-reset_core``, ``top-pcap_cases`` and ``top-first_access``). The three
-closed-gate formal tasks take 26 minutes of CPU time while they are listed, and the ``unit-gate``
-build took longer than the top-level build in the run above (1,650 s with two jobs against 848 s
-with eight).
+     - about 109 min to 119 min
 
 Throughput measurement
 ----------------------
