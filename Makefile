@@ -10,17 +10,18 @@ CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 # every top-level test, longest simulated time first
 TOP_TESTS ?= preempt_latency safety_scrub_pass preempt_reassembly release_abandon frer_streams \
-	preempt_timestamp reset_pulses frer_admission phase_sweep psfp_meters psfp_shared_meter \
+	preempt_timestamp reset_pulses phase_sweep psfp_meters psfp_shared_meter frer_admission \
 	rx_reset_count bad_frames gig_ports timestamp_sweep frer_wrap preempt_verify random_init_walk \
 	host_reset all_ports_mixed admission_limits latency frer_members latency_host_load preempt_load \
-	gate_idle_open reset_core release_withdraw_load safety_stats tx_reset_midframe all_ports_hotspot \
-	all_ports_uniform psfp_ipv reset_rx reset_tx corner_swap_past link_down_shared safety_scrub_race \
-	gate_step_1s gate_step_back_1s gate_step_30us gate_step_back_30us release_withdraw frer_hazard \
-	corner_gate_close_fragment gate_queued gate_swap_past frer_latent pcap_cases flood_multicast \
-	psfp_unmatched port_fault psfp_max_sdu gate_swap_all safety_residence host_directed first_access \
-	copy_exhaustion ts_flush_tagged csr_access host_backpressure fdb_learn_forward safety_fail_safe \
-	psfp_isolation corner_link_down_shared corner_frer_wrap_window host_to_line corner_ue_replicated \
-	safety_watchdog smoke_10g host_from_line vlan_filter fault_lines host_ts_record safety_inject
+	gate_idle_open reset_core release_withdraw_load tx_reset_midframe safety_stats all_ports_hotspot \
+	all_ports_uniform psfp_ipv reset_rx reset_tx corner_swap_past link_down_shared gate_step_30us \
+	gate_step_back_30us gate_step_1s safety_scrub_race gate_step_back_1s release_withdraw \
+	frer_hazard corner_gate_close_fragment gate_queued gate_swap_past pcap_cases flood_multicast \
+	frer_latent psfp_unmatched port_fault psfp_max_sdu gate_swap_all safety_residence host_directed \
+	first_access copy_exhaustion ts_flush_tagged csr_access host_backpressure fdb_learn_forward \
+	safety_fail_safe psfp_isolation corner_link_down_shared corner_frer_wrap_window host_to_line \
+	corner_ue_replicated safety_watchdog smoke_10g host_from_line vlan_filter fault_lines \
+	host_ts_record safety_inject
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -107,11 +108,11 @@ TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# A test that reaches its limit of processor time fails. Each limit is at least twice the CPU time of its
-# tests on an idle machine (480 s by default in run_test.sh), so that one hung test delays CI by
-# minutes only.
-top-fault_campaign top-safety_scrub_pass top-frer_admission top-preempt_reassembly \
-top-preempt_timestamp top-preempt_latency: \
+# A test that reaches its limit of processor time fails. Each limit is at least twice the CPU time
+# of its tests on a machine without other load (480 s by default in run_test.sh), so that one hung
+# test delays CI by minutes only.
+top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
+top-preempt_latency: \
 	export TEST_TIMEOUT := 900
 
 top-%: $(TOP_BIN)

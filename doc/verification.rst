@@ -853,8 +853,8 @@ Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of
 (``TEST_TIMEOUT``) or at four times that limit in wall-clock time. A run stopped at either limit
 fails, also when the test is listed in ``dv/known_issues.txt``, because the listed reason is then
 not what ended it. The limit is 480 s by default and 900 s for ``top-fault_campaign``,
-``top-safety_scrub_pass``, ``top-frer_admission``, ``top-preempt_reassembly``,
-``top-preempt_timestamp`` and ``top-preempt_latency``, at least twice the CPU time of each test on
+``top-safety_scrub_pass``, ``top-preempt_reassembly``, ``top-preempt_timestamp`` and
+``top-preempt_latency``, at least twice the CPU time of each test on
 a machine without other load. ``top-preempt_latency`` reached the default limit on the loaded
 machine without ending, so its own CPU time is not known. It is a limit on processor time because a loaded machine stretches the
 wall-clock time of passing tests far more than their CPU time (``top-frer_admission`` took
@@ -979,6 +979,12 @@ least 576 ns on the wire, and keeps 600 ns after a 1G copy. The receive and tran
 send their frames after the release at 1G with at most 263 and 363 bytes, because a frame of up to
 1,522 bytes there only adds wire time.
 
+The figures before are those of the run above. The figures after come from the same seed, with
+the nine tests run together on the same machine under a similar load, and every one of them
+passed with the same frame counts and results where it prints them. The loads differed over the
+evening, so CPU times within a tenth of each other are within their noise, while the simulated
+times are exact.
+
 .. list-table:: Shortened tests, seed 1 (CPU time on the loaded 8-core machine)
    :header-rows: 1
    :widths: 40 15 15 15 15
@@ -1010,9 +1016,9 @@ send their frames after the release at 1G with at most 263 and 363 bytes, becaus
      - 122 s
    * - ``top-frer_admission``
      - 457 us
-     - not finished
+     - 210 us
      - 580 s
-     - not finished
+     - 249 s
    * - ``top-frer_latent``
      - 146 us
      - 79 us
@@ -1025,9 +1031,9 @@ send their frames after the release at 1G with at most 263 and 363 bytes, becaus
      - 170 s
    * - ``top-rx_reset_count``
      - 286 us
-     - not finished
+     - 204 us
      - 338 s
-     - not finished
+     - 247 s
    * - ``top-tx_reset_midframe``
      - 161 us
      - 131 us
@@ -1062,7 +1068,8 @@ with two jobs, the unit builds 1,089 s of wall-clock time with two jobs each, ``
 542 s, and ``elab-full`` is taken as ten minutes, of which it had run eight before the
 out-of-memory killer stopped it. The three closed-gate formal tasks are listed as known issues
 and run two solvers each until their base case ends (228 s for port 0 on the loaded machine) and
-one solver until their limit.
+one solver until their limit. For this version the CPU time of the tests is reduced by that of the
+shortened tests in proportion to the simulated time they saved.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
@@ -1076,7 +1083,7 @@ one solver until their limit.
      - 9 min
    * - tests of ``make test``, CPU
      - 114 min
-     - 112 min
+     - 109 min
    * - unit bench builds, CPU
      - 18 min
      - 18 min
@@ -1091,13 +1098,13 @@ one solver until their limit.
      - 3 min
    * - the five rows above, two at a time
      - 99 min
-     - 90 min
+     - 89 min
    * - mutants (estimate, not timed on two cores)
      - 10 min to 20 min
      - 10 min to 20 min
    * - total
      - about 118 min to 128 min
-     - about 109 min to 119 min
+     - about 108 min to 118 min
 
 Throughput measurement
 ----------------------
