@@ -167,9 +167,10 @@ task automatic tx_down_case(int port, bit by_link);
   tsn_dpi_set_optional_mask(0);
   clear_monitor_stats();
 
+  // frames after the release are kept short at 1G, where their length checks nothing more
   wait_ns(2_000);
   for (int k = 0; k < 4; k++) begin
-    bytes_t f = make_frame(k % 2, 0, port, 64 + rand_below(1459));
+    bytes_t f = make_frame(k % 2, 0, port, 64 + rand_below(port < NumXg ? 1459 : 300));
     after.push_back(f);
     send_frame(k % 2, f);
   end
@@ -301,7 +302,9 @@ task automatic rx_crossing_case(int port, int dst, int frames, int lag = 0, int 
   longint passed0, abandoned0, passed1, abandoned1;
   int cells0, frames0, cells1, frames1;
   bytes_t burst[$];
-  bytes_t next = make_frame(port, 0, dst, 64 + rand_below(1459));
+  // the frame after the release is kept short at 1G, where a long one spends up to 24 us on the
+  // two wires and adds nothing to the case
+  bytes_t next = make_frame(port, 0, dst, 64 + rand_below(port < NumXg ? 1459 : 200));
   line_opts_t o = default_opts();
   realtime t_first, t0;
   int target, delivered = 0;
