@@ -117,8 +117,13 @@ top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
 		+out=$(BUILD)/top/$* $(TOP_ARGS_$*) $(call cov_file,top-$*)
 
-# full-length measurements, outside CI
+# full-length measurements, outside CI, with a limit of processor time per part
 UPSETS ?= 10000
+UPSET_PARTS ?= 4
+TS_FRAMES ?= 10000
+TS_PHASES ?= 100
+TS_PARTS ?= 4
+MEASURE_LIMIT ?= 5400
 MEASURE_RATE := all_ports_uniform all_ports_hotspot gig_ports all_ports_mixed
 
 measure: measure-throughput measure-upsets measure-timestamps
@@ -129,10 +134,26 @@ $(addprefix measure-,$(MEASURE_RATE)): measure-%: $(TOP_BIN)
 	TEST_TIMEOUT=1800 $(RUN) measure-$* $(BUILD)/measure/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* \
 		+seed=$(SEED) +out=$(BUILD)/measure/$*
 
-measure-upsets: $(TOP_BIN)
-	TEST_TIMEOUT=5400 $(RUN) measure-upsets $(BUILD)/measure/fault_campaign.log $(TOP_BIN) \
-		$(RUNFLAGS) +test=fault_campaign +upsets=$(UPSETS) +seed=$(SEED) \
-		+out=$(BUILD)/measure/fault_campaign
+# The upset campaign and the timestamp sweep at full length are split into parts, one seed each
+# from SEED on, which make -j3 runs three at a time. A short script sums the parts and applies the
+# rules of the CI versions to the sum, and every part must pass on its own as well.
+upset_parts := $(shell seq 1 $(UPSET_PARTS))
+ts_parts := $(shell seq 1 $(TS_PARTS))
+# share of part $(1) of $(2) parts in a total of $(3)
+part_share = $$(( $(3) * $(1) / $(2) - $(3) * ($(1) - 1) / $(2) ))
+
+.PHONY: $(addprefix measure-upsets-,$(upset_parts)) $(addprefix measure-timestamps-,$(ts_parts))
+
+measure-upsets: $(addprefix measure-upsets-,$(upset_parts))
+	$(RUN) measure-upsets $(BUILD)/measure/upsets.log dv/scripts/sum_parts.py upsets \
+		$(foreach p,$(upset_parts),$(BUILD)/measure/upsets-$(p).log); \
+		status=$$?; cat $(BUILD)/measure/upsets.log; exit $$status
+
+$(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
+	-TEST_TIMEOUT=$(MEASURE_LIMIT) $(RUN) measure-upsets-$* $(BUILD)/measure/upsets-$*.log \
+		$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + $* - 1 )) \
+		+test=fault_campaign +upsets=$(call part_share,$*,$(UPSET_PARTS),$(UPSETS)) \
+		+seed=$$(( $(SEED) + $* - 1 )) +out=$(BUILD)/measure/upsets-$*
 
 # Make starts the jobs of make test in this order. The longest jobs on two cores come first, and
 # the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
@@ -192,7 +213,14 @@ clean:
 	rm -rf $(BUILD)
 
 # timestamps of 10,000 frames under 100 phase settings of every port clock, outside CI
-measure-timestamps: $(TOP_BIN)
-	TEST_TIMEOUT=7200 $(RUN) measure-timestamps $(BUILD)/measure/timestamp_sweep.log $(TOP_BIN) \
-		$(RUNFLAGS) +test=timestamp_sweep +seed=$(SEED) +ts_frames=10000 +ts_phases=100 \
-		+out=$(BUILD)/measure/timestamp_sweep
+measure-timestamps: $(addprefix measure-timestamps-,$(ts_parts))
+	$(RUN) measure-timestamps $(BUILD)/measure/timestamps.log dv/scripts/sum_parts.py timestamps \
+		$(foreach p,$(ts_parts),$(BUILD)/measure/timestamps-$(p).log); \
+		status=$$?; cat $(BUILD)/measure/timestamps.log; exit $$status
+
+$(addprefix measure-timestamps-,$(ts_parts)): measure-timestamps-%: $(TOP_BIN)
+	-TEST_TIMEOUT=$(MEASURE_LIMIT) $(RUN) measure-timestamps-$* $(BUILD)/measure/timestamps-$*.log \
+		$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + $* - 1 )) \
+		+test=timestamp_sweep +seed=$$(( $(SEED) + $* - 1 )) \
+		+ts_frames=$(call part_share,$*,$(TS_PARTS),$(TS_FRAMES)) \
+		+ts_phases=$(call part_share,$*,$(TS_PARTS),$(TS_PHASES)) +out=$(BUILD)/measure/timestamps-$*

@@ -1711,6 +1711,11 @@ task automatic test_timestamp_sweep();
   end
   taps_keep(0);
 
+  // one line for the sum of a measurement split into parts
+  $display("timestamp totals: frames %0d phases %0d records %0d misses %0d unmatched %0d egress_10g %0d %0.3f %0.3f egress_1g %0d %0.3f %0.3f ingress_10g %0d %0.3f %0.3f ingress_1g %0d %0.3f %0.3f",
+           sent, phases, records, misses, unmatched, checked[0][0], offset_min[0][0],
+           offset_max[0][0], checked[0][1], offset_min[0][1], offset_max[0][1], checked[1][0],
+           offset_min[1][0], offset_max[1][0], checked[1][1], offset_min[1][1], offset_max[1][1]);
   if (unmatched != 0) sb.fail($sformatf("%0d timestamps without a matching frame", unmatched));
   for (int dir = 0; dir < 2; dir++)
     for (int speed = 0; speed < 2; speed++)

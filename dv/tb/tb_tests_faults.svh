@@ -38,14 +38,50 @@ function automatic int upset_unit(string path);
   return -1;
 endfunction
 
-// The gate unit reports a list RAM error with the list number, every other RAM with the word
-// address and the register block with the byte offset that the checker gives.
-function automatic int upset_index(string path, int word);
-  string key = ".u_gate.g_ram[";
+function automatic int path_number(string path, string key);
   for (int i = 0; i + key.len() <= path.len(); i++)
     if (path.substr(i, i + key.len() - 1) == key)
       return path.substr(i + key.len(), path.len() - 1).atoi();
-  return word;
+  return -1;
+endfunction
+
+// Record index of an error in the storage at path, as the unit chapters give it. The checker
+// gives the word address, or the byte offset of a register. FRER sets one bit per RAM that
+// erred in the same read, so the other RAM bits of its unit are spare.
+function automatic int upset_index(string path, int given, output int spare);
+  spare = 0;
+  if (path_has(path, ".u_gate.g_ram[")) return path_number(path, ".u_gate.g_ram[");
+  if (path_has(path, ".u_stream_id.g_way[")) return given * 4 + path_number(path, ".g_way[");
+  if (path_has(path, ".u_fdb.g_way[")) return given * 4 + path_number(path, ".g_way[");
+  if (path_has(path, ".u_psfp.")) begin
+    if (path_has(path, ".u_wild_ram")) return 'h0400;
+    if (path_has(path, ".u_filter_ram")) return 'h1000 + given;
+    if (path_has(path, ".u_count.")) return 'h2000 + given;
+    if (path_has(path, ".u_blocked")) return 'h4000 + given;
+    if (path_has(path, ".u_meter.u_cfg_ram")) return 'h5000 + given;
+    if (path_has(path, ".u_meter.u_state_ram")) return 'h5100 + given;
+    if (path_has(path, ".u_isolate")) return 'h7000;
+    return given;
+  end
+  if (path_has(path, ".u_frer.")) begin
+    spare = 'h1c00;
+    if (path_has(path, ".u_state_ram")) return 'h4400 + given;
+    if (path_has(path, ".u_cfg_ram")) return 'h4800 + given;
+    if (path_has(path, ".u_count_ram")) return 'h5000 + given;
+    if (path_has(path, ".u_repl_ram")) return 'h8400 + given;
+    if (path_has(path, ".u_stream_ram")) return 'h8800 + given;
+    if (path_has(path, ".u_seq_ram")) return 'h9000 + given;
+    spare = 0;
+    return given;
+  end
+  if (path_has(path, ".u_residence.")) return 'h0200 + given;
+  if (path_has(path, ".u_egress_editor.")) return 'h0400;
+  return given;
+endfunction
+
+function automatic bit upset_index_match(bit [15:0] index, int want, int spare);
+  bit [15:0] mask = ~16'(spare);
+  return (index & mask) == (16'(want) & mask) && (spare == 0 || (index & 16'(want) & 16'(spare)) != 0);
 endfunction
 
 function automatic longint ptp_ns(bit [PtpW-1:0] stamp);
@@ -162,7 +198,7 @@ task automatic test_fault_campaign();
   int targets;
   int injected = 0;
   int used = 0, corrected = 0, uncorrectable = 0, missed = 0, overwritten = 0, never_read = 0;
-  int index_other = 0, unmatched = 0;
+  int by_time = 0, other_index = 0, unmatched = 0;
   int escaped;
   int lost;
   int first[int];
@@ -170,6 +206,9 @@ task automatic test_fault_campaign();
   int by_unit[int][$];
   int missed_at[string];
   int unwritten_draws = 0;
+  int unwritten_at[int];
+  int uncredited[int];
+  int unwritten_reads = 0;
   int order[$];
   int misses[$];
   real percent;
@@ -229,10 +268,12 @@ task automatic test_fault_campaign();
       continue;
     end
 
-    // A word never written since reset holds no state, and the design writes it before any read
-    // (the record FIFOs and the editor input RAM are not walked after reset), so it is drawn again.
-    if (!tb_upset_pkg::written.exists(key)) begin
+    // A word never written since reset holds no state and is written before any read, which the
+    // checkers count, so it is drawn again.
+    if (!tb_upset_pkg::is_written(t, word)) begin
       unwritten_draws++;
+      if (unwritten_at.exists(t)) unwritten_at[t]++;
+      else unwritten_at[t] = 1;
       continue;
     end
     u.target = t;
@@ -277,7 +318,8 @@ task automatic test_fault_campaign();
   upset_event_cycles(unmatched);
   foreach (upset_records[i]) by_unit[int'(upset_records[i].rec.unit)].push_back(i);
 
-  // judge each upset at its next use, in order of use
+  // judge each upset at its next use, in order of use, against the first record of its unit and
+  // index in bound
   foreach (tb_upset_pkg::upsets[i]) begin
     if (tb_upset_pkg::upsets[i].state == tb_upset_pkg::UpsetOverwritten) overwritten++;
     else if (tb_upset_pkg::upsets[i].state != tb_upset_pkg::UpsetUsed) begin
@@ -293,8 +335,10 @@ task automatic test_fault_campaign();
     tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[order[j]];
     string path = tb_upset_pkg::target_path[u.target];
     int unit = upset_unit(path);
-    int want = upset_index(path, u.expected_index);
+    int spare;
+    int want = upset_index(path, u.expected_index, spare);
     int found = -1;
+    bit other = 0;
     used++;
     if (!by_unit.exists(unit)) by_unit[unit] = {};
     if (!first.exists(unit)) first[unit] = 0;
@@ -306,20 +350,41 @@ task automatic test_fault_campaign();
       if (r.event_cycle > u.used + UpsetBound) break;
       if (r.claimed || r.event_cycle < u.used) continue;
       if (r.rec.fault_class != FaultCorrected && r.rec.fault_class != FaultUncorrectable) continue;
-      if (found < 0 || (r.rec.index == 16'(want) && upset_records[found].rec.index != 16'(want)))
-        found = by_unit[unit][k];
+      if (!upset_index_match(r.rec.index, want, spare)) begin
+        other = 1;
+        continue;
+      end
+      found = by_unit[unit][k];
+      break;
     end
     if (found >= 0) begin
       upset_records[found].claimed = 1;
       upset_records[found].upset = order[j];
       if (upset_records[found].rec.fault_class == FaultCorrected) corrected++;
       else uncorrectable++;
-      if (upset_records[found].rec.index != 16'(want)) index_other++;
     end else begin
       missed++;
+      if (other) other_index++;
       misses.push_back(order[j]);
       if (missed_at.exists(path)) missed_at[path]++;
       else missed_at[path] = 1;
+    end
+  end
+
+  // every credit again, from the record's side
+  foreach (upset_records[i]) begin
+    upset_record_t r = upset_records[i];
+    if (r.claimed) begin
+      tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[r.upset];
+      string path = tb_upset_pkg::target_path[u.target];
+      int spare;
+      int want = upset_index(path, u.expected_index, spare);
+      if (int'(r.rec.unit) != upset_unit(path) || !upset_index_match(r.rec.index, want, spare) ||
+          r.event_cycle < u.used || r.event_cycle > u.used + UpsetBound)
+        by_time++;
+    end else if (r.rec.fault_class == FaultCorrected || r.rec.fault_class == FaultUncorrectable) begin
+      if (uncredited.exists(int'(r.rec.unit))) uncredited[int'(r.rec.unit)]++;
+      else uncredited[int'(r.rec.unit)] = 1;
     end
   end
 
@@ -327,8 +392,10 @@ task automatic test_fault_campaign();
   foreach (misses[j]) begin
     tb_upset_pkg::upset_t u = tb_upset_pkg::upsets[misses[j]];
     string path = tb_upset_pkg::target_path[u.target];
-    $display("MISS %s word %0d bit %0d, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
-             path, u.word, u.bit_index, u.injected, u.used, real'(u.used) * CorePs / 1000.0,
+    int spare;
+    int want = upset_index(path, u.expected_index, spare);
+    $display("MISS %s word %0d bit %0d, index 0x%04h expected, injected at cycle %0d, next use at cycle %0d (%0.1f ns), island saw%s",
+             path, u.word, u.bit_index, want, u.injected, u.used, real'(u.used) * CorePs / 1000.0,
              upset_seen(upset_unit(path), u.used));
   end
   foreach (missed_at[p]) $display("  misses in %s: %0d", p, missed_at[p]);
@@ -348,13 +415,30 @@ task automatic test_fault_campaign();
   $display("  %-26s %8d", "escaped frames", escaped);
   $display("  %-26s %8.2f %%", "used, handled in bound", percent);
   $display("  %-26s %8.2f %%", "drawn, handled", percent_all);
+  $display("  %-26s %8d", "credited by time alone", by_time);
   foreach (never_at[p]) $display("  never read in %s: %0d", p, never_at[p]);
+  $display("%0d misses with a record of their unit in bound under another index", other_index);
+  foreach (uncredited[unit])
+    $display("%0d corrected or uncorrectable records of unit %0d credited to no upset", uncredited[unit], unit);
   $display("%0d draws fell on words not written since reset and were drawn again", unwritten_draws);
-  $display("%0d records with another index; %0d lost frames; %0d of %0d records without their class line",
-           index_other, lost, unmatched, upset_records.size());
+  foreach (unwritten_at[t])
+    $display("  drawn again in %s: %0d", tb_upset_pkg::target_path[t], unwritten_at[t]);
+  foreach (tb_upset_pkg::unwritten_reads[t])
+    if (tb_upset_pkg::unwritten_reads[t] != 0) begin
+      unwritten_reads += tb_upset_pkg::unwritten_reads[t];
+      $display("  reads of unwritten words in %s: %0d", tb_upset_pkg::target_path[t],
+               tb_upset_pkg::unwritten_reads[t]);
+    end
+  $display("%0d lost frames; %0d of %0d records without their class line", lost, unmatched,
+           upset_records.size());
+  $display("upset totals: drawn %0d used %0d corrected %0d uncorrectable %0d missed %0d overwritten %0d never_read %0d escaped %0d by_time %0d redrawn %0d unwritten_reads %0d",
+           injected, used, corrected, uncorrectable, missed, overwritten, never_read, escaped,
+           by_time, unwritten_draws, unwritten_reads);
   safety_status(e);
   if (e[15:0] != 0) $display("%0d fault records were lost to a full record FIFO", e[15:0]);
 
+  if (by_time != 0) sb.fail($sformatf("%0d upsets credited with a record of another unit or index", by_time));
+  if (unwritten_reads != 0) sb.fail($sformatf("%0d reads of words not written since reset", unwritten_reads));
   if (unmatched != 0)
     sb.fail($sformatf("%0d fault records have no class line in their event cycle", unmatched));
   if (used == 0) sb.fail("no upset was used");
