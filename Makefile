@@ -119,7 +119,7 @@ top-%: $(TOP_BIN)
 
 # full-length measurements, outside CI, with a limit of processor time per part
 UPSETS ?= 10000
-UPSET_PARTS ?= 4
+UPSET_PARTS ?= 2
 TS_FRAMES ?= 10000
 TS_PHASES ?= 100
 TS_PARTS ?= 4

@@ -258,7 +258,7 @@ on the full build.
        no frame with two records, every requested frame that left whole with its record
    * - ``make measure-timestamps``
      - the same with 10,000 frames and a new phase of every port clock for each group of 100
-       frames (outside CI)
+       frames, run as parts (outside CI, see Full-length runs below)
 
 Corner cases
 ------------
@@ -306,20 +306,18 @@ Single-bit upset campaign
 -------------------------
 
 ``make top-fault_campaign`` measures the fault handling target. A checker is bound into every
-instance of the two RAM wrappers and into the CSR register block (``dv/tb/tb_upset.sv``). On
-request it flips one stored bit of one word, check bits included, through the wrapper's backdoor
-or in the register codeword, and records the first later read of that word as its next use. A
-write of the word before any read removes the upset, which is then counted as not used, and so is
-an upset whose word is never read in the run. A register codeword is decoded in every cycle, so
-its next use is the following clock edge.
+instance of the two RAM wrappers, into the CSR register block and into the blocked states and the
+isolation policy of policing (``dv/tb/tb_upset.sv``). On request it flips one stored bit of one
+word, check bits included, through the wrapper's backdoor, in the register or policy codeword, or
+in one of the three copies of a blocked state (the bit index picks the copy). It records the first
+later read of that word as its next use. A write of the word before any read removes the upset,
+which is then counted as not used, and so is an upset whose word is never read in the run. A
+codeword or voted state is decoded in every cycle, so its next use is the following clock edge.
 
 While every line port carries random line-rate traffic that the model scoreboards, the test
 injects one upset every 32 core cycles (``+upset_gap``) until ``+upsets`` are in. The instance,
 word and bit are drawn uniformly from the seed's generator, and a word holds at most one upset at
-a time. A word that has not been written since reset holds no state and is drawn again. Such
-words are found only in the storage that is written before it is read and is not walked after
-reset (the record FIFOs and the editor input RAM), and the campaign prints how many draws fell on
-them. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
+a time. The scrubber runs with an interval of 1 cycle (``+scrub_interval``), a legal setting that
 makes a pass about 2.6 times shorter than at the reset interval of 8. After the last injection the
 traffic continues for 5,000 cycles (``+upset_tail``) and is then drained. The scrubber comes
 back to every scrubbed word within about one pass, so it keeps running until the time of the last
@@ -327,103 +325,136 @@ completed pass and a tenth of it have gone by since the last upset, until every 
 read or overwritten, or at most until it has counted two more passes. Every fault acknowledge is
 held high, so a class line is high in exactly the cycle after each event of its class.
 
+Unwritten words
+~~~~~~~~~~~~~~~
+
+A word that has not been written since reset holds no state, and a draw that falls on one is
+drawn again. The walk after reset writes every word of the stream, forwarding, policing, FRER,
+gate and buffer manager RAMs, so such words are found only in the storage that is not walked:
+
+* the record RAM of the fault-record FIFO (``tsn_safety_record``), the transmit timestamp records
+  of the time unit and the host timestamp records (``tsn_time_tx_record`` in ``tsn_time`` and
+  ``tsn_host_ts``). A record is read only at the read pointer while the FIFO is not empty, that is
+  after the write pointer has passed it, and a scrub reads only the records held in the FIFO.
+* the editor input RAM (``tsn_egress_edit_in``). A beat is read only for a cell whose beats have
+  been written, and a scrub request for an entry that holds no waiting cell is answered without a
+  read.
+
+The checkers count every read of a word that has not been written since reset, and the test fails
+when there is one, so this rule is checked in every run. The campaign prints how many draws fell
+on unwritten words, per instance.
+
+Records and upsets
+~~~~~~~~~~~~~~~~~~
+
 An upset is handled in bound when a corrected or uncorrectable record of the unit that owns the
-storage has its event at most 64 core cycles after the next use. The event cycle of a record is
-computed from its time stamp (1.875 ns per core cycle at the reset increment), anchored on the
-class line of the first record, and every record must land on a cycle in which its class line is
-high. A record is credited to one upset only, preferably to one whose expected index equals the
-record index. The expected index is the word address, except for a register (its byte offset)
-and a gate list RAM (its list number, as the gate unit reports it). The misses are printed once
-every record is credited. Each miss gives the instance, word, bit, the cycle of the next use and
-the records and lines seen around it, with the upset that took each record, and misses and
-upsets never read are counted per instance. Frames that the scoreboard finds wrong or corrupt are
-counted as escaped. The target is taken over every upset drawn. An upset counts as handled when
-it was handled in bound at its next use or overwritten before any read, and an upset that was
-never read counts against the target. The test fails when fewer than 99% of the drawn upsets are
-handled, when a scrub pass overruns or when a frame escapes.
+storage, with the index that the specification gives for that storage, has its event at most 64
+core cycles after the next use. The event cycle of a record is computed from its time stamp
+(1.875 ns per core cycle at the reset increment), anchored on the class line of the first record,
+and every record must land on a cycle in which its class line is high. Upsets are judged in order
+of use, and each takes the first record of its unit and index in bound that no earlier upset
+took. An upset without such a record is missed, even when a record of its unit with another index
+is in bound. Every credit is checked again from the record's side, and the number of upsets
+credited with a record of another unit or index (credited by time alone) must be zero.
+
+.. list-table:: Expected record index per storage
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Storage
+     - Index
+     - Given in
+   * - configuration registers
+     - byte offset
+     - Registers, Protection
+   * - stream identification ways, both copies
+     - set × 4 + way
+     - Tables, Stream identification
+   * - FDB ways
+     - set × 4 + way (the table entry)
+     - Tables, Forwarding
+   * - VLAN table, multicast group table
+     - VID, group (the table entry)
+     - Tables, Forwarding
+   * - stream map, wildcard row
+     - stream handle, 1,024
+     - Per-stream filtering and policing, Faults
+   * - filter configuration, filter counters
+     - 0x1000 + filter, 0x2000 + filter
+     - Per-stream filtering and policing, Faults
+   * - meter configuration, meter state
+     - 0x5000 + meter, 0x5100 + meter
+     - Per-stream filtering and policing, Faults
+   * - blocked states, isolation policy
+     - 0x4000 + filter, 0x7000
+     - Per-stream filtering and policing, Faults
+   * - FRER state, configuration and counter RAMs
+     - 0x4000 + RAM bit (0x400, 0x800, 0x1000) + instance
+     - Frame replication and elimination, Faults
+   * - FRER replication, stream and sequence RAMs
+     - 0x8000 + RAM bit (0x400, 0x800, 0x1000) + stream handle
+     - Frame replication and elimination, Faults
+   * - gate list RAMs
+     - list number
+     - Gate control lists, Protection
+   * - transmit and host timestamp records, fault-record FIFO
+     - record address
+     - Registers, Timestamps and Safety unit; Host port
+   * - residence thresholds
+     - 0x0200 + queue
+     - Safety monitors, Residence time
+   * - editor input RAM
+     - 0x0400
+     - Safety monitors, Scrub owners
+   * - ingress arbiter frame records, buffer manager RAMs
+     - RAM address
+     - Registers, Safety unit (``index`` of the record)
+
+A FRER record may also carry the bit of another RAM of the same read. The last row has no index of
+its own in the unit chapters, so the field meaning of the record applies.
+
+The misses are printed once every record is credited. Each miss gives the instance, word, bit,
+expected index, the cycle of the next use and the records and lines seen around it, with the upset
+that took each record. Misses, misses with a record of the unit in bound under another index,
+upsets never read and corrected or uncorrectable records that no upset took are counted per
+instance or unit. Frames that the scoreboard finds wrong or corrupt are counted as escaped. The
+target is taken over every upset drawn. An upset counts as handled when it was handled in bound at
+its next use or overwritten before any read, and an upset that was never read counts against the
+target. The test fails when fewer than 99% of the drawn upsets are handled, when an upset is
+credited by time alone, when an unwritten word is read, when a scrub pass overruns or when a frame
+escapes.
 
 ``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
-``make measure-upsets`` runs the same campaign with 10,000 upsets (``UPSETS``), outside CI.
 
-.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
-   :header-rows: 1
-   :widths: 60 40
+The last completed run of ``make top-fault_campaign`` (seed 1, 1,000 upsets, 124 storage
+instances) still credited an upset with any corrected or uncorrectable record of its unit in
+bound, preferring one with the expected index. It credited 964 used upsets and missed none, but
+282 of the credits took a record with another index, 14 draws fell on unwritten words and were
+drawn again, and 36 upsets were overwritten before a read. Those figures do not show the target
+under the rules above. By reading the RTL, the records of the buffer manager carry the number of
+the RAM (0 to 15) instead of a word address, those of the ingress arbiter frame records the source
+instead of the record address, and those of the VLAN and group tables the table select in bits
+15:14 above the VID or group, so upsets in that storage are missed under the rules above. The run
+of the present test on this tree was stopped at its wall-clock limit of 3,600 s after 625 s of
+processor time on the shared machine and gave no figures.
 
-   * - Figure
-     - Value
-   * - storage instances taking upsets
-     - 124
-   * - upsets drawn
-     - 1,000
-   * - draws on unwritten words, drawn again
-     - 14
-   * - used
-     - 964
-   * - corrected
-     - 964
-   * - reported uncorrectable
-     - 0
-   * - missed
-     - 0
-   * - overwritten before a read
-     - 36
-   * - never read
-     - 0
-   * - escaped frames
-     - 0
-   * - used upsets handled in bound
-     - 100.00%
-   * - drawn upsets handled
-     - 100.00%
+Full-length runs
+~~~~~~~~~~~~~~~~
 
-The run simulated 561 µs and took 926 s of wall time and 406 s of processor time on the shared
-machine. The run before the draw rule and the gate index rule, with every owner already
-connected, handled 98.90% of its 1,000 drawn upsets (946 used, 945 corrected, 1 missed, 44
-overwritten, 10 never read). The 10 upsets never read were all in the record RAM of
-``tsn_host_ts``. The campaign sends no host frame with a timestamp request, so
-that FIFO stays empty, and a scrub reads only the records held in the FIFO. These words had never
-been written, which the draw rule above now excludes. The one miss is word 29 of the RAM of list
-53 (stream gate 40). A corrected record of the gate unit with index 53 has its event 3 cycles after
-the use, but it had already been credited to a gate upset used earlier, while the campaign still
-took the word address as the expected index of a gate list RAM. The draws of the new run differ,
-so that word is not tested again by it.
+``make measure-upsets`` (10,000 upsets) and ``make measure-timestamps`` (10,000 frames, a new
+phase of every port clock for each 100 frames) are split into parts, each an ordinary run of the
+CI test with its own seed, counted up from ``SEED``. The upsets run as ``UPSET_PARTS`` parts (2
+parts of 5,000 upsets by default) and the timestamps as ``TS_PARTS`` parts (4 parts of 2,500
+frames under 25 phase settings). Each part has a limit of ``MEASURE_LIMIT`` seconds of processor
+time (5,400 s). The parts run in parallel under ``make -j3``, and ``dv/scripts/sum_parts.py`` then
+reads the totals line of every part, sums the counts, takes the extremes of the timestamp offsets
+per direction and speed, and applies the rules of the CI test to the sum. A measurement passes
+when every part passes and the sum meets the rules.
 
-.. list-table:: ``make measure-upsets``, seed 1, scrubber interval 1
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Figure
-     - Value
-   * - upsets drawn
-     - 10,000
-   * - used
-     - 2,941
-   * - corrected
-     - 2,855
-   * - reported uncorrectable
-     - 6
-   * - missed
-     - 80
-   * - overwritten before a read
-     - 904
-   * - never read
-     - 6,155
-   * - escaped frames
-     - 0
-   * - used upsets handled in bound
-     - 97.28%
-   * - drawn upsets handled
-     - 37.65%
-
-None of the 80 misses is in the buffer manager. 40 are in the FRER pipeline RAMs, 33 in the
-stream identification ways and 7 in the FDB. During the run 349 records were lost to a full
-record FIFO. The printed misses of the stream and FDB ways show more than 130 stream
-identification records around the use, when the walks of both owners met errors that had built up
-in ways that lookups do not write back. The lost records are the likely cause of these misses,
-which is not yet confirmed. The run simulated about 1.2 ms and took 996 s of wall time. These figures
-are from the design before the scrubber served every owner. A rerun of ``make measure-upsets``
-with every owner connected reached its wall-clock limit of 90 minutes after 1,171 s of processor
-time on the shared machine and gave no figures.
+Both measurements were started once with ``nice -n 10`` and three parts at a time (the four
+timestamp parts first), on the shared machine at a load average of 35 to 50. After 13 minutes each
+timestamp part had used about 60 s of processor time, so neither measurement had finished when
+these figures were written, and neither has figures yet.
 
 Frame preemption and FRER tests
 -------------------------------

@@ -68,7 +68,7 @@ make mutants
 | `make synth` | Yosys synthesis for ASAP7 and OpenSTA timing at the slow corner, per unit and of the whole design (outside CI) |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit at the layout configuration, to a routed layout, and a check of its reports (outside CI) |
 | `make mutants` | planted one-line faults against their catching tests |
-| `make measure` | the throughput tests, the upset campaign and the timestamp sweep at full length (`measure-throughput`, `measure-upsets`, `measure-timestamps`, outside CI) |
+| `make measure` | the throughput tests, the upset campaign and the timestamp sweep at full length (`measure-throughput`, `measure-upsets`, `measure-timestamps`, outside CI); the last two run in parts, three at a time with `make -j3` |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, rumur, tshark and scapy (Python), and for
 `make synth` and `make pnr` OpenROAD, OpenSTA and the OpenROAD flow with its ASAP7 platform (`$FLOW_HOME`).
@@ -108,17 +108,18 @@ measured it.
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
-| Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns | `make top-timestamp_sweep` |
+| Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns; the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (964 used and corrected, 36 overwritten before a read, none missed or never read, 14 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run gave 37.65% of 10,000 before the scrubber served every owner, and its rerun reached its wall-clock limit | `make top-fault_campaign`, `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | not measured under the index rule: the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) and the CI version (1,000 upsets, seed 1) did not finish on the shared machine; the last completed CI run credited 964 of 1,000 drawn upsets, 282 of them with a record of another index | `make measure-upsets`, `make top-fault_campaign` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 27 min 22 s on 8 cores for commit 84fb16c (whole run, passed, mutants 33 killed and none surviving), the machine otherwise almost idle; on 2 cores (`taskset -c 0,1`, other builds on the other six) the previous commit 4ec2ea9 ran 82 min 14 s until the out-of-memory killer of the shared machine stopped the elaboration of the full build, without formal and mutants, and about 95 to 105 min are expected for the whole run (see the verification plan), so the two-core time is neither measured in full nor well inside the limit | `bash .ci/run` |
 | Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
-host port, over 300 frames and 6 phase settings. The 10,000-frame measurement of the requirement
-(`make measure-timestamps`) and the full-length throughput and upset runs were not run on the
-current design. The throughput figures were measured by the same tests at their full length before
+host port, over 300 frames and 6 phase settings. The full-length upset and timestamp runs are
+split into parts that `make -j3 measure-upsets measure-timestamps` runs three at a time, and
+their last start did not finish (see the verification plan). The full-length throughput runs
+were not run on the current design. The throughput figures were measured by the same tests at their full length before
 the shorter CI versions were split off.
 
 ## Known issues
@@ -132,10 +133,10 @@ print `KNOWN` and do not fail the suite.
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
-| Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells; the campaign has no fault source for the voted blocked states and the policy codeword of policing |
-| Fault handling target | met by the 1,000 upsets of `make top-fault_campaign` (seed 1), under the campaign rule that a draw on a word never written since reset is drawn again (14 of the 1,000 draws), because such a word is written before any read; about a quarter of the island's records are still matched to an upset by time alone, with an index other than the expected one; the 10,000-upset run (`make measure-upsets`) has no figures with every scrub owner connected, because its rerun reached its wall-clock limit, so the target at its full size is not shown |
+| Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
+| Fault handling target | not shown. The campaign now credits an upset only with a record of its unit and of the index that the specification gives for its storage, and no run under that rule has finished on the shared machine. By reading the RTL, the buffer manager reports the number of the RAM (0 to 15) instead of the word, the ingress arbiter the source instead of the frame record address, and the VLAN and group tables their table select in bits 15:14 above the entry, so upsets there will count as missed and `top-fault_campaign` is expected to fall below 99% |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
-| Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps` reached its wall-clock limit of 2 hours after 2,036 s of processor time on the shared machine and gave no figures |
+| Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
