@@ -330,7 +330,8 @@ Unwritten words
 
 A word that has not been written since reset holds no state, and a draw that falls on one is
 drawn again. The walk after reset writes every word of the stream, forwarding, policing, FRER,
-gate and buffer manager RAMs, so such words are found only in the storage that is not walked:
+gate, ingress arbiter, residence threshold and buffer manager RAMs, so such words are found only
+in the storage that is not walked:
 
 * the record RAM of the fault-record FIFO (``tsn_safety_record``), the transmit timestamp records
   of the time unit and the host timestamp records (``tsn_time_tx_record`` in ``tsn_time`` and
@@ -426,17 +427,75 @@ escapes.
 
 ``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
 
-The last completed run of ``make top-fault_campaign`` (seed 1, 1,000 upsets, 124 storage
-instances) still credited an upset with any corrected or uncorrectable record of its unit in
-bound, preferring one with the expected index. It credited 964 used upsets and missed none, but
-282 of the credits took a record with another index, 14 draws fell on unwritten words and were
-drawn again, and 36 upsets were overwritten before a read. Those figures do not show the target
-under the rules above. By reading the RTL, the records of the buffer manager carry the number of
-the RAM (0 to 15) instead of a word address, those of the ingress arbiter frame records the source
-instead of the record address, and those of the VLAN and group tables the table select in bits
-15:14 above the VID or group, so upsets in that storage are missed under the rules above. The run
-of the present test on this tree was stopped at its wall-clock limit of 3,600 s after 625 s of
-processor time on the shared machine and gave no figures.
+.. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - storage instances taking upsets
+     - 126
+   * - upsets drawn
+     - 1,000
+   * - draws on unwritten words, drawn again
+     - 8 (7 in the host timestamp records, 1 in the fault-record FIFO)
+   * - reads of unwritten words
+     - 0
+   * - used
+     - 959
+   * - corrected
+     - 855
+   * - reported uncorrectable
+     - 0
+   * - missed
+     - 104
+   * - credited by time alone
+     - 0
+   * - overwritten before a read
+     - 41
+   * - never read
+     - 0
+   * - escaped frames
+     - 0
+   * - used upsets handled in bound
+     - 89.16%
+   * - drawn upsets handled
+     - 89.60%
+
+The test fails and is listed in ``dv/known_issues.txt``. Each of the 104 misses has a corrected
+record of its own unit in bound after the use, with an index that does not name the word:
+
+.. list-table:: Misses of ``make top-fault_campaign``, seed 1
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Storage
+     - Misses
+     - Index in the record
+   * - buffer manager, 11 RAMs
+     - 83
+     - the number of the RAM in the unit (for example 1 for cell bank 1, 4 for the link RAM, 5
+       for the release counts, 8 for the copy head RAM)
+   * - multicast group table
+     - 11
+     - 0x8000 + group
+   * - VLAN table
+     - 5
+     - 0x4000 + VID
+   * - ingress arbiter frame records
+     - 5
+     - the source (record address / 2)
+
+Every other storage, the blocked states and the isolation policy included, was matched by unit and
+index. The stream identification unit left 219 records that no upset took, because lookups report
+a corrected way on every read until a scrub writes it back, and the buffer manager left 85. The
+host timestamp records take no upset in this test, because the campaign sends no host frame with
+a timestamp request and their FIFO stays empty. The run simulated 564 µs and took 1,428 s of wall
+time and 826 s of processor time on the shared machine, under a load average of 30 to 50, which
+is close to the limit of 900 s of processor time that the test has in ``make test``. An earlier
+run on this tree at the limit of 900 s stopped at its wall-clock limit of 3,600 s after
+625 s of processor time. The run before the index rule credited 964 used upsets and missed none,
+but 282 of those credits took a record with another index.
 
 Full-length runs
 ~~~~~~~~~~~~~~~~
@@ -452,9 +511,10 @@ per direction and speed, and applies the rules of the CI test to the sum. A meas
 when every part passes and the sum meets the rules.
 
 Both measurements were started once with ``nice -n 10`` and three parts at a time (the four
-timestamp parts first), on the shared machine at a load average of 35 to 50. After 13 minutes each
-timestamp part had used about 60 s of processor time, so neither measurement had finished when
-these figures were written, and neither has figures yet.
+timestamp parts first), on the shared machine at a load average of 30 to 50. After 40 minutes each
+of the first three timestamp parts had used about 200 s of processor time, so neither measurement
+had finished when these figures were written, and neither has figures yet. The upset measurement
+is expected to fail for the misses listed above.
 
 Frame preemption and FRER tests
 -------------------------------

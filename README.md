@@ -111,7 +111,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns; the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | not measured under the index rule: the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) and the CI version (1,000 upsets, seed 1) did not finish on the shared machine; the last completed CI run credited 964 of 1,000 drawn upsets, 282 of them with a record of another index | `make measure-upsets`, `make top-fault_campaign` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 89.60% of the 1,000 upsets drawn by the CI version (959 used, 855 corrected, 104 missed, 41 overwritten before a read, none never read, none credited by time alone, 8 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; every miss is in the buffer manager (83), the VLAN and group tables (16) or the ingress arbiter records (5), whose records carry an index that does not name the word; the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) did not finish on the shared machine | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 27 min 22 s on 8 cores for commit 84fb16c (whole run, passed, mutants 33 killed and none surviving), the machine otherwise almost idle; on 2 cores (`taskset -c 0,1`, other builds on the other six) the previous commit 4ec2ea9 ran 82 min 14 s until the out-of-memory killer of the shared machine stopped the elaboration of the full build, without formal and mutants, and about 95 to 105 min are expected for the whole run (see the verification plan), so the two-core time is neither measured in full nor well inside the limit | `bash .ci/run` |
 | Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
 
@@ -134,7 +134,7 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
-| Fault handling target | not shown. The campaign now credits an upset only with a record of its unit and of the index that the specification gives for its storage, and no run under that rule has finished on the shared machine. By reading the RTL, the buffer manager reports the number of the RAM (0 to 15) instead of the word, the ingress arbiter the source instead of the frame record address, and the VLAN and group tables their table select in bits 15:14 above the entry, so upsets there will count as missed and `top-fault_campaign` is expected to fall below 99% |
+| Fault handling target | not met. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage, and `make top-fault_campaign` (seed 1) handles 89.60% of its 1,000 drawn upsets. The buffer manager reports the number of the RAM (0 to 15) instead of the word, the ingress arbiter the source instead of the frame record address, and the VLAN and group tables their table select in bits 15:14 above the entry, so all 104 misses are upsets that were reported with such an index. The 10,000-upset run (`make measure-upsets`) was started once and had not finished when this table was written |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
