@@ -511,10 +511,12 @@ per direction and speed, and applies the rules of the CI test to the sum. A meas
 when every part passes and the sum meets the rules.
 
 Both measurements were started once with ``nice -n 10`` and three parts at a time (the four
-timestamp parts first), on the shared machine at a load average of 30 to 50. After 40 minutes each
-of the first three timestamp parts had used about 200 s of processor time, so neither measurement
-had finished when these figures were written, and neither has figures yet. The upset measurement
-is expected to fail for the misses listed above.
+timestamp parts first), on the shared machine at a load average of 30 to 50. After 53 minutes each
+of the first three timestamp parts had used about 335 s of processor time. ``make
+top-timestamp_sweep`` took 269 s of processor time for its 300 frames (194 µs simulated), from
+which a part of 2,500 frames is computed to need about 2,200 s. Neither measurement had finished
+when these figures were written, and neither has figures yet. The upset measurement is expected to
+fail for the misses listed above.
 
 Frame preemption and FRER tests
 -------------------------------

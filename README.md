@@ -108,7 +108,7 @@ measured it.
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
-| Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.84 to +0.76 ns, 1G -1.66 to +0.58 ns; ingress 10G -1.67 to +0.80 ns, 1G -1.80 to +0.64 ns; the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
+| Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 89.60% of the 1,000 upsets drawn by the CI version (959 used, 855 corrected, 104 missed, 41 overwritten before a read, none never read, none credited by time alone, 8 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; every miss is in the buffer manager (83), the VLAN and group tables (16) or the ingress arbiter records (5), whose records carry an index that does not name the word; the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) did not finish on the shared machine | `make top-fault_campaign`, `make measure-upsets` |
