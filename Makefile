@@ -86,6 +86,13 @@ unit-%:
 	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS) \
 		$(call cov_file,unit-$*)
 
+# the scheduler bench draws its gate windows and frames from the seed, so CI runs it at two more
+SCHED_SEEDS := 2 3
+
+$(addprefix unit-sched-seed,$(SCHED_SEEDS)): unit-sched-seed%: unit-sched
+	$(RUN) unit-sched-seed$* $(BUILD)/unit-sched/run-seed$*.log $(BUILD)/unit-sched/obj/Vtb_sched \
+		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-sched-seed$*)
+
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
@@ -138,7 +145,7 @@ measure-upsets: $(TOP_BIN)
 # the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
 # so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
-	$(addprefix unit-,$(filter-out gate,$(UNITS))) top
+	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-sched-seed,$(SCHED_SEEDS)) top
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first

@@ -105,6 +105,7 @@ module tsn_egress_shaper #(
   credit_t [NP-1:0][1:0] credit_q;
   logic [NP-1:0][1:0][WireW-1:0] busy_q;
   logic [NP-1:0][1:0][WireW-1:0] busy_d;
+  logic [NP-1:0][1:0][ClassW-1:0] class_last_q;
   logic [NP-1:0][1:0] queued;
   logic [NP-1:0][1:0] open;
 
@@ -118,6 +119,11 @@ module tsn_egress_shaper #(
         if (busy_q[p][s] != '0) begin
           busy = busy - (WireW + 1)'(1);
         end
+
+        // the frame on the wire belongs to the old class once the shaper is disabled or moved
+        if (!enable[p][s] || shaped_class[p][s] != class_last_q[p][s]) begin
+          busy = '0;
+        end
         if (event_q && (event_port_q == PortW'(p)) && (event_class_q == shaped_class[p][s])) begin
           busy = busy + (WireW + 1)'(event_wire_q);
         end
@@ -129,9 +135,11 @@ module tsn_egress_shaper #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
-      busy_q   <= '0;
+      busy_q <= '0;
+      class_last_q <= '0;
     end else begin
       busy_q <= busy_d;
+      class_last_q <= shaped_class;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned s = 0; s < 2; s++) begin
           if (!enable[p][s]) begin

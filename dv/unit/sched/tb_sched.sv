@@ -536,6 +536,12 @@ module tb_sched;
       mac_free = 0.0;
       outstanding = 0;
       start_due = -1;
+
+      // Start from closed gates. The gates were open with no close in sight, and a gate engine
+      // never brings an announced close nearer than the time it has promised.
+      close_ns[p][6] = 0.0;
+      close_ns[p][7] = 0.0;
+      step(10);
       period_start = now_ns();
       for (int w = 0; w < 20; w++) begin
         real split;
@@ -709,6 +715,18 @@ module tb_sched;
       quiet();
       rate = byte_rate(p) * CycleNs;
       idle = 0.3 * rate;
+
+      // a long frame of the shaper's old class still on the wire must not count for the new one
+      set_shaper(p, 1, 1, 2, int'(idle * 65536.0), int'((idle - rate) * 65536.0), 500, 16'hFC18);
+      sent_valid = 1'b1;
+      sent_port  = 4'(p);
+      sent_class = 3'd2;
+      sent_wire  = 16'(int'($ceil(1542.0 / rate)));
+      step(1);
+      sent_valid = 1'b0;
+      step(10);
+      set_shaper(p, 1, 0, 2, 0, 0, 0, 0);
+
       set_shaper(p, 1, 1, 4, int'(idle * 65536.0), int'((idle - rate) * 65536.0), 500, 16'hFC18);
       nonempty = '0;
       nonempty[p*8+4] = 1'b1;
