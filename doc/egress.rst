@@ -96,8 +96,13 @@ from their start events:
 
 * for either MAC, the remaining time of its own frame, gap included
 * for the express MAC, also the remaining time of the preemptable frame, limited to 148 bytes
-  while preemption is active (its next fragment boundary)
+  (its next fragment boundary) while the fragment limit applies
 * for the preemptable MAC, also the remaining time of the express frame
+
+The fragment limit applies once preemption has been active for 8 cycles, and only to a
+preemptable frame whose start event arrived after that point, or while no preemptable frame is
+counted. A frame that started while preemption was inactive is sent whole, and the 8 cycles cover
+a start event that reaches the core later than the status change that followed it.
 
 The other MAC of the port can hold a permit whose start has not been reported yet. Its frame may
 reach the wire first, so it is counted as well:
@@ -106,21 +111,44 @@ reach the wire first, so it is counted as well:
   two remaining times above plus the whole wire time of the permitted frame (*L* + 20)
 * for the preemptable MAC, another 24 bytes, because the permitted express frame can interrupt
   the MAC's own frame in progress
-* for the express MAC under active preemption, 148 bytes in place of the preemptable frame's
+* for the express MAC under the fragment limit, 148 bytes in place of the preemptable frame's
   remaining time
 
 A permit stops counting when its start event arrives, or when a flush or the end of a recovery
 drops it from the FIFO. When both MACs of a port could be permitted in the same cycle, only the
 express MAC is, so that each permit is counted by the other MAC.
 
-An express frame that starts during a preemptable frame on a link with active preemption adds
-its own wire time and 24 bytes of resume overhead to the preemptable frame's remaining time. That
-remaining time saturates at 16,383 bytes, which is far above the real remainder of a preemptable
-frame with an express frame ahead of it. Remaining times fall by 600/256 bytes per core cycle at
-10G and 60/256 at 1G, slightly slower than the wire, so they are never underestimated. A start
-event reaches the core after the start itself, which errs on the same side. The check is
-pipelined over three cycles, and its result is used three cycles after the head frame changed, a
-permit was sent on the port or a start event arrived.
+An express frame that starts while a preemptable frame is still counted adds its own wire time
+and 24 bytes of resume overhead to the preemptable frame's remaining time. This is done whatever
+the preemption status, because the MAC merge sublayer acts on a status change before the core
+sees it. That remaining time saturates at 16,383 bytes, which is far above the real remainder of a
+preemptable frame with an express frame ahead of it. Remaining times fall by 600/256 bytes per
+core cycle at 10G and 60/256 at 1G, slightly slower than the wire, so they are never
+underestimated. A start event reaches the core after the start itself, which errs on the same
+side. The check is pipelined over three cycles, and its result is used three cycles after the
+head frame changed, a permit was sent on the port, a start event arrived or the preemption status
+of the port changed. A permit is therefore never computed from a status that has since changed.
+
+Change of preemption status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Preemption stops on a port when ``preempt_enable`` is cleared, ``verify_disable`` is cleared in
+the disabled state, or the link goes down. The permits computed after the core sees the change
+count every preemptable frame whole. An express frame already permitted under the fragment limit
+can still be waiting, or on the wire behind a preemptable frame, so the transmit MAC and its MAC
+merge sublayer must keep that limit true after preemption stops:
+
+* a preemptable frame that started with SMD-S is still preempted at its legal points for waiting
+  express frames and for hold until its last mPacket, although no new frame is started with SMD-S
+* for 32 core cycles (60 ns) after preemption stops, no preemptable frame is started, which covers
+  the status synchronizer, the three-cycle check and the permit crossing
+* while preemption is not active, an express frame that holds its permit is started ahead of a
+  preemptable frame that has not started
+
+A link loss flushes both FIFOs, so it needs none of these. The MAC merge sublayer does not yet
+follow the first two rules, and until it does, the software rule under "Configuration changes" in
+"Frame preemption" applies. The start of preemption needs no help from the MAC, because a frame
+that started before it is counted whole as described under "Permit timing".
 
 Withdrawal
 ~~~~~~~~~~
@@ -214,8 +242,10 @@ class. Credit is kept in bytes with 16 fraction bits and changes every core cycl
    * - else (gate closed)
      - none
 
-A frame is counted on the wire for its wire time in core cycles from its selection. The class is
-eligible while the credit is zero or positive, and a class with two shapers needs both. Slopes are
+A frame is counted on the wire for its wire time in core cycles from its selection. A shaper that
+is disabled or assigned to another class stops counting the frame on the wire, which belongs to
+the old class. The class is eligible while the credit is zero or positive, and a class with two
+shapers needs both. Slopes are
 in bytes per core cycle of 1.876 ns. The idle slope for a reserved rate of *r* bit/s is
 *r* x 1.876e-9 / 8, and the send slope is the idle slope minus the port rate (2.345 bytes per
 cycle at 10G and 0.2345 at 1G).

@@ -1,11 +1,10 @@
 // Guard band of the permit unit at the formal size, against the closed-gate rule of its checker.
-// Gate states, times left, frame lengths, start events and preemption are free. The environment
-// keeps only what the scheduler, the MAC and software promise: a permit goes to the frame at the
-// head when it fits, at most one permit per MAC is unused, every start event uses one, a revoked
-// permit is never used, the head frame keeps its class and length until it is permitted, and the
-// preemption status changes only while the express MAC has no frame waiting and no unused permit.
-// The ports share no state in the permit unit, so one proof takes one port and keeps the others
-// idle.
+// Gate states, times left, frame lengths, start events and the preemption status are free, and
+// the status may change in any cycle. The environment keeps only what the scheduler and the MAC
+// promise: a permit goes to the frame at the head when it fits, at most one permit per MAC is
+// unused, every start event uses one, a revoked permit is never used, and the head frame keeps
+// its class and length until it is permitted. The ports share no state in the permit unit, so one
+// proof takes one port and keeps the others idle.
 module tsn_formal_gate #(
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned Port = 0,
@@ -16,11 +15,13 @@ module tsn_formal_gate #(
     input logic rst_n,
 
     input logic [NP-1:0][7:0]                gate,
+    input logic [NP-1:0][7:0]                gate_mii,
     input logic [NP-1:0][7:0][GateLeftW-1:0] gate_left,
     input logic [NP-1:0][7:0][GateLeftW-1:0] gate_opens,
     input logic [NP-1:0]                     gate_hold,
     input logic [NP-1:0][7:0]                preempt,
     input logic [NP-1:0]                     active,
+    input logic [NP-1:0]                     pre_sending,
     input logic [NP-1:0][7:0]                margin,
     input logic [NP-1:0][9:0]                hold_lead,
 
@@ -36,6 +37,7 @@ module tsn_formal_gate #(
   // verilator lint_off UNUSEDSIGNAL
   logic [NP-1:0][7:0] opens_soon;
   logic [NP-1:0] hold;
+  logic [NP-1:0] pre_open;
   // verilator lint_on UNUSEDSIGNAL
   logic [NP-1:0][1:0] fits;
 
@@ -46,11 +48,13 @@ module tsn_formal_gate #(
       .clk           (clk),
       .rst_n         (rst_n),
       .gate          (gate),
+      .gate_mii      (gate_mii),
       .gate_left     (gate_left),
       .gate_opens    (gate_opens),
       .gate_hold     (gate_hold),
       .preempt       (preempt),
       .active        (active),
+      .pre_sending   (pre_sending),
       .margin        (margin),
       .hold_lead     (hold_lead),
       .pending       (pending),
@@ -62,7 +66,8 @@ module tsn_formal_gate #(
       .revoke        (revoke),
       .fits          (fits),
       .opens_soon    (opens_soon),
-      .hold          (hold)
+      .hold          (hold),
+      .pre_open      (pre_open)
   );
 
   // previous head and permits
@@ -119,7 +124,7 @@ module tsn_formal_gate #(
           assume (!started[p][m] || owed_q[p][m]);
           assume (!granted_q[p][m] || !pending[p][m]);
           if (p != Port) begin
-            assume (!granted[p][m] && !started[p][m] && !revoke[p][m]);
+            assume (!pending[p][m] && !granted[p][m] && !started[p][m] && !revoke[p][m]);
           end
           if (pending_q[p][m] && pending[p][m]) begin
             assume (pending_class[p][m] == class_q[p][m]);
@@ -127,17 +132,17 @@ module tsn_formal_gate #(
             assume (pending_ready[p][m] || !ready_q[p][m]);
           end
         end
-        if (pending[p][0] || pending_q[p][0] || owed_q[p][0]) begin
-          assume (active[p] == active_q[p]);
-        end
       end
     end
   end
 
-  // the harness and the unit count the same unused permits
+  // the harness and the unit see the same permits, head frames and status
   always_comb begin
     if (rst_n) begin
       assert (owed_q[Port] == u_permit.owed_q[Port]);
+      assert (pending_q[Port] == u_permit.pending_q[Port]);
+      assert (class_q[Port] == u_permit.class_q[Port]);
+      assert (active_q[Port] == u_permit.active_last_q[Port]);
     end
   end
 `endif

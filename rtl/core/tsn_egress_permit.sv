@@ -54,6 +54,11 @@ module tsn_egress_permit #(
   localparam int unsigned SettleW = 2;
   localparam logic [RunW-1:0] RunMax = '1;
 
+  // cycles of active preemption before a preemptable frame counts as one fragment, longer than a
+  // start event takes beyond the status to reach the core
+  localparam int unsigned RiseCycles = 8;
+  localparam int unsigned RiseW = 4;
+
   // byte times per core cycle with 8 fraction bits, rounded down so that a remaining time is
   // never underestimated
   localparam logic [RunW-1:0] RateFast = RunW'(600);
@@ -140,17 +145,51 @@ module tsn_egress_permit #(
         logic [RunW:0] pushed;
         run_d[p][m] = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
         if (started[p][m]) begin
-          run_d[p][m] = RunW'(granted_length_q[p][m] + FrameLenW'(HeadBytes + GapBytes)) << FracW;
+          run_d[p][m] = (RunW'(granted_length_q[p][m]) + RunW'(HeadBytes + GapBytes)) << FracW;
         end
-        // An express frame pushes back the preemptable frame it interrupts. The sum saturates
-        // because each interruption adds 24 bytes that the wire does not take, and the ceiling
-        // is far above the real remainder of any preemptable frame.
-        pushed = '0;
-        if (m == 1 && started[p][0] && active[p] && run_q[p][1] != '0) begin
-          pushed = {1'b0, run_d[p][m]} + ({1'b0, RunW'(granted_length_q[p][0] +
-                                                       FrameLenW'(HeadBytes + GapBytes +
-                                                                  ResumeBytes))} << FracW);
+
+        // An express frame that starts while a preemptable frame is counted pushes that frame
+        // back, whatever the preemption status, because the status reaches the core later than
+        // the MAC merge acts on it. Each push adds 24 bytes that the wire does not take, so the
+        // sum saturates, and the ceiling is far above the real remainder of any preemptable frame.
+        if (m == 1 && started[p][0] && run_q[p][1] != '0) begin
+          pushed = {1'b0, run_d[p][m]} +
+              ({1'b0, RunW'(granted_length_q[p][0]) + RunW'(HeadBytes + GapBytes + ResumeBytes)} <<
+               FracW);
           run_d[p][m] = pushed[RunW] ? RunMax : pushed[RunW-1:0];
+        end
+      end
+    end
+  end
+
+  // preemption active long enough to count on, and whether the preemptable frame in
+  // transmission started under it
+  logic [NP-1:0] active_last_q;
+  logic [NP-1:0][RiseW-1:0] rise_q;
+  logic [NP-1:0] rise_done;
+  logic [NP-1:0] cut_ok_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      rise_done[p] = rise_q[p] == RiseW'(RiseCycles);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_last_q <= '0;
+      rise_q <= '0;
+      cut_ok_q <= '0;
+    end else begin
+      active_last_q <= active;
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (!active[p]) begin
+          rise_q[p] <= '0;
+        end else if (!rise_done[p]) begin
+          rise_q[p] <= rise_q[p] + RiseW'(1);
+        end
+        if (started[p][1]) begin
+          cut_ok_q[p] <= active[p] && rise_done[p];
         end
       end
     end
@@ -207,7 +246,7 @@ module tsn_egress_permit #(
         own = run_q[p][m];
         other = run_q[p][1-m];
         queued = '0;
-        if (m == 0 && active[p]) begin
+        if (m == 0 && active[p] && rise_done[p] && (cut_ok_q[p] || run_q[p][1] == '0)) begin
           if (other > RunW'(FragBytes << FracW) || owed_q[p][1]) begin
             other = RunW'(FragBytes << FracW);
           end
@@ -273,7 +312,8 @@ module tsn_egress_permit #(
       pending_q <= pending;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
-          if (started[p] != '0 || granted[p] != '0 || (pending[p][m] && !pending_q[p][m])) begin
+          if (started[p] != '0 || granted[p] != '0 || (pending[p][m] && !pending_q[p][m]) ||
+              active[p] != active_last_q[p]) begin
             settle_q[p][m] <= SettleW'(SettleCycles);
           end else if (settle_q[p][m] != '0) begin
             settle_q[p][m] <= settle_q[p][m] - SettleW'(1);
@@ -287,7 +327,7 @@ module tsn_egress_permit #(
     for (int unsigned p = 0; p < NP; p++) begin
       for (int unsigned m = 0; m < 2; m++) begin
         fits[p][m] = fits_q[p][m] && (settle_q[p][m] == '0) && (started[p] == '0) &&
-            !(pending[p][m] && !pending_q[p][m]);
+            !(pending[p][m] && !pending_q[p][m]) && (active[p] == active_last_q[p]);
       end
 
       // The express MAC wins when both could be permitted in one cycle, because neither result
@@ -354,7 +394,8 @@ module tsn_egress_permit #(
   tsn_egress_permit_check #(
       .Cfg      (Cfg),
       .GateLeftW(GateLeftW),
-      .RunW     (RunW)
+      .RunW     (RunW),
+      .StageW   (ByteW)
   ) u_check (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -368,7 +409,20 @@ module tsn_egress_permit #(
       .revoke        (revoke),
       .run           (run_q),
       .granted_length(granted_length_q),
-      .owed          (owed_q)
+      .owed          (owed_q),
+      .pending       (pending),
+      .pending_last  (pending_q),
+      .active_last   (active_last_q),
+      .settle        (settle_q),
+      .left_ns       (left_ns_q),
+      .left          (left_q),
+      .ahead_next    (ahead_d),
+      .need_next     (need_d),
+      .ahead         (ahead_q),
+      .need          (need_q),
+      .total         (total_q),
+      .window_stage  (window_q),
+      .fits_stage    (fits_q)
   );
 `endif
 

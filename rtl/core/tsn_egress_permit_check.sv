@@ -6,6 +6,7 @@ module tsn_egress_permit_check #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned RunW = 22,
+    parameter int unsigned StageW = GateLeftW + 2,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
     input logic clk,
@@ -24,7 +25,22 @@ module tsn_egress_permit_check #(
     // remaining wire time the permit unit keeps, and the lengths it took with its permits
     input logic [NP-1:0][1:0][              RunW-1:0] run,
     input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length,
-    input logic [NP-1:0][1:0]                         owed
+    input logic [NP-1:0][1:0]                         owed,
+
+    // pipeline of the guard band, in byte times of the port
+    input logic [NP-1:0][1:0]                pending,
+    input logic [NP-1:0][1:0]                pending_last,
+    input logic [NP-1:0]                     active_last,
+    input logic [NP-1:0][1:0][          1:0] settle,
+    input logic [NP-1:0][7:0][GateLeftW-1:0] left_ns,
+    input logic [NP-1:0][7:0][   StageW-1:0] left,
+    input logic [NP-1:0][1:0][   StageW-1:0] ahead_next,
+    input logic [NP-1:0][1:0][   StageW-1:0] need_next,
+    input logic [NP-1:0][1:0][   StageW-1:0] ahead,
+    input logic [NP-1:0][1:0][   StageW-1:0] need,
+    input logic [NP-1:0][1:0][   StageW-1:0] total,
+    input logic [NP-1:0][1:0][   StageW-1:0] window_stage,
+    input logic [NP-1:0][1:0]                fits_stage
 );
 
   import tsn_pkg::*;
@@ -48,6 +64,12 @@ module tsn_egress_permit_check #(
   localparam int unsigned FragBytes = 148;
   localparam int unsigned ReadSlackFast = 640;
   localparam int unsigned ReadSlackSlow = 64;
+  localparam int unsigned StageFast = 15;
+  localparam int unsigned StageSlow = 2;
+  localparam int unsigned FrameMax = (1 << FrameLenW) - 1;
+  localparam int unsigned AheadMax = 1 << (RunW - 8);
+  localparam int unsigned NeedMax = 2 * FrameMax + HeadBytes + GapBytes + ResumeBytes + HeadBytes +
+      255 + StageFast + ReadSlackFast;
 
   function automatic logic [UnitW-1:0] to_units(input logic [ByteW-1:0] bytes);
     return UnitW'(bytes) << 8;
@@ -72,6 +94,10 @@ module tsn_egress_permit_check #(
 
   function automatic logic [ByteW-1:0] read_slack(input int unsigned port);
     return ByteW'(port < NumXg ? ReadSlackFast : ReadSlackSlow);
+  endfunction
+
+  function automatic logic [ByteW-1:0] stage(input int unsigned port);
+    return ByteW'(port < NumXg ? StageFast : StageSlow);
   endfunction
 
   function automatic logic [UnitW-1:0] min2(input logic [UnitW-1:0] a, input logic [UnitW-1:0] b);
@@ -111,10 +137,11 @@ module tsn_egress_permit_check #(
         if (started[p][m]) begin
           busy_d[p][m] = to_units(ByteW'(length_q[p][m]) + ByteW'(HeadBytes + GapBytes));
         end
-        // An express frame that interrupts a preemptable frame delays its remainder. The
-        // estimate may stop at 16,383 bytes, which is above the real remainder of a preemptable
-        // frame with an express frame in front of it.
-        if (m == 1 && started[p][0] && active[p] && busy_q[p][1] != '0) begin
+        // An express frame that starts during a preemptable frame can delay its remainder, with
+        // or without active preemption, since the MAC merge sees the status first. The estimate
+        // may stop at 16,383 bytes, which is above the real remainder of a preemptable frame
+        // with an express frame in front of it.
+        if (m == 1 && started[p][0] && busy_q[p][1] != '0) begin
           busy_d[p][m] = min2(
             busy_d[p][m] + to_units(
               ByteW'(length_q[p][0]) + ByteW'(HeadBytes + GapBytes + ResumeBytes)
@@ -191,12 +218,85 @@ module tsn_egress_permit_check #(
     end
   end
 
+  // Remaining times never wrap. The preemptable one falls by at most one drain outside its own
+  // start and stays inside the unit's range, and the express one stays below one longest frame.
+  logic [NL-1:0] run_bounded;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NL; p++) begin
+      run_bounded[p] = (started[p][1] || busy_d[p][1] + drain(p) >= busy_q[p][1]) && busy_d[p][1] <
+          (UnitW'(1) << RunW) && busy_q[p][0] <= to_units(ByteW'(FrameMax + HeadBytes + GapBytes));
+    end
+  end
+
+  // The guard band reads the frame and the times left a few cycles late. While no start event,
+  // permit, head frame or status change has come since, its stages stay above the latest end
+  // counted here, and each time left stays below the promise aged by the cycles it took.
+  logic [NL-1:0][1:0][ByteW-1:0] frame_end_q;
+  logic [NL-1:0][1:0] stage_bounded;
+  logic [NL-1:0][1:0] stage_above;
+  logic [NL-1:0][1:0] end_falls;
+  logic [NL-1:0][7:0] left_promised;
+  logic [NL-1:0][1:0] quiet;
+  logic [NL-1:0][1:0] stage_read;
+  logic [NL-1:0][1:0] stage_sum;
+  logic [NL-1:0][1:0] stage_fits;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NL; p++) begin
+      for (int unsigned k = 0; k < 8; k++) begin
+        left_promised[p][k] = open_q[p][k] <= from_ns('1, p) && open_q[p][k] >=
+            from_ns(left_ns[p][k], p) && to_units(ByteW'(left[p][k])) <= open_q[p][k] + age(p);
+      end
+      for (int unsigned m = 0; m < 2; m++) begin
+        stage_bounded[p][m] = ahead[p][m] <= StageW'(AheadMax) && need[p][m] <= StageW'(NeedMax) &&
+            total[p][m] <= StageW'(AheadMax + NeedMax);
+      end
+      for (int unsigned m = 0; m < 2; m++) begin
+        logic [ByteW-1:0] latest;
+        logic [UnitW-1:0] promised;
+        quiet[p][m] = pending[p][m] && pending_last[p][m] && !granted[p][1-m] &&
+            active[p] == active_last[p];
+        latest = frame_end[p][m] + stage(p);
+        promised = open_q[p][pending_class[p][m]];
+        stage_above[p][m] = granted[p][1-m] ||
+            ByteW'(ahead_next[p][m]) + ByteW'(need_next[p][m]) >= latest;
+        end_falls[p][m] = !quiet[p][m] || settle[p][m] > 2'd2 || frame_end[p][m] <= frame_end_q[p][m];
+        stage_read[p][m] = !quiet[p][m] || settle[p][m] > 2'd2 ||
+            ByteW'(ahead[p][m]) + ByteW'(need[p][m]) >= latest;
+        stage_sum[p][m] = !quiet[p][m] || settle[p][m] > 2'd1 ||
+            (ByteW'(total[p][m]) >= latest &&
+             to_units(ByteW'(window_stage[p][m])) <= promised + 2 * age(p));
+        stage_fits[p][m] = !quiet[p][m] || settle[p][m] != '0 || !fits_stage[p][m] ||
+            to_units(latest) <= promised + 3 * age(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_end_q <= '0;
+    end else begin
+      frame_end_q <= frame_end;
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       for (int unsigned p = 0; p < NL; p++) begin
+        assert (run_bounded[p]);
+        for (int unsigned k = 0; k < 8; k++) begin
+          assert (left_promised[p][k]);
+        end
         for (int unsigned m = 0; m < 2; m++) begin
           assert (same_run[p][m]);
+          assert (stage_bounded[p][m]);
+          assert (stage_above[p][m]);
+          assert (end_falls[p][m]);
+          assert (stage_read[p][m]);
+          assert (stage_sum[p][m]);
+          assert (stage_fits[p][m]);
           if (granted[p][m]) begin
             assert (fits_window[p][m]);
           end
@@ -206,8 +306,18 @@ module tsn_egress_permit_check #(
   end
 `else
   for (genvar p = 0; p < NL; p++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n) run_bounded[p]);
+    for (genvar k = 0; k < 8; k++) begin : g_class
+      assert property (@(posedge clk) disable iff (!rst_n) left_promised[p][k]);
+    end
     for (genvar m = 0; m < 2; m++) begin : g_mac
       assert property (@(posedge clk) disable iff (!rst_n) same_run[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) stage_bounded[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) stage_above[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) end_falls[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) stage_read[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) stage_sum[p][m]);
+      assert property (@(posedge clk) disable iff (!rst_n) stage_fits[p][m]);
       assert property (@(posedge clk) disable iff (!rst_n) granted[p][m] |-> fits_window[p][m]);
     end
   end

@@ -530,12 +530,14 @@ module tb_sched;
       int start_class[$];
       int wait_cycles;
       int start_due;
+      bit withdrawn;
       quiet();
       frames = 0;
       shortest = 100000;
       mac_free = 0.0;
       outstanding = 0;
       start_due = -1;
+      withdrawn = 0;
 
       // Start from closed gates. The gates were open with no close in sight, and a gate engine
       // never brings an announced close nearer than the time it has promised.
@@ -554,13 +556,14 @@ module tb_sched;
         close_ns[p][6] = period_start + period;
         while (now_ns() < period_start + period) begin
           // a new head frame, read slowly now and then
-          if (!pending[p][0] && start_due < 0 && outstanding == 0) begin
+          if (!pending[p][0] && start_due < 0 && outstanding == 0 && !withdrawn) begin
             pending[p][0] = 1'b1;
             pending_class[p][0] = 3'($urandom_range(7, 6));
             pending_length[p][0] = 11'($urandom_range(1522, 64));
             pending_ready[p][0] = ($urandom_range(3) != 0);
             wait_cycles = 0;
           end
+          withdrawn = 0;
           #1;
           granted[p][0] = pending[p][0] && fits[p][0] && gate[p][pending_class[p][0]];
           if (granted[p][0]) begin
@@ -599,9 +602,13 @@ module tb_sched;
           if (start_due >= 0) start_due--;
           if (pending[p][0]) begin
             wait_cycles++;
-            // the frame's own window has passed: the core would withdraw it
-            if (!gate[p][pending_class[p][0]] && now_ns() > close_ns[p][pending_class[p][0]] - 1.0)
+            // The frame's own window has passed, so the core would withdraw it. The head stays
+            // empty for a cycle, as it does in the scheduler.
+            if (!gate[p][pending_class[p][0]] &&
+                now_ns() > close_ns[p][pending_class[p][0]] - 1.0) begin
               pending[p][0] = 1'b0;
+              withdrawn = 1;
+            end
           end
         end
         period_start = period_start + period;
