@@ -615,11 +615,10 @@ anything but a pass, including a timeout after 900 s, fails the target.
    * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``
      - guard band of the permit unit (``tsn_egress_permit``) at four ports, one line port per
        task (two 10G, one 1G) with the others idle
-     - every permitted frame ends at the MAC within the open time its class was promised, and the
-       checker's remaining wire times equal those of the unit
-     - fails (k-induction, depth 8): induction counterexample when preemption turns inactive,
-       see below; 460 s, 186 s and 56 s for ports 0, 1 and 2 on a machine busy with other
-       builds
+     - every permitted frame ends at the MAC within the open time its class was promised, with
+       the invariants listed below
+     - not finished (k-induction, depth 1): the base case passes, and the induction step of the
+       port 0 task had not ended after 30 minutes on a machine busy with other builds
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
@@ -634,8 +633,8 @@ converted to whole byte times as the guard band does and aged by one core cycle 
 cycle is its latest start *A*, counted from the start events as the guard band defines it, plus
 its preamble, its length and the read slack *R* while its start threshold is not written. The
 permit leaves the core one cycle later, so the promise is aged once more before the two are
-compared. The margin *M* and the stage term *S* are not counted, and the margin is free in the
-proof, so it holds at a margin of 0. The host port is not checked, because its stream has
+compared. The margin *M* is not counted and is free in the proof, so the rule holds at a margin
+of 0. The stage term *S* is what covers the aging of the sampled time over the check. The host port is not checked, because its stream has
 backpressure.
 
 Gate states, times left, frame lengths, start events, margins and preemption are free inputs.
@@ -650,19 +649,39 @@ concurrent assertion in ``tsn_egress_sched`` or the permit unit, the third in ``
 * the head keeps its class and length while it waits, and its start threshold once written stays
   written
 
-The checker also assumes that the remaining time of the preemptable frame stays inside the
-unit's 22-bit estimate (16,383 bytes). A burst of about 600 express frames during one preemptable
-frame under active preemption passes it, because each adds 24 bytes more than the wire takes, and
-the estimate then wraps. This is listed as a weakness of the unit, not proved away.
+Gate states, times left and the preemption status may change in any cycle, including between
+the computation of a permit and its issue. The checker counts an express frame that starts during
+a preemptable frame as a push of that frame's remainder whatever the status, and saturates the
+remainder at the unit's 22-bit range (16,383 bytes) in a sum one bit wider, so it checks that the
+unit's estimate never wraps and never falls by more than one cycle's drain outside a start of its
+own MAC.
 
-The tasks fail. In the induction trace ``preempt_active`` falls within the three cycles between
-the computation of *A* with the 148-byte fragment limit and the permit, and the express frame
-then waits for the whole preemptable frame. A management write of ``preempt_enable`` or
-``verify_disable`` can do this once the MAC merge drives ``preempt_active``, and it also affects
-an express permit that has already been sent. The top level ties ``preempt_active`` to 0 for now.
-With ``preempt_active`` held constant the base case of port 2 passes to depth 8 in a run by hand,
-and its induction step did not finish within 900 s, so the proof is not yet known to close once
-this is repaired.
+Besides the rule itself, the checker states the invariants that let the induction close in one
+step, each as an immediate assertion for the proof and as a concurrent assertion in simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds
+   * - ``same_run``
+     - the checker's remaining times, lengths and unused permits equal the unit's
+   * - ``run_bounded``
+     - the remaining times neither wrap nor fall faster than the drain
+   * - ``left_promised``
+     - each sampled time left of the unit, in byte times, stays within the promise aged by the
+       cycles since it was sampled
+   * - ``stage_bounded``
+     - the latest start, the narrow terms and their sum stay inside their ranges
+   * - ``stage_above``
+     - the unit's latest start and narrow terms, as computed now, cover the checker's latest end
+       plus the stage term *S*
+   * - ``end_falls``
+     - the checker's latest end of a waiting frame does not grow while no start event, permit,
+       head change or status change occurs
+   * - ``stage_read``, ``stage_sum``, ``stage_fits``
+     - each register of the three-cycle check still covers the latest end, and its time left the
+       promise, once its inputs were taken after the last such event
 
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails a bounded run of the port 0
 task in step 5. The mutant of the fragment limit in the mutant table (``m == 0`` made ``m != 0``)
@@ -670,13 +689,9 @@ passes a bounded run of depth 10, but fails the induction of the port 0 task wit
 ``preempt_active`` held, in a trace where the preemptable frame is counted as one fragment of the
 express frame ahead of it.
 
-A second hazard lies outside the rule as specified, because *A* counts only frames whose start
-event has arrived. A bounded run of depth 6 with the other MAC's permitted frame added to the
-latest start fails in cycle 6. An express frame of 982 bytes is permitted on an idle 10G port,
-a preemptable frame of 1,424 bytes is permitted in the next cycle against 2,087 bytes of open
-time, and if the express frame starts first the preemptable frame ends about 350 byte times after
-its gate closes. This needs no preemption, so it can occur at the top level today. The MAC itself
-does not gate starts or bytes by the gate states, so the rule rests on the permit alone.
+The other MAC's permitted frame whose start has not been reported is counted in the latest start,
+so the case of a 982-byte express frame permitted one cycle ahead of a 1,424-byte preemptable
+frame on an idle 10G port is covered by the rule.
 
 Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
 flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, and the

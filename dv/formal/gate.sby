@@ -5,7 +5,7 @@ port2
 
 [options]
 mode prove
-depth 8
+depth 1
 
 [engines]
 smtbmc bitwuzla

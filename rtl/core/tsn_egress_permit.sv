@@ -152,6 +152,7 @@ module tsn_egress_permit #(
         // back, whatever the preemption status, because the status reaches the core later than
         // the MAC merge acts on it. Each push adds 24 bytes that the wire does not take, so the
         // sum saturates, and the ceiling is far above the real remainder of any preemptable frame.
+        pushed = '0;
         if (m == 1 && started[p][0] && run_q[p][1] != '0) begin
           pushed = {1'b0, run_d[p][m]} +
               ({1'b0, RunW'(granted_length_q[p][0]) + RunW'(HeadBytes + GapBytes + ResumeBytes)} <<
@@ -418,9 +419,9 @@ module tsn_egress_permit #(
       .left          (left_q),
       .ahead_next    (ahead_d),
       .need_next     (need_d),
-      .ahead         (ahead_q),
-      .need          (need_q),
-      .total         (total_q),
+      .ahead_stage   (ahead_q),
+      .need_stage    (need_q),
+      .total_stage   (total_q),
       .window_stage  (window_q),
       .fits_stage    (fits_q)
   );

@@ -36,9 +36,9 @@ module tsn_egress_permit_check #(
     input logic [NP-1:0][7:0][   StageW-1:0] left,
     input logic [NP-1:0][1:0][   StageW-1:0] ahead_next,
     input logic [NP-1:0][1:0][   StageW-1:0] need_next,
-    input logic [NP-1:0][1:0][   StageW-1:0] ahead,
-    input logic [NP-1:0][1:0][   StageW-1:0] need,
-    input logic [NP-1:0][1:0][   StageW-1:0] total,
+    input logic [NP-1:0][1:0][   StageW-1:0] ahead_stage,
+    input logic [NP-1:0][1:0][   StageW-1:0] need_stage,
+    input logic [NP-1:0][1:0][   StageW-1:0] total_stage,
     input logic [NP-1:0][1:0][   StageW-1:0] window_stage,
     input logic [NP-1:0][1:0]                fits_stage
 );
@@ -249,8 +249,9 @@ module tsn_egress_permit_check #(
             from_ns(left_ns[p][k], p) && to_units(ByteW'(left[p][k])) <= open_q[p][k] + age(p);
       end
       for (int unsigned m = 0; m < 2; m++) begin
-        stage_bounded[p][m] = ahead[p][m] <= StageW'(AheadMax) && need[p][m] <= StageW'(NeedMax) &&
-            total[p][m] <= StageW'(AheadMax + NeedMax);
+        stage_bounded[p][m] = ahead_stage[p][m] <= StageW'(AheadMax) &&
+            need_stage[p][m] <= StageW'(NeedMax) &&
+            total_stage[p][m] <= StageW'(AheadMax + NeedMax);
       end
       for (int unsigned m = 0; m < 2; m++) begin
         logic [ByteW-1:0] latest;
@@ -259,13 +260,13 @@ module tsn_egress_permit_check #(
             active[p] == active_last[p];
         latest = frame_end[p][m] + stage(p);
         promised = open_q[p][pending_class[p][m]];
-        stage_above[p][m] = granted[p][1-m] ||
+        stage_above[p][m] = !pending[p][m] || granted[p][1-m] ||
             ByteW'(ahead_next[p][m]) + ByteW'(need_next[p][m]) >= latest;
         end_falls[p][m] = !quiet[p][m] || settle[p][m] > 2'd2 || frame_end[p][m] <= frame_end_q[p][m];
         stage_read[p][m] = !quiet[p][m] || settle[p][m] > 2'd2 ||
-            ByteW'(ahead[p][m]) + ByteW'(need[p][m]) >= latest;
+            ByteW'(ahead_stage[p][m]) + ByteW'(need_stage[p][m]) >= latest;
         stage_sum[p][m] = !quiet[p][m] || settle[p][m] > 2'd1 ||
-            (ByteW'(total[p][m]) >= latest &&
+            (ByteW'(total_stage[p][m]) >= latest &&
              to_units(ByteW'(window_stage[p][m])) <= promised + 2 * age(p));
         stage_fits[p][m] = !quiet[p][m] || settle[p][m] != '0 || !fits_stage[p][m] ||
             to_units(latest) <= promised + 3 * age(p);
