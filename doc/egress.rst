@@ -304,7 +304,9 @@ Results
 ~~~~~~~
 
 Measured by ``make unit-sched`` with seed 1. The share is the wire time of the shaped class over
-the run, against the idle slope as a share of the port rate.
+the run, against the idle slope as a share of the port rate. CI also runs the bench at seeds 2 and
+3 (``make unit-sched-seed2`` and ``unit-sched-seed3``), which pass the same checks, and seed 5
+passed in a run by hand.
 
 .. list-table::
    :header-rows: 1
