@@ -618,7 +618,8 @@ anything but a pass, including a timeout after 900 s, fails the target.
      - every permitted frame ends at the MAC within the open time its class was promised, with
        the invariants listed below
      - not finished (k-induction, depth 1): the base case passes, and the induction step of the
-       port 0 task had not ended after 30 minutes on a machine busy with other builds
+       port 0 task had not ended after 40 minutes (over 4 minutes of processor time) on a machine
+       busy with other builds; ports 1 and 2 not run in this form
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
