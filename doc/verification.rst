@@ -684,6 +684,12 @@ step, each as an immediate assertion for the proof and as a concurrent assertion
      - each register of the three-cycle check still covers the latest end, and its time left the
        promise, once its inputs were taken after the last such event
 
+In runs by hand of the port 0 task with yices, the induction step passed in 5 minutes 15 seconds
+with ``stage_above`` and ``end_falls`` assumed in place of asserted, and each of those two alone,
+with the other properties assumed, had not ended after 20 minutes. The two comparisons of the
+unit's terms with the checker's, and of the checker's latest end across a cycle, are therefore
+what keeps the proof from closing.
+
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails a bounded run of the port 0
 task in step 5. The mutant of the fragment limit in the mutant table (``m == 0`` made ``m != 0``)
 passes a bounded run of depth 10, but fails the induction of the port 0 task with
