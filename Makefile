@@ -97,6 +97,15 @@ $(addprefix unit-mac-seed,$(MAC_SEEDS)): unit-mac-seed%: unit-mac
 	$(RUN) unit-mac-seed$* $(BUILD)/unit-mac/run-seed$*.log $(BUILD)/unit-mac/obj/Vtb_mac \
 		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-mac-seed$*)
 
+# the scheduler bench draws its gate windows and frames from the seed, so CI runs it at two more
+SCHED_SEEDS := 2 3
+
+unit: $(addprefix unit-sched-seed,$(SCHED_SEEDS))
+
+$(addprefix unit-sched-seed,$(SCHED_SEEDS)): unit-sched-seed%: unit-sched
+	$(RUN) unit-sched-seed$* $(BUILD)/unit-sched/run-seed$*.log $(BUILD)/unit-sched/obj/Vtb_sched \
+		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-sched-seed$*)
+
 # top-level tests
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
@@ -171,7 +180,8 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 # the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
 # so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
-	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) top
+	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
+	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) top
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first
