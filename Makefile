@@ -20,7 +20,10 @@ TOP_TESTS ?= preempt_reassembly preempt_timestamp frer_streams frer_admission re
 	fdb_learn_forward vlan_filter fault_lines preempt_latency preempt_load preempt_verify \
 	corner_gate_close_fragment release_abandon safety_scrub_pass safety_stats safety_fail_safe \
 	safety_residence safety_watchdog safety_inject host_to_line host_directed host_from_line \
-	host_backpressure host_ts_record ts_flush_tagged release_withdraw release_withdraw_load
+	host_backpressure host_ts_record ts_flush_tagged release_withdraw release_withdraw_load \
+	gate_other_mac_permit gate_step_permit preempt_window_open gate_too_long_edge \
+	gate_too_long_wrap gate_too_long_swap gate_too_long_hold gate_too_long_hold_past \
+	gate_too_long_rtag gate_too_long_mass gate_too_long_fits_new
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per

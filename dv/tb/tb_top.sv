@@ -438,6 +438,7 @@ module tb_top;
   int traffic_running;
 
   `include "tb_regs.svh"
+  `include "tb_gate_check.svh"
 
   // frame helpers
   task automatic send_on(int port, bytes_t b, line_opts_t o = default_opts());
@@ -562,6 +563,7 @@ module tb_top;
     finished = 1;
     foreach (sb.rx_frames[i]) rx_total += sb.rx_frames[i];
     foreach (sb.tx_frames[i]) tx_total += sb.tx_frames[i];
+    if (gate_check != null) gate_check.report();
     if (sb.errors == 0 && csr.errors == 0)
       $display("PASS %s seed %0d: %0d frames in, %0d out, %0.1f us simulated%s", test_name, seed,
                rx_total, tx_total, ($realtime - test_t0) / 1.0e6, figures);
@@ -682,6 +684,7 @@ module tb_top;
       g_tx_mon[p] = new(g_tx_vif[p], NumXg + p, txp);
       g_tx_mon[p].start_sink = stp;
     end
+    gate_check_attach();
     begin
       automatic probe hp = new(sb, HostPort, 1);
       csr = new(axil);

@@ -430,6 +430,7 @@ package tsn_tb_pkg;
     virtual tsn_xgmii_if vif;
     frame_sink sink;
     frame_sink start_sink;
+    frame_sink line_sink;  // every frame and mPacket as seen on the line
     int port;
     longint unsigned pos;
     longint unsigned last_end;
@@ -468,6 +469,7 @@ package tsn_tb_pkg;
       end
       frames++;
       if (window_on) window_bytes += longint'(f.wire_len) + 8;
+      if (line_sink != null) line_sink.put(f);
       if (sink != null) sink.put(f);
     endfunction
 
@@ -668,6 +670,7 @@ package tsn_tb_pkg;
   class gmii_monitor;
     virtual tsn_gmii_if vif;
     frame_sink sink;
+    frame_sink line_sink;  // every frame and mPacket as seen on the line
     frame_sink start_sink;
     int port;
     int frames;
@@ -736,6 +739,7 @@ package tsn_tb_pkg;
           frames++;
           if (window_on) window_bytes += longint'(f.wire_len) + 8;
           idle_count = 1;
+          if (line_sink != null) line_sink.put(f);
           if (sink != null) sink.put(f);
         end else if (idle_count >= 0) begin
           idle_count++;

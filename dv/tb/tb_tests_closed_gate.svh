@@ -1,0 +1,688 @@
+// closed gates at the MII, judged by the closed-gate check of tb_gate_check.svh
+
+localparam int ClosedSelMaxSdu = 3;
+localparam int ClosedSelPortTiming = 2;
+localparam int ClosedSelUsable = 7;
+localparam real ClosedTolNs = 1.875;
+
+typedef struct {
+  logic [7:0] states;
+  longint interval;
+  int op;
+} closed_entry_t;
+
+function automatic longint closed_now();
+  return longint'(gate_check.ptp_at($realtime));
+endfunction
+
+// the clock runs at the core period, so a PTP time is reached after the same simulated time
+task automatic closed_wait_until(longint t);
+  real ahead = real'(t) - gate_check.ptp_at($realtime);
+  if (ahead > 0) #(ahead * 1000.0);
+endtask
+
+// start of the next cycle of a list plus phase, at least lead ns from now
+function automatic longint closed_next(longint base, longint cycle, longint phase, longint lead);
+  longint from = closed_now() + lead - base - phase;
+  longint k = from <= 0 ? 0 : (from + cycle - 1) / cycle;
+  return base + k * cycle + phase;
+endfunction
+
+function automatic closed_entry_t closed_entry(logic [7:0] states, longint interval, int op = 0);
+  closed_entry_t e;
+  e.states = states;
+  e.interval = interval;
+  e.op = op;
+  return e;
+endfunction
+
+// admin list, base, cycle, extension and length, then the swap and its change time
+task automatic closed_swap(input int list, input longint base, input longint cycle,
+                           input closed_entry_t e[$], output longint change,
+                           input longint extension = 0, input int length = -1);
+  entry_t d;
+  entry_t status;
+  int polls = 0;
+  foreach (e[k]) begin
+    d = '0;
+    d[31:0] = 32'(e[k].interval);
+    d[39:32] = e[k].states;
+    d[41:40] = 2'(e[k].op);
+    tbl_write(CheckTblGate, 0, (list << 8) | k, d);
+  end
+  d = '0;
+  d[29:0] = 30'(base % 1_000_000_000);
+  d[79:32] = 48'(base / 1_000_000_000);
+  tbl_write(CheckTblGate, 2, list << 8, d);
+  d = '0;
+  d[31:0] = 32'(cycle);
+  d[63:32] = 32'(extension);
+  d[72:64] = 9'(length < 0 ? e.size() : length);
+  tbl_write(CheckTblGate, 3, list << 8, d);
+  tbl_write(CheckTblGate, 4, list << 8, '0);
+  do begin
+    tbl_read(CheckTblGate, 4, list << 8, status);
+    polls++;
+  end while (!status[81] && polls < 200);
+  change = longint'(status[79:32]) * 1_000_000_000 + longint'(status[29:0]);
+  if (!status[81]) sb.fail($sformatf("list %0d: change time not valid after %0d polls", list, polls));
+endtask
+
+// the same list on several ports from a base just past the lookahead, running once every change
+// time has passed
+task automatic closed_lists(input int ports[$], input longint cycle, input closed_entry_t e[$],
+                            output longint base);
+  longint change;
+  longint last = 0;
+  base = closed_now() + CheckLookaheadNs + 4_000;
+  foreach (ports[i]) begin
+    closed_swap(ports[i], base, cycle, e, change);
+    if (change > last) last = change;
+  end
+  closed_wait_until(last + 200);
+endtask
+
+task automatic closed_start(int ports_mask);
+  core_setup();
+  learn_stations(1, ports_mask);
+  taps_keep(1);
+endtask
+
+// frames with a given serial on the transmit line of a port
+function automatic int closed_copies(int port, longint serial, output realtime first_start);
+  int n = 0;
+  first_start = 0;
+  foreach (tx_tap[port].frames[i]) begin
+    if (frame_serial(tx_tap[port].frames[i].data) != serial) continue;
+    if (n == 0) first_start = tx_tap[port].frames[i].t_start;
+    n++;
+  end
+  return n;
+endfunction
+
+task automatic closed_read_overruns(input int port, output int count);
+  entry_t e;
+  tbl_read(TblSched, 0, port, e);
+  count = int'(e[127:96]);
+endtask
+
+// usable time U (or P for which 1) of a class in the operational list of a port
+task automatic closed_read_usable(input int port, input int which, input int tclass,
+                                  output int usable);
+  entry_t e;
+  tbl_read(CheckTblGate, ClosedSelUsable, (port << 8) | which, e);
+  usable = int'(e[16*tclass+:16]);
+endtask
+
+task automatic closed_expect_usable(int port, int which, int tclass, int want);
+  int got;
+  closed_read_usable(port, which, tclass, got);
+  if (got != want)
+    sb.fail($sformatf("port %0d class %0d usable time %s %0d ns, the list gives %0d", port, tclass,
+                      which == 0 ? "U" : "P", got, want));
+endtask
+
+// A 982-byte express frame and a 1,424-byte preemptable frame wait at the heads of the two TX
+// FIFOs of one port when both of their gates open, with preemption not active. The express frame
+// is permitted first and the preemptable frame one cycle later, so its permit must count the
+// express frame that has not started yet. The window of the preemptable class is swept across
+// the length at which both fit.
+task automatic test_gate_other_mac_permit();
+  int egress = 1;
+  int express_src = 2;
+  int preemptable_src = 3;
+  longint windows[6] = '{1_250, 1_450, 1_650, 1_850, 2_150, 2_350};
+  longint gap = 3_000;
+  longint express_only = 1_500;
+  longint preemptable_only = 2_500;
+  longint cycle = 0;
+  longint base;
+  longint change;
+  longint from[6];
+  longint express_serial[6];
+  longint preemptable_serial[6];
+  closed_entry_t e[$];
+  int fit = 0;
+  int deferred = 0;
+  int met = 0;
+  bit ok;
+  max_cycles = core_cycles + 250_000;
+  closed_start((1 << egress) | (1 << express_src) | (1 << preemptable_src));
+  regs_merge_configure(egress, 0, 1, 1, 0, PreemptableClasses, ok);
+  foreach (windows[k]) begin
+    from[k] = cycle;
+    e.push_back(closed_entry(8'h3F, gap));
+    e.push_back(closed_entry(8'hFF, windows[k]));
+    e.push_back(closed_entry(8'hBF, express_only));
+    e.push_back(closed_entry(8'h7F, preemptable_only));
+    cycle += gap + windows[k] + express_only + preemptable_only;
+  end
+  base = closed_now() + CheckLookaheadNs + 4_000;
+  closed_swap(egress, base, cycle, e, change);
+
+  foreach (windows[k]) begin
+    bytes_t x = make_frame(express_src, 0, egress, 982, 1, ExpressPcp, 1);
+    bytes_t p = make_frame(preemptable_src, 0, egress, 1424, 1, 6, 1);
+    express_serial[k] = frame_serial(x);
+    preemptable_serial[k] = frame_serial(p);
+    closed_wait_until(change + from[k] + 100);
+    fork
+      send_frame(express_src, x);
+      send_frame(preemptable_src, p);
+    join
+  end
+  closed_wait_until(change + cycle + 1_000);
+  drain(20_000);
+
+  foreach (windows[k]) begin
+    realtime x_at;
+    realtime p_at;
+    real open = real'(change + from[k] + gap);
+    real x_ptp;
+    real p_ptp;
+    if (closed_copies(egress, express_serial[k], x_at) != 1 ||
+        closed_copies(egress, preemptable_serial[k], p_at) != 1) begin
+      sb.fail($sformatf("window %0d ns: the pair did not leave once each", windows[k]));
+      continue;
+    end
+    x_ptp = gate_check.ptp_at(x_at);
+    p_ptp = gate_check.ptp_at(p_at);
+    // the express frame must start at the open for its permit to meet the other one
+    if (x_ptp >= open - ClosedTolNs && x_ptp < open + 100.0) met++;
+    if (p_ptp < open + real'(windows[k])) fit++;
+    else deferred++;
+    $display("window %0d ns: express at %0.1f, preemptable at %0.1f ns after the open", windows[k],
+             x_ptp - open, p_ptp - open);
+    // 2,465 byte times for both frames with the reset permit margin, about 1,990 ns
+    if (windows[k] <= 1_850 && p_ptp < open + real'(windows[k]))
+      sb.fail($sformatf("window %0d ns: the preemptable frame was sent behind the express frame",
+                        windows[k]));
+    if (windows[k] >= 2_150 && p_ptp >= open + real'(windows[k]))
+      sb.fail($sformatf("window %0d ns: the preemptable frame fits behind the express frame but waited",
+                        windows[k]));
+  end
+  if (met == 0) sb.fail("no express frame started at its open, the case is void");
+  final_checks();
+  core_finish($sformatf(", %0d of %0d pairs met at the open, %0d preemptable frames fit, %0d deferred",
+                        met, $size(windows), fit, deferred));
+endtask
+
+// A class-7 frame on a 10G and a 1G port gets its permit in the last cycles before a clock step
+// of 30 us, forward and back. The step write is swept against the arrival of the frames, and no
+// frame may start while its gate is closed at the MAC.
+task automatic test_gate_step_permit();
+  int ports[2] = '{1, NumXg};
+  int sources[2] = '{0, NumXg + 1};
+  int lengths[2] = '{700, 64};
+  longint delays[6] = '{60, 140, 220, 300, 380, 460};
+  longint cycle = 5_000;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1, NumXg};
+  longint serials[2][12];
+  realtime requests[12];
+  int early[2] = '{0, 0};
+  int band[2] = '{0, 0};
+  int late[2] = '{0, 0};
+  max_cycles = core_cycles + 400_000;
+  closed_start((1 << 0) | (1 << 1) | (1 << NumXg) | (1 << (NumXg + 1)));
+  e.push_back(closed_entry(8'h80, 2_500));
+  e.push_back(closed_entry(8'h7F, 2_500));
+  closed_lists(list_ports, cycle, e, base);
+
+  for (int r = 0; r < 12; r++) begin
+    longint delta = r % 2 == 0 ? 30_000 : -30_000;
+    int seen_before;
+    bit [31:0] status;
+    bytes_t frames[2];
+    closed_wait_until(closed_next(base, cycle, 300, 100));
+    core_write(CoreRegTblData, 32'(delta));
+    for (int n = 1; n < 4; n++) core_write(CoreRegTblData + 16'(4 * n), 0);
+    core_write(CoreRegTblAddr, tbl_addr_value(CheckTblTime, 1, 0));
+    foreach (ports[i]) begin
+      frames[i] = make_frame(sources[i], 0, ports[i], lengths[i], 1, 7, 1);
+      serials[i][r] = frame_serial(frames[i]);
+    end
+    seen_before = rx_tap[sources[0]].frames.size();
+    fork
+      send_frame(sources[0], frames[0]);
+      send_frame(sources[1], frames[1]);
+    join_none
+    while (rx_tap[sources[0]].frames.size() == seen_before) @(posedge clk_core);
+    wait_ns(delays[r/2]);
+    core_write(CoreRegTblCmd, TblStart | TblWrite);
+    requests[r] = gate_check.steps.size() > 0 ? gate_check.steps[$].request : $realtime;
+    do core_read(CoreRegTblCmd, status); while (status & TblBusy);
+    if ((status & (TblError | TblTimeout)) != 0) sb.fail($sformatf("step of %0d ns refused", delta));
+    wait_ns(CheckLookaheadNs + 2 * cycle);
+  end
+  drain(20_000);
+
+  for (int r = 0; r < 12; r++) begin
+    foreach (ports[i]) begin
+      realtime at;
+      if (closed_copies(ports[i], serials[i][r], at) != 1) begin
+        sb.fail($sformatf("port %0d: frame of round %0d did not leave once", ports[i], r));
+        continue;
+      end
+      if (at < requests[r]) early[i]++;
+      else if (at < requests[r] + CheckLookaheadNs * 1000.0) band[i]++;
+      else late[i]++;
+    end
+  end
+  foreach (ports[i])
+    if (early[i] == 0 || late[i] == 0)
+      sb.fail($sformatf("port %0d: the step sweep did not straddle the start (%0d before the step, %0d after the lists resumed)",
+                        ports[i], early[i], late[i]));
+  final_checks();
+  core_finish($sformatf(", 10G %0d before the step, %0d after it, %0d after the resume; 1G %0d, %0d, %0d",
+                        early[0], band[0], late[0], early[1], band[1], late[1]));
+endtask
+
+// An express window opens while long preemptable frames fill the line with preemption active.
+// Hold stops the preemptable frame within the hold lead ahead of the open, so the express frame
+// starts at the open and no later than one fragment boundary after it.
+task automatic test_preempt_window_open();
+  int egress = 1;
+  int long_src = 0;
+  int express_src = 2;
+  int rounds = 8;
+  longint cycle = 5_000;
+  longint closed_part = 3_000;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1};
+  int hold_lead;
+  int preempted = 0;
+  int at_open = 0;
+  int state;
+  bit active;
+  bit ok;
+  entry_t timing;
+  max_cycles = core_cycles + 400_000;
+  closed_start((1 << egress) | (1 << long_src) | (1 << express_src));
+  merge_attach();
+  regs_merge_configure(egress, 1, 1, 1, 0, PreemptableClasses, ok);
+  if (!ok) core_finish(", MAC merge configuration refused");
+  tbl_read(TblSched, ClosedSelPortTiming, egress, timing);
+  hold_lead = int'(timing[25:16]);
+  e.push_back(closed_entry(8'h7F, closed_part));
+  e.push_back(closed_entry(8'hFF, cycle - closed_part));
+  closed_lists(list_ports, cycle, e, base);
+  regs_merge_status(egress, state, active, ok);
+  if (!active) sb.fail($sformatf("port %0d preemption not active (state %0d)", egress, state));
+  gate_check.keep_line = 1;
+  gate_check.line[egress].delete();
+
+  fork
+    for (int k = 0; k < 6 * rounds + 6; k++)
+      send_frame(long_src, make_frame(long_src, 0, egress, 1500, 1, 0, 1));
+    for (int r = 0; r < rounds; r++) begin
+      closed_wait_until(closed_next(base, cycle, 500, 200));
+      send_frame(express_src, make_frame(express_src, 0, egress, 200, 1, ExpressPcp, 1));
+    end
+  join
+  drain(50_000);
+  gate_check.keep_line = 0;
+
+  foreach (gate_check.line[egress][i]) begin
+    line_item_t x = gate_check.line[egress][i];
+    real start;
+    real open;
+    if (x.code != Sfd || x.tclass != 7) continue;
+    start = gate_check.ptp_at(x.first_at);
+    open = real'(base) + $floor((start - real'(base) - real'(closed_part)) / real'(cycle)) *
+        real'(cycle) + real'(closed_part);
+    if (start - open > 1_000.0) continue;
+    at_open++;
+    if (start > open + 148.0 * 0.8 + ClosedTolNs)
+      sb.fail($sformatf("express frame %0.1f ns after the open at %0.1f, more than one fragment boundary",
+                        start - open, open));
+    if (i > 0 && i + 1 < gate_check.line[egress].size() &&
+        smd_cont_index(gate_check.line[egress][i+1].code) >= 0) begin
+      real idle = start - gate_check.ptp_at(gate_check.line[egress][i-1].last_at);
+      preempted++;
+      if (idle > real'(hold_lead) * 0.8 + ClosedTolNs)
+        sb.fail($sformatf("line idle for %0.1f ns ahead of the express window at %0.1f, hold lead %0d bytes",
+                          idle, open, hold_lead));
+    end
+  end
+  if (at_open == 0) sb.fail("no express frame at an open");
+  if (preempted == 0) sb.fail("no preemptable frame preempted at an open, the case is void");
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", %0d express frames at the open, %0d of them after a preemption",
+                        at_open, preempted));
+endtask
+
+// frames too long for their windows
+
+// Copies the design discards are not known to the model, so their ports are optional there and
+// every frame of the test is counted on the line by its serial instead.
+task automatic closed_expect_sent(int port, longint serial, int want, string what);
+  realtime at;
+  int n = closed_copies(port, serial, at);
+  if (n != want) sb.fail($sformatf("port %0d: %s left %0d times, expected %0d", port, what, n, want));
+endtask
+
+task automatic closed_expect_overruns(int port, int want);
+  int got;
+  closed_read_overruns(port, got);
+  if (got != want) sb.fail($sformatf("port %0d: %0d overruns counted, expected %0d", port, got, want));
+endtask
+
+task automatic closed_too_long_start(int ports_mask, int optional_ports);
+  closed_start(ports_mask);
+  tsn_dpi_set_optional_mask(optional_ports);
+  for (int p = 0; p < NumLine; p++) tbl_write(TblSched, 0, p, '1);
+endtask
+
+// U of class 7 is 1,000 ns, so 1,188 bytes is the longest frame kept at 10G; a frame of 1,189
+// bytes is discarded and the frames behind it leave
+task automatic test_gate_too_long_edge();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1};
+  bytes_t kept = make_frame(src, 0, egress, 1188, 1, 7, 1);
+  bytes_t dropped = make_frame(src, 0, egress, 1189, 1, 7, 1);
+  bytes_t behind[$];
+  max_cycles = core_cycles + 200_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  e.push_back(closed_entry(8'h80, 1_000));
+  e.push_back(closed_entry(8'h7F, 3_000));
+  closed_lists(list_ports, 4_000, e, base);
+  closed_expect_usable(egress, 0, 7, 1_000);
+  send_frame(src, kept);
+  send_frame(src, dropped);
+  for (int k = 0; k < 4; k++) begin
+    behind.push_back(make_frame(src, 0, egress, 300, 1, 7, 1));
+    send_frame(src, behind[$]);
+  end
+  drain(30_000);
+  wait_ns(8_000);
+  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,188-byte frame");
+  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,189-byte frame");
+  foreach (behind[k]) closed_expect_sent(egress, frame_serial(behind[k]), 1, "a frame behind it");
+  closed_expect_overruns(egress, 1);
+  final_checks();
+  core_finish(", 1,188 bytes kept and 1,189 discarded in a 1,000 ns window");
+endtask
+
+// the class-7 window wraps from the last entry to the first: U is 600 + 600 ns
+task automatic test_gate_too_long_wrap();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1};
+  bytes_t kept = make_frame(src, 0, egress, 1438, 1, 7, 1);
+  bytes_t dropped = make_frame(src, 0, egress, 1439, 1, 7, 1);
+  bytes_t behind = make_frame(src, 0, egress, 500, 1, 7, 1);
+  max_cycles = core_cycles + 200_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  e.push_back(closed_entry(8'h80, 600));
+  e.push_back(closed_entry(8'h7F, 2_800));
+  e.push_back(closed_entry(8'h80, 600));
+  closed_lists(list_ports, 4_000, e, base);
+  closed_expect_usable(egress, 0, 7, 1_200);
+  send_frame(src, kept);
+  send_frame(src, dropped);
+  send_frame(src, behind);
+  drain(30_000);
+  wait_ns(8_000);
+  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,438-byte frame");
+  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,439-byte frame");
+  closed_expect_sent(egress, frame_serial(behind), 1, "the frame behind it");
+  closed_expect_overruns(egress, 1);
+  final_checks();
+  core_finish(", window across the cycle end, 1,438 bytes kept and 1,439 discarded");
+endtask
+
+// A 1,500-byte frame waits for a class-7 window of 2,000 ns when a swap shortens the window to
+// 1,000 ns. It must never leave, and the frames behind it leave in the new windows.
+task automatic test_gate_too_long_swap();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  longint change;
+  closed_entry_t first[$];
+  closed_entry_t second[$];
+  int list_ports[$] = '{1};
+  bytes_t waiting = make_frame(src, 0, egress, 1500, 1, 7, 1);
+  bytes_t behind[$];
+  max_cycles = core_cycles + 250_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  first.push_back(closed_entry(8'h80, 2_000));
+  first.push_back(closed_entry(8'h7F, 38_000));
+  closed_lists(list_ports, 40_000, first, base);
+  closed_wait_until(closed_next(base, 40_000, 2_100, 0));
+  send_frame(src, waiting);
+  for (int k = 0; k < 3; k++) begin
+    behind.push_back(make_frame(src, 0, egress, 400, 1, 7, 1));
+    send_frame(src, behind[$]);
+  end
+  second.push_back(closed_entry(8'h80, 1_000));
+  second.push_back(closed_entry(8'h7F, 3_000));
+  closed_swap(egress, closed_now() + CheckLookaheadNs + 1_000, 4_000, second, change);
+  closed_wait_until(change + 12_000);
+  drain(20_000);
+  closed_expect_sent(egress, frame_serial(waiting), 0, "the 1,500-byte frame");
+  foreach (behind[k]) closed_expect_sent(egress, frame_serial(behind[k]), 1, "a frame behind it");
+  closed_expect_overruns(egress, 1);
+  final_checks();
+  core_finish(", window shortened from 2,000 to 1,000 ns under a waiting 1,500-byte frame");
+endtask
+
+// Class 6 is open for 2,000 ns, hold is set for its first 600 ns, so U is 2,000 ns and P is
+// 1,400 ns. With preemption active a 1,510-byte frame lies between the two limits (1,504 and
+// 2,438 bytes) and is discarded; the frames behind it leave.
+task automatic test_gate_too_long_hold();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1};
+  bytes_t dropped = make_frame(src, 0, egress, 1510, 1, 6, 1);
+  bytes_t kept = make_frame(src, 0, egress, 1400, 1, 6, 1);
+  bytes_t behind = make_frame(src, 0, egress, 300, 1, 6, 1);
+  bit ok;
+  max_cycles = core_cycles + 250_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  merge_attach();
+  regs_merge_configure(egress, 1, 1, 1, 0, PreemptableClasses, ok);
+  e.push_back(closed_entry(8'h40, 600, 1));
+  e.push_back(closed_entry(8'h40, 1_400, 2));
+  e.push_back(closed_entry(8'hBF, 2_000));
+  closed_lists(list_ports, 4_000, e, base);
+  closed_expect_usable(egress, 0, 6, 2_000);
+  closed_expect_usable(egress, 1, 6, 1_400);
+  send_frame(src, dropped);
+  send_frame(src, kept);
+  send_frame(src, behind);
+  drain(30_000);
+  wait_ns(8_000);
+  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,510-byte preemptable frame");
+  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,400-byte preemptable frame");
+  closed_expect_sent(egress, frame_serial(behind), 1, "the frame behind them");
+  closed_expect_overruns(egress, 1);
+  merge_protocol_checks();
+  final_checks();
+  core_finish(", set-and-hold list, 1,510 bytes between P and U discarded");
+endtask
+
+// Port 8: the last entry holds past its interval to the cycle end. Port 9: the entries add up to
+// more than the cycle, so the last one is cut. Class 0 is open in every entry of both lists and
+// has no limit, so its 1,500-byte frames leave. Class 7 of port 9 is open for 8,000 ns only,
+// which keeps 971 bytes at 1G, so its 1,000-byte frame is discarded.
+task automatic test_gate_too_long_hold_past();
+  int ports[2] = '{NumXg, NumXg + 1};
+  int src = 0;
+  longint base;
+  closed_entry_t held[$];
+  closed_entry_t cut[$];
+  longint change;
+  bytes_t open_frames[2];
+  bytes_t dropped = make_frame(src, 0, NumXg + 1, 1000, 1, 7, 1);
+  max_cycles = core_cycles + 300_000;
+  closed_too_long_start((1 << NumXg) | (1 << (NumXg + 1)) | (1 << src), 1 << (NumXg + 1));
+  held.push_back(closed_entry(8'h81, 3_000));
+  held.push_back(closed_entry(8'h01, 3_000));
+  cut.push_back(closed_entry(8'h81, 8_000));
+  cut.push_back(closed_entry(8'h01, 8_000));
+  base = closed_now() + CheckLookaheadNs + 4_000;
+  closed_swap(ports[0], base, 10_000, held, change);
+  closed_swap(ports[1], base, 10_000, cut, change);
+  closed_wait_until(change + 200);
+  closed_expect_usable(ports[0], 0, 0, 65_535);
+  closed_expect_usable(ports[1], 0, 0, 65_535);
+  closed_expect_usable(ports[1], 0, 7, 8_000);
+  foreach (ports[i]) begin
+    open_frames[i] = make_frame(src, 0, ports[i], 1500, 1, 0, 1);
+    send_frame(src, open_frames[i]);
+  end
+  send_frame(src, dropped);
+  drain(60_000);
+  wait_ns(20_000);
+  foreach (ports[i]) closed_expect_sent(ports[i], frame_serial(open_frames[i]), 1, "the 1,500-byte class-0 frame");
+  closed_expect_sent(ports[1], frame_serial(dropped), 0, "the 1,000-byte class-7 frame");
+  closed_expect_overruns(ports[0], 0);
+  closed_expect_overruns(ports[1], 1);
+  final_checks();
+  core_finish(", class open in every entry kept at 1,500 bytes on both 1G lists");
+endtask
+
+// A generated stream to two ports, R-TAG insertion on one of them. The 1,185-byte frame fits the
+// 1,000 ns window of class 0 as it is, but not with its 6-byte R-TAG.
+task automatic test_gate_too_long_rtag();
+  int with_rtag = 1;
+  int plain = 2;
+  int src = 4;
+  int generator = 200;
+  longint da = longint'(FrerDestBase) | 7;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1, 2};
+  bytes_t frames[$];
+  bit ok;
+  bit written;
+  max_cycles = core_cycles + 250_000;
+  frer_setup(0);
+  tsn_dpi_set_optional_mask(1 << with_rtag);
+  for (int p = 0; p < NumLine; p++) tbl_write(TblSched, 0, p, '1);
+  taps_keep(1);
+  frer_generating_stream(generator, 0, ok);
+  frer_rule(with_rtag, RtagInsert, written);
+  ok &= written;
+  frer_rule(plain, RtagKeep, written);
+  ok &= written;
+  frer_end_if_refused(ok);
+  frer_identify(60, FrerMemberA, generator, written);
+  frer_destination(da, (1 << with_rtag) | (1 << plain));
+  e.push_back(closed_entry(8'h01, 1_000));
+  e.push_back(closed_entry(8'hFE, 3_000));
+  closed_lists(list_ports, 4_000, e, base);
+  for (int k = 0; k < 3; k++) begin
+    frames.push_back(frer_frame(60, FrerMemberA, 0, k == 1 ? 1185 : 200, da, 0));
+    frer_send(src, frames[$]);
+    wait_ns(3_000);
+  end
+  drain(30_000);
+  wait_ns(8_000);
+  foreach (frames[k]) begin
+    closed_expect_sent(plain, frame_serial(frames[k]), 1, $sformatf("frame %0d without R-TAG", k));
+    closed_expect_sent(with_rtag, frame_serial(frames[k]), k == 1 ? 0 : 1,
+                       $sformatf("frame %0d with R-TAG", k));
+  end
+  closed_expect_overruns(with_rtag, 1);
+  closed_expect_overruns(plain, 0);
+  final_checks();
+  core_finish(", 1,185 bytes kept without and discarded with an R-TAG");
+endtask
+
+// Eight 1,400-byte frames and eight short ones wait for a 2,000 ns window when a swap shortens
+// it to 1,000 ns. Every long copy is discarded and counted once.
+task automatic test_gate_too_long_mass();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  longint change;
+  closed_entry_t first[$];
+  closed_entry_t second[$];
+  int list_ports[$] = '{1};
+  bytes_t long_frames[$];
+  bytes_t short_frames[$];
+  max_cycles = core_cycles + 300_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  first.push_back(closed_entry(8'h80, 2_000));
+  first.push_back(closed_entry(8'h7F, 38_000));
+  closed_lists(list_ports, 40_000, first, base);
+  closed_wait_until(closed_next(base, 40_000, 2_100, 0));
+  for (int k = 0; k < 8; k++) begin
+    long_frames.push_back(make_frame(src, 0, egress, 1400, 1, 7, 1));
+    send_frame(src, long_frames[$]);
+    short_frames.push_back(make_frame(src, 0, egress, 200, 1, 7, 1));
+    send_frame(src, short_frames[$]);
+  end
+  second.push_back(closed_entry(8'h80, 1_000));
+  second.push_back(closed_entry(8'h7F, 3_000));
+  closed_swap(egress, closed_now() + CheckLookaheadNs + 1_000, 4_000, second, change);
+  closed_wait_until(change + 20_000);
+  drain(20_000);
+  foreach (long_frames[k]) closed_expect_sent(egress, frame_serial(long_frames[k]), 0, "a 1,400-byte frame");
+  foreach (short_frames[k]) closed_expect_sent(egress, frame_serial(short_frames[k]), 1, "a 200-byte frame");
+  closed_expect_overruns(egress, long_frames.size());
+  final_checks();
+  core_finish(", 8 copies discarded after a shortening swap");
+endtask
+
+// A 1,400-byte frame too long for the 1,000 ns window of the old list is queued seen_before the change
+// time of a list with a 2,000 ns window, and leaves after the change.
+task automatic test_gate_too_long_fits_new();
+  int egress = 1;
+  int src = 0;
+  longint base;
+  longint change;
+  closed_entry_t first[$];
+  closed_entry_t second[$];
+  int list_ports[$] = '{1};
+  bytes_t waiting = make_frame(src, 0, egress, 1400, 1, 7, 1);
+  realtime at;
+  max_cycles = core_cycles + 250_000;
+  closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
+  first.push_back(closed_entry(8'h80, 1_000));
+  first.push_back(closed_entry(8'h7F, 39_000));
+  closed_lists(list_ports, 40_000, first, base);
+  closed_wait_until(closed_next(base, 40_000, 1_100, 0));
+  send_frame(src, waiting);
+  second.push_back(closed_entry(8'h80, 2_000));
+  second.push_back(closed_entry(8'h7F, 2_000));
+  closed_swap(egress, closed_now() + CheckLookaheadNs + 1_000, 4_000, second, change);
+  closed_wait_until(change + 8_000);
+  drain(20_000);
+  closed_expect_sent(egress, frame_serial(waiting), 1, "the 1,400-byte frame");
+  if (closed_copies(egress, frame_serial(waiting), at) == 1 && gate_check.ptp_at(at) < real'(change))
+    sb.fail("the 1,400-byte frame left seen_before the change time");
+  closed_expect_overruns(egress, 0);
+  final_checks();
+  core_finish(", frame too long for the old window left in the new one");
+endtask
+
+task automatic run_closed_gate_test(string name, output bit handled);
+  handled = 1'b1;
+  case (name)
+    "gate_other_mac_permit": test_gate_other_mac_permit();
+    "gate_step_permit": test_gate_step_permit();
+    "preempt_window_open": test_preempt_window_open();
+    "gate_too_long_edge": test_gate_too_long_edge();
+    "gate_too_long_wrap": test_gate_too_long_wrap();
+    "gate_too_long_swap": test_gate_too_long_swap();
+    "gate_too_long_hold": test_gate_too_long_hold();
+    "gate_too_long_hold_past": test_gate_too_long_hold_past();
+    "gate_too_long_rtag": test_gate_too_long_rtag();
+    "gate_too_long_mass": test_gate_too_long_mass();
+    "gate_too_long_fits_new": test_gate_too_long_fits_new();
+    default: handled = 1'b0;
+  endcase
+endtask
