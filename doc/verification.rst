@@ -302,6 +302,106 @@ Each corner case of the requirements has a top-level test of its own with its ow
        every copy of the other ports is delivered once, free cells and copies return to capacity,
        and after the link returns the port takes copies again
 
+Closed gates at the MII
+-----------------------
+
+Every top-level run carries a closed-gate check (``dv/tb/tb_gate_check.svh``) that is written from
+the gate chapters and the top-level ports alone and shares no arithmetic with the permit unit. It
+watches the AXI4-Lite bus and rebuilds each port list from the writes that the gate table accepts:
+admin entries, base time, cycle time, extension and length, the swap requests and the swap status
+reads, the ``PCP_CLASS`` register, the default PCP of every port and the writes of the clock set
+and step tables. The check stays idle until a port list is swapped, so tests without gate lists
+are not affected, and it cannot be turned off.
+
+The schedule of a list follows the list swap rules of the specification. The change time is the
+base time when that lies at least the lookahead plus 30,800 ns (a computation waiting behind every
+other list) past the request, and otherwise it is taken from the swap status read by the test,
+after a check that it is a cycle boundary in the range the rule allows. Entries run in order from
+each cycle boundary, the last one holds to the cycle end, a cycle boundary cuts the list short,
+and a boundary less than the old list's extension ahead of the change time is skipped, with the
+states at the end of the old cycle held until the change time. After a swap the admin entries are
+those of the previous operational list.
+
+The PTP time of an instant is rebuilt from ``ptp_now`` sampled in every core cycle. A run of
+samples that advance by the increment is one linear piece, pinned to a fraction of a nanosecond
+by the whole-nanosecond samples, and a piece ends only where the clock jumps. A frame is placed
+on the MII from the sampling edges of the monitors. At 10G its start character lies 0.8 ns per
+lane after the edge of the word that carries it, and its last byte, the last byte of the FCS or
+mCRC, follows 0.8 ns per byte. At 1G every byte has its own edge, 8 ns apart.
+
+Each frame and each mPacket is judged against the gate of its class. The class is
+``pcp_class[pcp]`` with the PCP of the outer tag, or the default PCP for an untagged frame when
+every port has the same one. An SMD-C mPacket takes the class of the last SMD-S on its port. Every
+byte from the start character (or the first preamble byte) to the last byte must lie in an open
+window of the class. A byte within one core cycle (1.875 ns) of a scheduled transition is allowed
+either way, the tolerance that the gate chapter gives for transitions.
+
+A write of the clock set or step table closes every running list. A frame on the wire at the
+write belongs to the old time and is not judged. The announcement has no fixed latency in the
+specification, so a frame that starts within ten core cycles, the port's lead and one more cycle
+after the write's last handshake is not judged either. A frame that starts after that and before
+the resume time fails. The resume time is taken as the PTP time ten core cycles after the write
+plus the lookahead, less two core cycles for the unknown announcement cycle. Errored final
+fragments carry no frame bytes and are sent after a close, so they are counted and not judged, and
+so are verify and respond mPackets. The host port has no MII and is not checked. The check prints
+one line at the end of a run that swapped a list, with the frames judged, those left out and the
+violations, and each violation fails the test with its port, class, PTP times and closed window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top-gate_other_mac_permit``
+     - a 982-byte express frame (class 7) and a 1,424-byte preemptable frame (class 6) wait at the
+       heads of both TX FIFOs of 10G port 1, preemption configured but not enabled, when both
+       gates open together. Class 6 stays open for 1,250 to 2,350 ns in six windows of one list.
+       Both frames leave once, no byte crosses a close, the preemptable frame follows the express
+       frame in its window at 2,150 and 2,350 ns and waits for its own window up to 1,850 ns, and
+       at least one express frame starts within 100 ns of its open
+   * - ``top-gate_step_permit``
+     - a class-7 frame on 10G port 1 and on 1G port 8 in the middle of their windows, and a clock
+       step of +30 us or -30 us written 60 to 460 ns after the frames have arrived, twelve steps
+       in all: no frame starts while the lists realign, every frame leaves once, and on each port
+       some frames start before the step and some after the lists resume
+   * - ``top-preempt_window_open``
+     - 1,500-byte class-0 frames fill 10G port 1 with preemption active while a 200-byte class-7
+       frame waits for each of eight express windows: the express frame starts no later than one
+       fragment boundary (148 byte times) after the open, and where a preemptable frame was
+       preempted for it the line was idle for no more than the hold lead before it
+   * - ``top-gate_too_long_edge``
+     - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,188-byte frame leaves,
+       the 1,189-byte frame never does and is counted as one overrun, the frames behind it leave
+   * - ``top-gate_too_long_wrap``
+     - a class-7 window of 600 ns at the end of the cycle and 600 ns at its start: U reads
+       1,200 ns, 1,438 bytes leave across the cycle end, 1,439 bytes are discarded and counted
+   * - ``top-gate_too_long_swap``
+     - a 1,500-byte frame waits for a 2,000 ns window when a swap shortens it to 1,000 ns: it never
+       leaves, one overrun is counted, the frames behind it leave in the new windows
+   * - ``top-gate_too_long_hold``
+     - a set-and-hold list that opens class 6 for 2,000 ns, the first 600 ns under hold, with
+       preemption active: U reads 2,000 ns and P 1,400 ns, a 1,510-byte frame (between the two
+       limits) is discarded and counted, a 1,400-byte frame and the one behind them leave
+   * - ``top-gate_too_long_hold_past``
+     - 1G port 8 with a last entry that holds past its interval and 1G port 9 with entries longer
+       than the cycle, class 0 open in every entry: U of class 0 reads 65,535 on both and the
+       1,500-byte frames leave; class 7 of port 9 (U of 8,000 ns) discards a 1,000-byte frame
+   * - ``top-gate_too_long_rtag``
+     - a generated stream to 10G ports 1 and 2, R-TAG insertion on port 1 only, class 0 open for
+       1,000 ns on both: the 1,185-byte frame leaves port 2 and is discarded and counted on port 1,
+       where the R-TAG makes it 1,191 bytes, and the shorter frames leave both
+   * - ``top-gate_too_long_mass``
+     - eight 1,400-byte and eight 200-byte frames wait for a 2,000 ns window when a swap shortens
+       it to 1,000 ns: the overrun count is eight, no long frame leaves, every short one does
+   * - ``top-gate_too_long_fits_new``
+     - a 1,400-byte frame waits under a list with a 1,000 ns window when a swap to a 2,000 ns
+       window is requested: it leaves once, after the change time, and no overrun is counted
+
+The tests of frames too long for their windows read the usable times (table port 10, select 7)
+and the overrun counter (table port 3, select 0) of the specification. The reference model
+does not discard such copies, so their egress ports are optional in the model, and every frame
+of these tests is counted on the line by its serial number instead.
+
 Single-bit upset campaign
 -------------------------
 

@@ -374,8 +374,14 @@ endtask
 task automatic closed_too_long_start(int ports_mask, int optional_ports);
   closed_start(ports_mask);
   tsn_dpi_set_optional_mask(optional_ports);
-  for (int p = 0; p < NumLine; p++) tbl_write(TblSched, 0, p, '1);
 endtask
+
+// the frames of one length on a port, for frames whose R-TAG hides their serial
+function automatic int closed_count_length(int port, int length);
+  int n = 0;
+  foreach (tx_tap[port].frames[i]) if (tx_tap[port].frames[i].data.size() == length) n++;
+  return n;
+endfunction
 
 // U of class 7 is 1,000 ns, so 1,188 bytes is the longest frame kept at 10G; a frame of 1,189
 // bytes is discarded and the frames behind it leave
@@ -564,13 +570,12 @@ task automatic test_gate_too_long_rtag();
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{1, 2};
-  bytes_t frames[$];
+  int lengths[3] = '{200, 1185, 300};
   bit ok;
   bit written;
   max_cycles = core_cycles + 250_000;
   frer_setup(0);
   tsn_dpi_set_optional_mask(1 << with_rtag);
-  for (int p = 0; p < NumLine; p++) tbl_write(TblSched, 0, p, '1);
   taps_keep(1);
   frer_generating_stream(generator, 0, ok);
   frer_rule(with_rtag, RtagInsert, written);
@@ -583,17 +588,21 @@ task automatic test_gate_too_long_rtag();
   e.push_back(closed_entry(8'h01, 1_000));
   e.push_back(closed_entry(8'hFE, 3_000));
   closed_lists(list_ports, 4_000, e, base);
-  for (int k = 0; k < 3; k++) begin
-    frames.push_back(frer_frame(60, FrerMemberA, 0, k == 1 ? 1185 : 200, da, 0));
-    frer_send(src, frames[$]);
+  foreach (lengths[k]) begin
+    frer_send(src, frer_frame(60, FrerMemberA, 0, lengths[k], da, 0));
     wait_ns(3_000);
   end
   drain(30_000);
   wait_ns(8_000);
-  foreach (frames[k]) begin
-    closed_expect_sent(plain, frame_serial(frames[k]), 1, $sformatf("frame %0d without R-TAG", k));
-    closed_expect_sent(with_rtag, frame_serial(frames[k]), k == 1 ? 0 : 1,
-                       $sformatf("frame %0d with R-TAG", k));
+  foreach (lengths[k]) begin
+    int plain_copies = closed_count_length(plain, lengths[k]);
+    int tagged_copies = closed_count_length(with_rtag, lengths[k] + 6);
+    if (plain_copies != 1)
+      sb.fail($sformatf("port %0d: %0d copies of the %0d-byte frame, expected 1", plain, plain_copies,
+                        lengths[k]));
+    if (tagged_copies != (lengths[k] == 1185 ? 0 : 1))
+      sb.fail($sformatf("port %0d: %0d copies of the %0d-byte frame with its R-TAG, expected %0d",
+                        with_rtag, tagged_copies, lengths[k] + 6, lengths[k] == 1185 ? 0 : 1));
   end
   closed_expect_overruns(with_rtag, 1);
   closed_expect_overruns(plain, 0);
