@@ -398,7 +398,24 @@ violations, and each violation fails the test with its port, class, PTP times an
        window is requested: it leaves once, after the change time, and no overrun is counted
 
 The tests of frames too long for their windows read the usable times (table port 10, select 7)
-and the overrun counter (table port 3, select 0) of the specification. The reference model
+and the overrun counter (table port 3, select 0) of the specification.
+
+Results at seed 1 on this tree, each from its ``make top-<name>`` run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top-gate_other_mac_permit``
+     - passes: all six pairs met at the open, the preemptable frame fit behind the express frame
+       in the windows of 2,150 and 2,350 ns and waited in the other four, no byte on a closed gate
+   * - ``top-gate_queued``
+     - passes with the check on: 59 frames judged, no violation
+   * - ``top-preempt_window_open``
+     - fails: one of eight express frames starts 145 ns after its open, later than one fragment
+       boundary (118.4 ns); seven of the eight follow a preempted frame, and the check finds no
+       byte on a closed gate among 123 frames and mPackets The reference model
 does not discard such copies, so their egress ports are optional in the model, and every frame
 of these tests is counted on the line by its serial number instead.
 
