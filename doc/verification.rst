@@ -415,7 +415,18 @@ Results at seed 1 on this tree, each from its ``make top-<name>`` run:
    * - ``top-preempt_window_open``
      - fails: one of eight express frames starts 145 ns after its open, later than one fragment
        boundary (118.4 ns); seven of the eight follow a preempted frame, and the check finds no
-       byte on a closed gate among 123 frames and mPackets The reference model
+       byte on a closed gate among 123 frames and mPackets
+   * - ``top-gate_too_long_fits_new``
+     - passes: the 1,400-byte frame leaves after the change time, no overrun counted, 23 frames
+       judged without a violation
+   * - ``top-gate_too_long_edge``
+     - fails: the usable-time read is refused and the frames behind the 1,189-byte frame never
+       leave, because the discard is not built. The check also finds the 1,188-byte frame,
+       permitted at the open, ending 12.4 ns after the close of its 1,000 ns window. Every frame
+       permitted at an open in ``top-gate_other_mac_permit`` starts 55 to 61 ns after the open at
+       the MII, which is more than the permit margin and stage term of the guard band allow for
+
+The other tests of the table were not run on this tree. The reference model
 does not discard such copies, so their egress ports are optional in the model, and every frame
 of these tests is counted on the line by its serial number instead.
 
