@@ -116,6 +116,8 @@ top-fault_campaign top-safety_scrub_pass top-frer_admission top-preempt_reassemb
 top-preempt_timestamp: \
 	export TEST_TIMEOUT := 900
 
+top-gate_step_permit: export TEST_TIMEOUT := 1200
+
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
 		+out=$(BUILD)/top/$* $(TOP_ARGS_$*) $(call cov_file,top-$*)

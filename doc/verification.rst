@@ -340,8 +340,9 @@ A write of the clock set or step table closes every running list. A frame on the
 write belongs to the old time and is not judged. The announcement has no fixed latency in the
 specification, so a frame that starts within ten core cycles, the port's lead and one more cycle
 after the write's last handshake is not judged either. A frame that starts after that and before
-the resume time fails. The resume time is taken as the PTP time ten core cycles after the write
-plus the lookahead, less two core cycles for the unknown announcement cycle. Errored final
+the resume time of the last step fails. The resume time is taken as the PTP time ten core cycles
+after the write plus the lookahead, less two core cycles for the unknown announcement cycle.
+Errored final
 fragments carry no frame bytes and are sent after a close, so they are counted and not judged, and
 so are verify and respond mPackets. The host port has no MII and is not checked. The check prints
 one line at the end of a run that swapped a list, with the frames judged, those left out and the
@@ -398,9 +399,11 @@ violations, and each violation fails the test with its port, class, PTP times an
        window is requested: it leaves once, after the change time, and no overrun is counted
 
 The tests of frames too long for their windows read the usable times (table port 10, select 7)
-and the overrun counter (table port 3, select 0) of the specification.
+and the overrun counter (table port 3, select 0) of the specification. The reference model does
+not discard such copies, so their egress ports are optional in the model, and every frame of these
+tests is counted on the line by its serial number instead.
 
-Results at seed 1 on this tree, each from its ``make top-<name>`` run:
+Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
 
 .. list-table::
    :header-rows: 1
@@ -425,10 +428,19 @@ Results at seed 1 on this tree, each from its ``make top-<name>`` run:
        permitted at the open, ending 12.4 ns after the close of its 1,000 ns window. Every frame
        permitted at an open in ``top-gate_other_mac_permit`` starts 55 to 61 ns after the open at
        the MII, which is more than the permit margin and stage term of the guard band allow for
+   * - ``top-gate_step_permit``
+     - fails: a permitted 64-byte frame starts on 1G port 8 about 71 ns after the write of a step,
+       while the lists realign, after the forward step and after the step back of the same sweep
+       point (489 s of processor time)
+   * - ``top-gate_step_30us``
+     - passes with the check on: 64 frames judged, one on the wire at the step, no violation
+   * - ``top-release_withdraw``, ``top-corner_swap_past``
+     - pass with the check on: 52 and 105 frames judged, no violation
 
-The other tests of the table were not run on this tree. The reference model
-does not discard such copies, so their egress ports are optional in the model, and every frame
-of these tests is counted on the line by its serial number instead.
+The run of ``top-gate_step_permit`` used an earlier form of the check, which also judged a frame
+against the realignment of an earlier step and so flagged one 10G frame that had started within
+the announcement band of its own step. The check now takes the last step only, and that form has
+not been run. The other tests of the table were not run on this tree.
 
 Single-bit upset campaign
 -------------------------

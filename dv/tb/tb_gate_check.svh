@@ -445,6 +445,7 @@ class closed_gate_check;
     real closed_from;
     bit closed = 0;
     bit known;
+    int latest;
 
     if (f.sfd == Sfd || start >= 0) begin
       tclass = class_of(port, f);
@@ -470,26 +471,29 @@ class closed_gate_check;
     end
 
     // clock steps: a frame on the wire at a step belongs to the old time, and every gate of a
-    // running list is closed from the announcement until the resume time
+    // running list is closed from the announcement until the resume time of the last step
+    latest = -1;
     foreach (steps[i]) begin
-      realtime shut;
-      real resume;
       if (!steps[i].running[port] || last_at < steps[i].request) continue;
       if (first_at < steps[i].request) begin
         at_step++;
         return;
       end
-      shut = steps[i].request + 10.0 * CorePs + lead_ns(port) * 1000.0 + CorePs;
+      latest = i;
+    end
+    if (latest >= 0) begin
+      realtime shut = steps[latest].request + 10.0 * CorePs + lead_ns(port) * 1000.0 + CorePs;
+      real resume = ptp_at(steps[latest].request + 16.0 * CorePs) - 6.0 * increment() +
+          CheckLookaheadNs;
       if (first_at < shut) begin
         at_step++;
         return;
       end
-      resume = ptp_at(steps[i].request + 16.0 * CorePs) - 6.0 * increment() + CheckLookaheadNs;
       if (ptp_at(first_at) < resume - 2.0 * tolerance) begin
         checked[port]++;
         violation(port, tclass, f, ptp_at(first_at), ptp_at(last_at),
-                  $sformatf("started while the lists realign after a clock step, resume at %0.1f",
-                            resume));
+                  $sformatf("started %0.1f ns after a clock step write, while the lists realign (resume at %0.1f)",
+                            (first_at - steps[latest].request) / 1000.0, resume));
         return;
       end
     end
