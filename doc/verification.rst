@@ -436,11 +436,18 @@ Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
      - passes with the check on: 64 frames judged, one on the wire at the step, no violation
    * - ``top-release_withdraw``, ``top-corner_swap_past``
      - pass with the check on: 52 and 105 frames judged, no violation
+   * - ``top-gate_too_long_wrap``
+     - fails like ``top-gate_too_long_edge``, and the 1,438-byte frame permitted at the open ends
+       17.2 ns after the close
+   * - ``top-gate_too_long_swap``, ``top-gate_too_long_hold``, ``top-gate_too_long_mass``
+     - fail because the discard is not built: the frames behind the long ones never leave, no
+       overrun is counted and the usable-time reads are refused; the check finds no violation
 
 The run of ``top-gate_step_permit`` used an earlier form of the check, which also judged a frame
 against the realignment of an earlier step and so flagged one 10G frame that had started within
 the announcement band of its own step. The check now takes the last step only, and that form has
-not been run. The other tests of the table were not run on this tree.
+not been run. ``top-gate_too_long_hold_past`` and ``top-gate_too_long_rtag`` were not run on this
+tree.
 
 Single-bit upset campaign
 -------------------------
