@@ -442,12 +442,15 @@ Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
    * - ``top-gate_too_long_swap``, ``top-gate_too_long_hold``, ``top-gate_too_long_mass``
      - fail because the discard is not built: the frames behind the long ones never leave, no
        overrun is counted and the usable-time reads are refused; the check finds no violation
+   * - ``top-gate_too_long_hold_past``
+     - fails: the usable-time reads are refused, and neither 1G port sends its 1,500-byte class-0
+       frame, although class 0 is open in every entry of both lists (12.2 us of wire time against
+       a cycle of 10 us)
 
 The run of ``top-gate_step_permit`` used an earlier form of the check, which also judged a frame
 against the realignment of an earlier step and so flagged one 10G frame that had started within
 the announcement band of its own step. The check now takes the last step only, and that form has
-not been run. ``top-gate_too_long_hold_past`` and ``top-gate_too_long_rtag`` were not run on this
-tree.
+not been run. ``top-gate_too_long_rtag`` was not run on this tree.
 
 Single-bit upset campaign
 -------------------------
