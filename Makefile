@@ -9,7 +9,7 @@ FORMAL_KNOWN_TIMEOUT ?= 300
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 # every top-level test, longest simulated time first
-TOP_TESTS ?= preempt_latency safety_scrub_pass preempt_reassembly release_abandon frer_streams \
+TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassembly release_abandon frer_streams \
 	preempt_timestamp reset_pulses phase_sweep psfp_meters psfp_shared_meter frer_admission \
 	rx_reset_count bad_frames gig_ports timestamp_sweep frer_wrap preempt_verify random_init_walk \
 	host_reset all_ports_mixed admission_limits latency frer_members latency_host_load preempt_load \
@@ -21,7 +21,10 @@ TOP_TESTS ?= preempt_latency safety_scrub_pass preempt_reassembly release_abando
 	first_access copy_exhaustion ts_flush_tagged csr_access host_backpressure fdb_learn_forward \
 	safety_fail_safe psfp_isolation corner_link_down_shared corner_frer_wrap_window host_to_line \
 	corner_ue_replicated safety_watchdog smoke_10g host_from_line vlan_filter fault_lines \
-	host_ts_record safety_inject
+	host_ts_record safety_inject \
+	gate_other_mac_permit preempt_window_open gate_too_long_edge \
+	gate_too_long_wrap gate_too_long_swap gate_too_long_hold gate_too_long_hold_past \
+	gate_too_long_rtag gate_too_long_mass gate_too_long_fits_new
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -133,6 +136,8 @@ TOP_ARGS_fault_campaign := +upsets=1000
 top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
 top-preempt_latency: \
 	export TEST_TIMEOUT := 900
+
+top-gate_step_permit: export TEST_TIMEOUT := 1200
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
