@@ -569,6 +569,163 @@ an abandon, and the frames concerned are discarded and released like every other
 The host port has no transmit MAC and withdraws nothing. The MAC merge sublayer does not drive
 ``tx_abandon`` yet, so only ``unit-egress`` exercises an abandon.
 
+Frames too long for their windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A copy that can never get its start permit would stay at the head of its queue for good and stop
+every frame behind it. The scheduler therefore judges each copy when it dequeues it for its MAC,
+which is when the copy has reached the head of its queue and its class is eligible, and discards a
+copy that is too long for its class. A discarded copy is not written to the TX FIFO. Its copy is
+released once, it is counted as a transmission overrun of its port, and the frames behind it
+leave in order. A class whose gate never opens is never eligible, so its frames stay queued as
+the list asks.
+
+Every test below uses the egress length *L* of the copy, which is the same length that the guard
+band uses (see "Guard band" under egress scheduling): the frame with FCS after the editor's tag
+insertion or removal for this port and stream, padded to 64 bytes. Two copies of one frame can
+therefore be judged differently on two ports.
+
+Maximum SDU
+^^^^^^^^^^^
+
+Each port has a maximum SDU per class (queueMaxSDU of IEEE 802.1Q scheduled traffic), set in
+table port 3, select 3. The SDU of a copy is *L* - 16, the egress frame without its addresses
+and FCS. A copy is too long when its maximum SDU is not 0 and *L* - 16 is greater than it. The
+value 0, which is the value after reset, sets no limit.
+
+Usable time of a class
+^^^^^^^^^^^^^^^^^^^^^^
+
+When a swap of a port list is requested, the gate unit walks the admin list once and finds for
+each class the usable time *U* of the cycle that the list will execute. The host port's list is
+walked as well. Stream gate lists are not walked.
+
+The executed cycle is made of segments. Entries run in order from the start of the cycle, each
+for its interval. An entry that would end past the cycle time is cut at the cycle time, the
+entries after it are not executed, and the last executed entry lasts until the cycle ends. The
+segment after the last one is segment 0 of the next cycle. For a segment *i* let *D*\ :sub:`i` be
+its length in the executed cycle and *E*\ :sub:`i` its length as seen from the segment before it,
+which is its interval cut at the cycle time but not extended to the end of the cycle.
+
+*U* of a class is the largest value, over the segments *i* in which the class is open, of
+*D*\ :sub:`i`, plus *E*\ :sub:`i+1` when the class is also open in the next segment. This is the
+largest ``gate_left`` that the class can show at the start of a segment, because ``gate_left``
+looks two list events ahead. Open segments beyond the second are not added, since no permit can
+count on them. *U* is saturated at 65,535 ns, and 65,535 also stands for a class that is open in
+every segment, whose ``gate_left`` is then always 65,535 (no close). *U* is 0 for a class that is
+closed in every segment.
+
+For a class marked preemptable in the MAC merge configuration, the walk also finds the preemptable
+usable time *P*: the longest time in the executed cycle, over consecutive segments and across the
+cycle end, during which the class is open and the list's hold is released. The hold of a segment
+is that of the list operations up to it, with the hold at the cycle start taken from the last
+executed entry whose operation is set and hold or set and release (released when there is none).
+*P* is saturated at 65,535 ns like *U* and is 0 when there is no such time.
+
+Before the first swap of a port list, and until the walk of a committed list has ended, a port
+has no usable-time limit. The walk reads every entry twice, in RAM read cycles that the list
+engines and table reads leave free, and the walks of the port lists are served one at a time.
+Thirteen walks of 256-entry lists take about 6,800 core cycles, less than the lookahead of the
+change time.
+
+Window rule
+^^^^^^^^^^^
+
+With *U* from the list in force, a copy of class *c* is too long for its window when *U* is neither
+0 nor 65,535 and
+
+   *L* + 8 + *M* + *S* > *B*\ (*U* - 18)
+
+where *M* is the permit margin of the port, *S* is 15 at 10G and on the host port and 2 at 1G, and
+*B*\ (*t*) converts a time of *t* ns into byte times as the guard band does: *t* + *t* / 4 at 10G
+and on the host port, *t* / 8 at 1G, each division rounded down. The 18 ns cover the 16 ns by
+which ``gate_left`` is shortened and the core cycle in which the gate opens. The test is the
+permit test at the start of the best window with no frame ahead on the wire and the start
+threshold of the frame written (*A* = *R* = 0). A copy that passes it gets its permit in that
+window when nothing else is on the wire.
+
+While preemption is active on the port and the class is preemptable, a copy is also too long when
+*P* is neither 0 nor 65,535 and
+
+   *L* + 8 + *M* + *S* + *H* + 24 > *B*\ (*P* - 18)
+
+where *H* is the hold lead of the port in bytes and 24 is the overhead of one resumed fragment.
+
+The list in force is the operational list. While a swap of the port list is pending and the walk
+of the admin list has ended, a copy is too long only when it is too long under both the
+operational and the admin list. From the change time on, the new list alone decides. The
+scheduler uses the list state that the gate unit shows in the cycle in which it judges the copy,
+which is at most four core cycles behind the gate states at the MII.
+
+A copy that is too long under the maximum SDU or under the window rule is discarded. Copies that
+are dequeued while the port is down are flushed as before and are not counted as overruns.
+
+.. list-table:: Numbers for the window rule, permit margin 16
+   :header-rows: 1
+
+   * - Port
+     - *U*
+     - Longest *L* kept
+   * - 10G
+     - 1,000 ns
+     - 1,188 bytes
+   * - 10G
+     - 400 ns
+     - 438 bytes
+   * - 1G
+     - 10,000 ns
+     - 1,221 bytes
+   * - 1G
+     - 5,000 ns
+     - 596 bytes
+
+Registers
+^^^^^^^^^
+
+.. list-table:: Maximum SDU, table port 3, select 3, index = port
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+   * - 16 *c* + 15 : 16 *c*
+     - maximum SDU of class *c* in bytes, 0 for no limit
+     - 0
+
+The entry is read and written whole. A write takes effect for copies judged from the third core
+cycle after the request.
+
+.. list-table:: Transmission overruns, table port 3, select 0, index = port
+   :header-rows: 1
+
+   * - Bits
+     - Counter
+   * - 127:96
+     - copies of the port discarded as too long
+
+The counter is cleared with the other transmit counters of the port by a write of select 0 and
+wraps. A discard is counted in the cycle after its copy is judged.
+
+.. list-table:: Usable times, table port 10, select 7, read only, ``index[14:8]`` = port list 0
+   to 12, ``index[1:0]`` as below
+   :header-rows: 1
+
+   * - ``index[1:0]``
+     - Data
+   * - 0
+     - *U* of the operational list, class *c* in bits 16 *c* + 15 : 16 *c*
+   * - 1
+     - *P* of the operational list, same layout
+   * - 2
+     - *U* of the admin list of the pending swap, same layout
+   * - 3
+     - *P* of the admin list of the pending swap, same layout
+
+The swap status (select 4) shows whether these values are in use. Bit 84 is set while a swap is
+pending and the walk of its admin list has ended. Bit 85 is set while the operational list has
+usable times, which is from a change time whose walk had ended. A read of select 7 with a list
+above 12 or ``index[7:2]`` not zero gets an error response.
+
 Rules for units not yet built
 -----------------------------
 
