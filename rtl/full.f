@@ -54,6 +54,7 @@ rtl/core/tsn_egress_permit_check.sv
 rtl/core/tsn_egress_permit.sv
 rtl/core/tsn_egress_shaper.sv
 rtl/core/tsn_egress_sched_cfg.sv
+rtl/core/tsn_egress_overrun.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
@@ -77,6 +78,8 @@ rtl/core/tsn_gate_core.sv
 rtl/core/tsn_gate_left.sv
 rtl/core/tsn_gate_list.sv
 rtl/core/tsn_gate_scrub.sv
+rtl/core/tsn_gate_walk.sv
+rtl/core/tsn_gate_fault.sv
 rtl/core/tsn_ingress_arb.sv
 rtl/core/tsn_ingress_counters.sv
 rtl/core/tsn_ingress_rr.sv

@@ -14,6 +14,8 @@ module tsn_egress_counters #(
     input logic [            NP-1:0]      underrun,
     input logic                           drop_valid,
     input logic [tsn_pkg::PortW-1:0]      drop_port,
+    input logic                           overrun_valid,
+    input logic [tsn_pkg::PortW-1:0]      overrun_port,
 
     // writes clear a port's counters whatever the data
     // verilator lint_off UNUSEDSIGNAL
@@ -29,6 +31,7 @@ module tsn_egress_counters #(
   logic [NP-1:0][CountW-1:0] frames_q;
   logic [NP-1:0][CountW-1:0] underruns_q;
   logic [NP-1:0][CountW-1:0] drops_q;
+  logic [NP-1:0][CountW-1:0] overruns_q;
   logic tbl_clear;
   logic [PortW-1:0] tbl_port;
 
@@ -41,17 +44,22 @@ module tsn_egress_counters #(
       frames_q <= '0;
       underruns_q <= '0;
       drops_q <= '0;
+      overruns_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NP; p++) begin
         if (tbl_clear && (tbl_port == PortW'(p))) begin
           frames_q[p] <= '0;
           underruns_q[p] <= '0;
           drops_q[p] <= '0;
+          overruns_q[p] <= '0;
         end else begin
           frames_q[p] <= frames_q[p] + CountW'(started[p][0]) + CountW'(started[p][1]);
           underruns_q[p] <= underruns_q[p] + CountW'(underrun[p]);
           if (drop_valid && (drop_port == PortW'(p))) begin
             drops_q[p] <= drops_q[p] + CountW'(1);
+          end
+          if (overrun_valid && (overrun_port == PortW'(p))) begin
+            overruns_q[p] <= overruns_q[p] + CountW'(1);
           end
         end
       end
@@ -68,7 +76,9 @@ module tsn_egress_counters #(
         if (tbl_req.table_sel != 4'd0 || tbl_req.index >= 16'(NP)) begin
           tbl_rsp.error <= 1'b1;
         end else if (!tbl_req.write) begin
-          tbl_rsp.rdata <= {32'd0, drops_q[tbl_port], underruns_q[tbl_port], frames_q[tbl_port]};
+          tbl_rsp.rdata <= {
+            overruns_q[tbl_port], drops_q[tbl_port], underruns_q[tbl_port], frames_q[tbl_port]
+          };
         end
       end
     end

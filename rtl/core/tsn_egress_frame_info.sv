@@ -20,6 +20,11 @@ module tsn_egress_frame_info #(
     output logic info_valid,
     output logic [CtxIdxW-1:0] info_ctx,
 
+    // egress length one cycle ahead of the outputs below
+    output logic early_valid,
+    output logic [CtxIdxW-1:0] early_ctx,
+    output logic [tsn_pkg::FrameLenW-1:0] early_length,
+
     output logic out_valid,
     output logic [CtxIdxW-1:0] out_ctx,
     output tsn_pkg::deq_rsp_t out_rsp,
@@ -248,6 +253,9 @@ module tsn_egress_frame_info #(
 
   assign info_valid = d1_valid_q;
   assign info_ctx = d1_ctx_q;
+  assign early_valid = d4_valid_q;
+  assign early_ctx = d4_ctx_q;
+  assign early_length = d4_out_len_q;
   assign out_valid = d5_valid_q;
   assign out_ctx = d5_ctx_q;
   assign out_rsp = d5_rsp_q;

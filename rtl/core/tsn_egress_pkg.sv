@@ -24,6 +24,21 @@ package tsn_egress_pkg;
     return open;
   endfunction
 
+  // Guard band terms as tsn_egress_permit counts them, for the queue-head test of frames too long
+  // for their windows. The two must change together.
+  localparam int unsigned GuardHeadBytes = 8;
+  localparam int unsigned GuardStageFast = 15;
+  localparam int unsigned GuardStageSlow = 2;
+  localparam int unsigned GuardResumeBytes = 24;
+
+  // byte times in a time of ns, rounded down; the host port counts as a fast port
+  function automatic logic [17:0] guard_bytes(input logic [15:0] ns, input logic slow);
+    if (slow) begin
+      return 18'(ns >> 3);
+    end
+    return 18'(ns) + 18'(ns >> 2);
+  endfunction
+
   // per cell record that the scheduler hands to the editor with every returned cell
   typedef struct packed {
     logic [tsn_pkg::ContextW-1:0] context_id;

@@ -59,18 +59,19 @@ module tsn_egress_sched #(
     output logic                [NP-1:0]           port_flush,
 
     // gate engine, shapers and preemption control
-    input  logic [                NP-1:0][7:0]                gate_open,
-    input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
-    input  logic [                NP-1:0][7:0][GateLeftW-1:0] gate_opens,
-    input  logic [                NP-1:0]                     gate_hold,
-    input  logic [                NP-1:0][7:0]                class_preempt,
-    input  logic [                NP-1:0]                     preempt_active,
-    output logic [                NP-1:0]                     hold,
-    output logic [                NP-1:0]                     pre_open,
-    output logic                                              sent_valid,
-    output logic [    tsn_pkg::PortW-1:0]                     sent_port,
-    output logic [   tsn_pkg::ClassW-1:0]                     sent_class,
-    output logic [tsn_pkg::FrameLenW-1:0]                     sent_length,
+    input  logic                       [                NP-1:0][7:0]                gate_open,
+    input  logic                       [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    input  logic                       [                NP-1:0][7:0][GateLeftW-1:0] gate_opens,
+    input  logic                       [                NP-1:0]                     gate_hold,
+    input  tsn_gate_pkg::gate_window_t [                NP-1:0]                     gate_window,
+    input  logic                       [                NP-1:0][7:0]                class_preempt,
+    input  logic                       [                NP-1:0]                     preempt_active,
+    output logic                       [                NP-1:0]                     hold,
+    output logic                       [                NP-1:0]                     pre_open,
+    output logic                                                                    sent_valid,
+    output logic                       [    tsn_pkg::PortW-1:0]                     sent_port,
+    output logic                       [   tsn_pkg::ClassW-1:0]                     sent_class,
+    output logic                       [tsn_pkg::FrameLenW-1:0]                     sent_length,
 
     // editor
     output logic                                               edit_valid,
@@ -247,6 +248,9 @@ module tsn_egress_sched #(
   // dequeue response: edit rule, lengths and wire time
   logic d1_valid_q;
   logic [CtxIdxW-1:0] d1_ctx_q;
+  logic d4_valid;
+  logic [CtxIdxW-1:0] d4_ctx;
+  logic [FrameLenW-1:0] d4_out_len;
   logic d5_valid_q;
   logic [CtxIdxW-1:0] d5_ctx_q;
   deq_rsp_t d5_rsp_q;
@@ -258,28 +262,58 @@ module tsn_egress_sched #(
   tsn_egress_frame_info #(
       .Cfg(Cfg)
   ) u_info (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .vlan_aware(csr_cfg.vlan_aware),
-      .in_valid  (deq_rsp_valid && deq_head_valid),
-      .in_ctx    (deq_head),
-      .in_rsp    (deq_rsp),
-      .info_valid(d1_valid_q),
-      .info_ctx  (d1_ctx_q),
-      .out_valid (d5_valid_q),
-      .out_ctx   (d5_ctx_q),
-      .out_rsp   (d5_rsp_q),
-      .out_desc  (d5_desc_q),
-      .out_length(d5_out_len_q),
-      .out_wire  (d5_wire_q),
-      .out_frag  (d5_frag_q)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .vlan_aware  (csr_cfg.vlan_aware),
+      .in_valid    (deq_rsp_valid && deq_head_valid),
+      .in_ctx      (deq_head),
+      .in_rsp      (deq_rsp),
+      .info_valid  (d1_valid_q),
+      .info_ctx    (d1_ctx_q),
+      .early_valid (d4_valid),
+      .early_ctx   (d4_ctx),
+      .early_length(d4_out_len),
+      .out_valid   (d5_valid_q),
+      .out_ctx     (d5_ctx_q),
+      .out_rsp     (d5_rsp_q),
+      .out_desc    (d5_desc_q),
+      .out_length  (d5_out_len_q),
+      .out_wire    (d5_wire_q),
+      .out_frag    (d5_frag_q)
   );
 
+  // a copy too long for its class is discarded at the queue head like a flushed one
   logic d5_flush;
+  logic d5_down;
+  logic d5_too_long;
   logic [PortW-1:0] d5_port;
+  logic [NP-1:0][MarginW-1:0] permit_margin;
+  logic [NP-1:0][LeadW-1:0] hold_lead;
+  logic [NP-1:0][7:0][15:0] max_sdu;
+
+  tsn_egress_overrun #(
+      .Cfg    (Cfg),
+      .MarginW(MarginW),
+      .LeadW  (LeadW)
+  ) u_overrun (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window      (gate_window),
+      .max_sdu     (max_sdu),
+      .margin      (permit_margin),
+      .hold_lead   (hold_lead),
+      .preempt     (preempt_q),
+      .active      (active_q),
+      .judge_valid (d4_valid),
+      .judge_ctx   (d4_ctx),
+      .judge_class (class_q[d4_ctx]),
+      .judge_length(d4_out_len),
+      .too_long    (d5_too_long)
+  );
 
   assign d5_port  = PortW'(ctx_port(32'(d5_ctx_q)));
-  assign d5_flush = deq_flush_q[d5_ctx_q] || down[ctx_port(32'(d5_ctx_q))];
+  assign d5_down  = deq_flush_q[d5_ctx_q] || down[ctx_port(32'(d5_ctx_q))];
+  assign d5_flush = d5_down || d5_too_long;
 
   // read slot arbitration
   logic rd_load;
@@ -504,9 +538,6 @@ module tsn_egress_sched #(
   end
 
   // guard band, permit timing and hold
-  logic [NP-1:0][MarginW-1:0] permit_margin;
-  logic [NP-1:0][LeadW-1:0] hold_lead;
-
 
   // a flush or the end of a recovery drops the unused permits of the fifo
   logic [NP-1:0][1:0] revoke;
@@ -627,7 +658,8 @@ module tsn_egress_sched #(
       .lo_credit    (lo_credit),
       .credit       (shaper_credit),
       .margin       (permit_margin),
-      .hold_lead    (hold_lead)
+      .hold_lead    (hold_lead),
+      .max_sdu      (max_sdu)
   );
 
   // per port counters
@@ -640,14 +672,16 @@ module tsn_egress_sched #(
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .started   (started_q),
-      .underrun  (underrun_q),
-      .drop_valid(edit_fin_valid && edit_fin.drop),
-      .drop_port (fin_port),
-      .tbl_req   (counter_req),
-      .tbl_rsp   (counter_rsp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .started      (started_q),
+      .underrun     (underrun_q),
+      .drop_valid   (edit_fin_valid && edit_fin.drop),
+      .drop_port    (fin_port),
+      .overrun_valid(d5_valid_q && d5_too_long && !d5_down),
+      .overrun_port (d5_port),
+      .tbl_req      (counter_req),
+      .tbl_rsp      (counter_rsp)
   );
 
   // faults: a response nobody waits for, or more beats returned than reserved

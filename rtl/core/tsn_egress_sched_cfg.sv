@@ -7,7 +7,8 @@ module tsn_egress_sched_cfg #(
     localparam int unsigned BoundW = 16,
     localparam int unsigned CreditW = 34,
     localparam int unsigned MarginW = 8,
-    localparam int unsigned LeadW = 10
+    localparam int unsigned LeadW = 10,
+    localparam int unsigned SduW = 16
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -15,7 +16,7 @@ module tsn_egress_sched_cfg #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // selects 1 and 2 only, the caller routes the rest
+    // selects 1 to 3 only, the caller routes the rest
     input  req_t tbl_req,
     output rsp_t tbl_rsp,
 
@@ -27,13 +28,15 @@ module tsn_egress_sched_cfg #(
     output logic [NP-1:0][        1:0][         BoundW-1:0] lo_credit,
     input  logic [NP-1:0][        1:0][        CreditW-1:0] credit,
     output logic [NP-1:0][MarginW-1:0]                      margin,
-    output logic [NP-1:0][  LeadW-1:0]                      hold_lead
+    output logic [NP-1:0][  LeadW-1:0]                      hold_lead,
+    output logic [NP-1:0][        7:0][           SduW-1:0] max_sdu
 );
 
   import tsn_pkg::*;
 
   localparam logic [3:0] SelShaper = 4'd1;
   localparam logic [3:0] SelPort = 4'd2;
+  localparam logic [3:0] SelSdu = 4'd3;
   localparam logic [MarginW-1:0] MarginReset = MarginW'(16);
   localparam logic [LeadW-1:0] LeadReset = LeadW'(160);
 
@@ -57,6 +60,7 @@ module tsn_egress_sched_cfg #(
 
   logic shaper_hit;
   logic port_hit;
+  logic sdu_hit;
   logic [PortW-1:0] shaper_port;
   logic shaper_index;
   logic [PortW-1:0] entry_port;
@@ -68,6 +72,7 @@ module tsn_egress_sched_cfg #(
 
   assign shaper_hit = (tbl_req.table_sel == SelShaper) && (tbl_req.index < 16'(2 * NP));
   assign port_hit = (tbl_req.table_sel == SelPort) && (tbl_req.index < 16'(NP));
+  assign sdu_hit = (tbl_req.table_sel == SelSdu) && (tbl_req.index < 16'(NP));
   assign shaper_port = tbl_req.index[PortW:1];
   assign shaper_index = tbl_req.index[0];
   assign entry_port = tbl_req.index[PortW-1:0];
@@ -84,6 +89,7 @@ module tsn_egress_sched_cfg #(
       lo_credit <= '0;
       margin <= '{default: MarginReset};
       hold_lead <= '{default: LeadReset};
+      max_sdu <= '0;
     end else if (tbl_req.valid && tbl_req.write) begin
       if (shaper_hit) begin
         shaper_enable[shaper_port][shaper_index] <= shaper_wr.enable;
@@ -96,6 +102,9 @@ module tsn_egress_sched_cfg #(
       if (port_hit) begin
         margin[entry_port] <= port_wr.margin;
         hold_lead[entry_port] <= port_wr.hold_lead;
+      end
+      if (sdu_hit) begin
+        max_sdu[entry_port] <= tbl_req.wdata;
       end
     end
   end
@@ -125,8 +134,10 @@ module tsn_egress_sched_cfg #(
       tbl_rsp <= '0;
       if (tbl_req.valid) begin
         tbl_rsp.valid <= 1'b1;
-        if (!shaper_hit && !port_hit) begin
+        if (!shaper_hit && !port_hit && !sdu_hit) begin
           tbl_rsp.error <= 1'b1;
+        end else if (!tbl_req.write && sdu_hit) begin
+          tbl_rsp.rdata <= max_sdu[entry_port];
         end else if (!tbl_req.write) begin
           tbl_rsp.rdata <= shaper_hit ? 128'(shaper_rd) : 128'(port_rd);
         end

@@ -26,6 +26,7 @@ module tsn_gate
     output logic                [            NP-1:0]                     gate_hold,
     output logic                [            NP-1:0][7:0][GateLeftW-1:0] gate_left,
     output logic                [            NP-1:0][7:0][GateLeftW-1:0] gate_until_open,
+    output gate_window_t        [            NP-1:0]                     gate_window,
     // stream gates
     output logic                [NumStreamGates-1:0]                     stream_gate_open,
     output logic                [NumStreamGates-1:0][3:0]                stream_gate_ipv,
@@ -43,6 +44,7 @@ module tsn_gate
   localparam int unsigned NumXg = Cfg.num_xg;
   localparam int unsigned NumLine = tsn_pkg::line_ports(Cfg);
   localparam int unsigned InjectLsb = 126;
+  localparam int unsigned PortIdxW = $clog2(NP);
 
   // Gate states reach the MII through the two-stage synchronizer of the transmit MAC, so the
   // port lists run that far ahead of the PTP time.
@@ -61,6 +63,7 @@ module tsn_gate
   localparam logic [3:0] SelSwap = 4'd4;
   localparam logic [3:0] SelOperBase = 4'd5;
   localparam logic [3:0] SelOperCycle = 4'd6;
+  localparam logic [3:0] SelWindow = 4'd7;
 
   typedef enum logic [1:0] {
     LeadXg,
@@ -323,10 +326,49 @@ module tsn_gate
 
   assign entry_addr = {!bank_a[req_list], req_entry};
 
+  // walks of committed port lists, in read slots the lists and table reads leave free
+  logic [NP-1:0] walk_busy;
+  logic walk_read;
+  logic [ListW-1:0] walk_read_list;
+  logic [AddrW-1:0] walk_read_addr;
+  walk_result_t [NP-1:0] walk_oper;
+  walk_result_t [NP-1:0] walk_admin;
+  logic [NP-1:0] list_pending;
+
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      walk_busy[p] = rd_req_a[p] || (tbl_read_go && read_list_q == ListW'(p));
+      list_pending[p] = view_a[p].pending;
+    end
+  end
+
+  tsn_gate_walk #(
+      .NumPortLists(NP),
+      .NumLists    (NumLists)
+  ) u_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .admin       (admin_q),
+      .swap_req    (swap_req),
+      .bank        (bank_a),
+      .pending     (list_pending),
+      .read_busy   (walk_busy),
+      .read_valid  (walk_read),
+      .read_list   (walk_read_list),
+      .read_addr   (walk_read_addr),
+      .rd_data     (rd_data),
+      .rd_double   (ram_double),
+      .oper        (walk_oper),
+      .admin_result(walk_admin)
+  );
+
   always_comb begin
     list_read = rd_req_a;
     if (tbl_read_go) begin
       list_read[read_list_q] = 1'b1;
+    end
+    if (walk_read) begin
+      list_read[walk_read_list] = 1'b1;
     end
   end
 
@@ -383,12 +425,14 @@ module tsn_gate
     end
 
     assign re = rd_req_a[l] || (tbl_read_go && read_list_q == ListW'(l)) ||
-        (scrub_read && scrub_read_list == ListW'(l));
+        (walk_read && walk_read_list == ListW'(l)) || (scrub_read && scrub_read_list == ListW'(l));
     always_comb begin
       if (rd_req_a[l]) begin
         raddr = RamAddrW'(rd_addr_a[l]);
       end else if (tbl_read_go && read_list_q == ListW'(l)) begin
         raddr = {read_bank_q, read_entry_q[RamAddrW-2:0]};
+      end else if (walk_read && walk_read_list == ListW'(l)) begin
+        raddr = RamAddrW'(walk_read_addr);
       end else begin
         raddr = RamAddrW'(scrub_read_addr);
       end
@@ -436,6 +480,26 @@ module tsn_gate
   assign req_running = view_a[req_list].running;
   assign req_realigning = view_a[req_list].realigning;
   assign req_change_valid = view_a[req_list].change_valid;
+
+  // usable times of a port list
+  logic [PortIdxW-1:0] req_port;
+  logic req_window_ok;
+  logic req_walk_oper;
+  logic req_walk_admin;
+  logic [127:0] req_window;
+
+  assign req_port = PortIdxW'(req_list);
+  assign req_window_ok = req_list_ok && 32'(req_list) < NP && req_entry[7:2] == '0;
+  assign req_walk_oper = 32'(req_list) < NP && walk_oper[req_port].valid;
+  assign req_walk_admin = 32'(req_list) < NP && req_pending && walk_admin[req_port].valid;
+  always_comb begin
+    case (req_entry[1:0])
+      2'd0: req_window = 128'(walk_oper[req_port].usable);
+      2'd1: req_window = 128'(walk_oper[req_port].preempt);
+      2'd2: req_window = 128'(walk_admin[req_port].usable);
+      default: req_window = 128'(walk_admin[req_port].preempt);
+    endcase
+  end
   assign param_write_ok = req_list_ok && !req_pending && !init_busy;
   assign base_write_ok = req_wdata_q[31:0] < NsPerSec;
   assign cycle_write_ok = req_wdata_q[31:0] >= MinIntervalNs &&
@@ -547,7 +611,9 @@ module tsn_gate
                 31'd0,
                 bank_a[req_list],
                 change_errors[req_list],
-                4'd0,
+                2'd0,
+                req_walk_oper,
+                req_walk_admin,
                 req_realigning,
                 req_running,
                 req_change_valid,
@@ -570,6 +636,13 @@ module tsn_gate
             if (!req_write_q && req_list_ok) begin
               rsp_error_q <= 1'b0;
               rsp_rdata_q <= {55'd0, req_oper.length, req_oper.extension, req_oper.cycle};
+            end
+          end
+
+          SelWindow: begin
+            if (!req_write_q && req_window_ok) begin
+              rsp_error_q <= 1'b0;
+              rsp_rdata_q <= req_window;
             end
           end
 
@@ -601,11 +674,43 @@ module tsn_gate
       end
     end
 
+    // A class open in every entry never closes, unless a pending list may close it. The last
+    // values are kept as well, because the operational result follows the swap a cycle late.
+    logic [7:0] never_close_now;
+    logic [3:0][7:0] never_close_q;
+    logic [7:0] never_close;
+
+    always_comb begin
+      never_close_now = walk_oper[p].valid ? walk_oper[p].always_open : '0;
+      if (view_a[p].pending) begin
+        never_close_now &= walk_admin[p].valid ? walk_admin[p].always_open : '0;
+      end
+      never_close = never_close_now;
+      for (int k = 0; k < 4; k++) begin
+        never_close &= never_close_q[k];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        never_close_q <= '0;
+      end else begin
+        never_close_q <= {never_close_q[2:0], never_close_now};
+      end
+    end
+
+    assign gate_window[p] = '{
+            pending: view_a[p].pending,
+            oper: walk_oper[p],
+            admin: walk_admin[p]
+        };
+
     tsn_gate_left u_left (
         .clk            (clk),
         .rst_n          (rst_n),
         .now            (now_a[p]),
         .view           (view_a[p]),
+        .never_close    (never_close),
         .gate_left      (gate_left[p]),
         .gate_until_open(gate_until_open[p])
     );
@@ -690,40 +795,30 @@ module tsn_gate
     end
   end
 
-  // faults: a disagreement once when it starts, then ram errors, lowest list first
-  logic [ListW-1:0] ecc_list;
-  logic ecc_double;
+  // faults
+  logic differ_start;
 
-  always_comb begin
-    ecc_list   = '0;
-    ecc_double = 1'b0;
-    for (int l = NumLists - 1; l >= 0; l--) begin
-      if (ram_single[l] || ram_double[l]) begin
-        ecc_list   = ListW'(l);
-        ecc_double = ram_double[l];
-      end
-    end
-  end
+  assign differ_start = |differ && !differ_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       differ_q <= 1'b0;
-      fault    <= '0;
     end else begin
-      differ_q   <= |differ;
-      fault      <= '0;
-      fault.unit <= tsn_pkg::UnitGate;
-      if (|differ && !differ_q) begin
-        fault.valid       <= 1'b1;
-        fault.fault_class <= tsn_pkg::FaultTiming;
-        fault.index       <= 16'(differ_list);
-      end else if (|(ram_single | ram_double)) begin
-        fault.valid       <= 1'b1;
-        fault.fault_class <= ecc_double ? tsn_pkg::FaultUncorrectable : tsn_pkg::FaultCorrected;
-        fault.index       <= 16'(ecc_list);
-      end
+      differ_q <= |differ;
     end
   end
+
+  tsn_gate_fault #(
+      .NumLists(NumLists)
+  ) u_fault (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .differ_start(differ_start),
+      .differ_list (differ_list),
+      .ram_single  (ram_single),
+      .ram_double  (ram_double),
+      .fault       (fault)
+  );
 
   // checks
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |=> !tbl_req.valid);

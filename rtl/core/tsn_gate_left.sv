@@ -8,6 +8,7 @@ module tsn_gate_left
     // hold, ipv and the list flags go to the outputs elsewhere
     input  list_view_t                      view,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic       [7:0]                never_close,
     output logic       [7:0][GateLeftW-1:0] gate_left,
     output logic       [7:0][GateLeftW-1:0] gate_until_open
 );
@@ -137,7 +138,7 @@ module tsn_gate_left
       for (int c = 0; c < 8; c++) begin
         if (!open3_q[c]) begin
           gate_left[c] <= '0;
-        end else if (!next_valid3_q) begin
+        end else if (!next_valid3_q || never_close[c]) begin
           gate_left[c] <= '1;
         end else if (next_known3_q && next_open3_q[c]) begin
           gate_left[c] <= shorten(second_left_q);

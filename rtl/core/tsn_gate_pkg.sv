@@ -125,4 +125,19 @@ package tsn_gate_pkg;
     gtime_t [7:0] later_time;
   } list_view_t;
 
+  // usable times of each class of a port list, from the walk of the list at its swap request
+  typedef struct packed {
+    logic valid;
+    logic [7:0] always_open;
+    logic [7:0][GateLeftW-1:0] usable;
+    logic [7:0][GateLeftW-1:0] preempt;
+  } walk_result_t;
+
+  // what the scheduler needs to judge a copy against the windows of its class
+  typedef struct packed {
+    logic pending;
+    walk_result_t oper;
+    walk_result_t admin;
+  } gate_window_t;
+
 endpackage

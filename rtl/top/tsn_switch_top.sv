@@ -144,6 +144,7 @@ module tsn_switch_top
   logic [NumPorts-1:0] gate_hold;
   logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_left;
   logic [NumPorts-1:0][7:0][tsn_gate_pkg::GateLeftW-1:0] gate_until_open;
+  tsn_gate_pkg::gate_window_t [NumPorts-1:0] gate_window;
   logic [tsn_gate_pkg::NumStreamGates-1:0] stream_gate_open;
   logic [tsn_gate_pkg::NumStreamGates-1:0][3:0] stream_gate_ipv;
 
@@ -473,6 +474,7 @@ module tsn_switch_top
       .gate_hold       (gate_hold),
       .gate_left       (gate_left),
       .gate_until_open (gate_until_open),
+      .gate_window     (gate_window),
       .stream_gate_open(stream_gate_open),
       .stream_gate_ipv (stream_gate_ipv),
       .tbl_req         (tbl_req[TblGate]),
@@ -733,6 +735,7 @@ module tsn_switch_top
       .gate_open      (gate_open),
       .gate_left      (gate_left),
       .gate_opens     (gate_until_open),
+      .gate_window    (gate_window),
       .gate_hold      (gate_hold),
       .class_preempt  (class_preempt),
       .preempt_active (preempt_active),

@@ -7,6 +7,7 @@ rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_1r1w.sv
 rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_gate_pkg.sv
 rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_egress_edit_in.sv
 rtl/core/tsn_egress_edit_mon.sv
@@ -18,6 +19,7 @@ rtl/core/tsn_egress_permit_check.sv
 rtl/core/tsn_egress_permit.sv
 rtl/core/tsn_egress_shaper.sv
 rtl/core/tsn_egress_sched_cfg.sv
+rtl/core/tsn_egress_overrun.sv
 rtl/core/tsn_egress_read_arb.sv
 rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv

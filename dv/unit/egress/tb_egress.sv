@@ -136,6 +136,7 @@ module tb_egress;
       .gate_open      (gate_open),
       .gate_left      (gate_left),
       .gate_opens     (gate_opens),
+      .gate_window    ('0),
       .gate_hold      (gate_hold),
       .class_preempt  (class_preempt),
       .preempt_active (preempt_active),

@@ -8,6 +8,9 @@ rtl/core/tsn_time_cycle.sv
 rtl/core/tsn_gate_add.sv
 rtl/core/tsn_gate_list.sv
 rtl/core/tsn_gate_scrub.sv
+rtl/core/tsn_gate_walk.sv
+rtl/core/tsn_ingress_rr.sv
+rtl/core/tsn_gate_fault.sv
 rtl/core/tsn_gate_left.sv
 rtl/core/tsn_gate_core.sv
 rtl/core/tsn_gate.sv
