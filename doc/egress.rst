@@ -220,10 +220,28 @@ in bytes per core cycle of 1.876 ns. The idle slope for a reserved rate of *r* b
 *r* x 1.876e-9 / 8, and the send slope is the idle slope minus the port rate (2.345 bytes per
 cycle at 10G and 0.2345 at 1G).
 
+Frames too long for their windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule is given in the section of that name under transmit and scheduling. The scheduler
+applies it in ``tsn_egress_overrun``. For every port, class and kind of usable time (usable and
+preemptable, operational and admin list) the longest egress length kept is computed in three
+register stages from the gate unit's ``gate_window`` and the port timing: the time less 18 ns,
+the byte times, and the difference from the fixed part of the guard band. The copy is judged one
+cycle ahead of the end of the length pipeline, from the egress length of the fourth stage, and
+the verdict is registered with the frame. A copy found too long takes the path of a copy
+dequeued for a port that is down: its cells are read with discard, nothing is written to the TX
+FIFO, no permit is counted for it, and the copy list releases it once its reads are done. The
+next copy of the queue can be selected as soon as the context is free.
+
+The guard band terms that the test shares with ``tsn_egress_permit`` are kept in
+``tsn_egress_pkg`` (``guard_bytes`` and the ``Guard`` constants), because the permit unit is kept
+as it is. The two must be changed together.
+
 Table port 3
 ~~~~~~~~~~~~
 
-Select 0 holds the transmit counters described under "Tables". Entries of selects 1 and 2 are
+Select 0 holds the transmit counters described under "Tables". Entries of selects 1 to 3 are
 read and written whole. An index out of range gives an error response.
 
 .. list-table:: Shaper, select 1, index = port x 2 + shaper

@@ -82,6 +82,10 @@ error and changes nothing.
    * - 6, operational cycle
      - read
      - as select 3, for the operational list
+   * - 7, usable times
+     - read
+     - port lists only, ``index[1:0]`` picks the usable or preemptable times of the operational
+       list or of the admin list of the pending swap (see "Usable times")
 
 .. list-table:: Swap status (select 4, read)
    :header-rows: 1
@@ -98,6 +102,10 @@ error and changes nothing.
      - operational list running
    * - 83
      - realigning after a clock step
+   * - 84
+     - walk of the pending admin list ended
+   * - 85
+     - operational list has usable times
    * - 95:88
      - change error count, saturating at 255
    * - 96
@@ -136,6 +144,49 @@ If the operational list reaches a cycle boundary at which the change time is les
 operational cycle time extension away, that boundary is skipped. The states at the end of the
 old cycle then last until the change time. Otherwise the old list restarts at its boundaries and
 is cut short at the change time.
+
+Usable times
+~~~~~~~~~~~~
+
+A swap request on a port list (the 13 port lists, host included) also queues a walk of its admin
+list, which finds the usable time and the preemptable usable time of each class as the interface
+specification defines them under "Frames too long for their windows". The scheduler uses them to
+discard copies that could never get a start permit.
+
+One walk runs at a time, lowest list first. It reads the admin bank entry by entry in the cycles
+in which neither the list engine nor a table read uses that list's RAM, and ahead of the scrubber,
+so it never delays a list event. Two reads can be in flight. Each entry read back becomes a segment
+of the executed cycle by one subtraction from the time left in the cycle, and the walk stops at
+the entry that reaches the cycle end or at the last entry of the list. Per class, the next stage
+adds each open segment to the one after it, and follows the runs that are open with the hold
+released. The hold at the start of the cycle is only known from the last hold operation, so the
+runs are kept for both starting holds and the right one is taken at the end. All sums saturate
+at 65,535 ns. A walk of *n* entries takes about *n* + 6 cycles when the RAM is free.
+
+The result of the admin list is kept until the change time and then becomes the result of the
+operational list. A walk whose list swaps before it ends, or that reads an uncorrectable word,
+gives no result, and the list then has no usable times until its next swap. The result also
+records the classes that are open in every executed segment. While the operational list and,
+during a pending swap, the admin list both keep a class open everywhere, ``gate_left`` of that
+class is 65,535 (no close) instead of the time to the second list event, because that class's
+gate never closes. In the same way ``gate_until_open`` of a class that is closed in every segment
+is 65,535, so that the scheduler never selects a copy for a gate that does not open. Both masks
+take the AND with their values of the last four cycles, so that a swap to a list that changes
+the class can never be missed.
+
+.. list-table:: Usable times, select 7, read only
+   :header-rows: 1
+
+   * - ``index[1:0]``
+     - Data, class *c* in bits 16 *c* + 15 : 16 *c*
+   * - 0
+     - usable time of the operational list
+   * - 1
+     - preemptable usable time of the operational list
+   * - 2
+     - usable time of the pending admin list
+   * - 3
+     - preemptable usable time of the pending admin list
 
 Timing
 ~~~~~~
@@ -210,13 +261,18 @@ Outputs
        close is known
    * - ``gate_until_open``
      - 16 per class
-     - for a closed class, ns until its gate may open, 0 for an open class or when unknown
+     - for a closed class, ns until its gate may open, 0 for an open class or when unknown,
+       65,535 for a class that never opens
    * - ``stream_gate_open``
      - 1 per stream gate
      - gate state of the stream gate
    * - ``stream_gate_ipv``
      - 4 per stream gate
      - bit 3 marks a valid internal priority value in bits 2:0
+   * - ``gate_window``
+     - 1 per port
+     - pending flag and the walk results of the operational and the admin list, with their valid
+       flags (``gate_window_t``)
 
 ``gate_left`` and ``gate_until_open`` are lower bounds for the scheduler's guard band and for
 hold ahead of express windows. They look at most two list events ahead, including across a pending
@@ -232,10 +288,22 @@ The list engines run as two copies. Copy B gets every input two cycles after cop
 the RAM read data, and copy A drives the outputs. A comparator checks the gate states, hold, list
 flags and RAM reads of every list every cycle, and the first cycle of a disagreement raises a
 timing fault on ``fault[UnitGate]`` with the list number as index. The comparison starts in the
-third cycle after reset, the first in which the delayed copy A state exists. A corrected or uncorrectable
-error in a list RAM read raises a corrected or uncorrectable fault with the list number. An
-uncorrectable error in a table read also answers the read with an error. After reset the unit
-writes every RAM word with good check bits (512 cycles) and refuses table requests until then.
+third cycle after reset, the first in which the delayed copy A state exists. An uncorrectable
+error in a table read also answers the read with an error. After reset the unit writes every RAM
+word with good check bits (512 cycles) and refuses table requests until then.
+
+A corrected or uncorrectable error in any read of a list RAM (list engine, walk, table read or
+scrub) raises a corrected or uncorrectable fault with the list number. Up to 77 lists can read in
+one cycle, and only one fault leaves per cycle, so each list has a pending flag that holds its
+error until it is reported. Another error of the same list joins the waiting one, and an
+uncorrectable error makes the report uncorrectable. The first cycle of a disagreement is reported
+at once, and otherwise the lists with a pending flag are reported in turn, round robin. A fault
+leaves two cycles after the cycle in which the RAM shows the error, four cycles after the read,
+when no other list waits. Each other list that waits ahead of it adds one cycle. The report is
+therefore within 64 cycles of the read while at most 59 other lists wait, and in the worst case
+of an error in all 77 lists in one cycle and a disagreement, the last report leaves 81 cycles after
+its read. That case is outside the 64 cycles, because one fault output carries one report per
+cycle.
 
 The admin base time, cycle time, extension and length are held in flip-flops without SECDED, and
 so are the operational copies inside each engine copy (the comparator covers the latter).

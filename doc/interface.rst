@@ -651,11 +651,12 @@ While preemption is active on the port and the class is preemptable, a copy is a
 
 where *H* is the hold lead of the port in bytes and 24 is the overhead of one resumed fragment.
 
-The list in force is the operational list. While a swap of the port list is pending and the walk
-of the admin list has ended, a copy is too long only when it is too long under both the
-operational and the admin list. From the change time on, the new list alone decides. The
-scheduler uses the list state that the gate unit shows in the cycle in which it judges the copy,
-which is at most four core cycles behind the gate states at the MII.
+The list in force is the operational list. While a swap of the port list is pending, a copy is
+too long only when it is too long under both the operational and the admin list, and nothing is
+discarded by the window rule until the walk of the admin list has ended. From the change time on,
+the new list alone decides, except that a copy judged in the first five core cycles after the
+change time is still judged as during the pending swap, because the limits reach the scheduler
+through registers.
 
 A copy that is too long under the maximum SDU or under the window rule is discarded. Copies that
 are dequeued while the port is down are flushed as before and are not counted as overruns.
@@ -695,36 +696,10 @@ Registers
 The entry is read and written whole. A write takes effect for copies judged from the third core
 cycle after the request.
 
-.. list-table:: Transmission overruns, table port 3, select 0, index = port
-   :header-rows: 1
-
-   * - Bits
-     - Counter
-   * - 127:96
-     - copies of the port discarded as too long
-
-The counter is cleared with the other transmit counters of the port by a write of select 0 and
-wraps. A discard is counted in the cycle after its copy is judged.
-
-.. list-table:: Usable times, table port 10, select 7, read only, ``index[14:8]`` = port list 0
-   to 12, ``index[1:0]`` as below
-   :header-rows: 1
-
-   * - ``index[1:0]``
-     - Data
-   * - 0
-     - *U* of the operational list, class *c* in bits 16 *c* + 15 : 16 *c*
-   * - 1
-     - *P* of the operational list, same layout
-   * - 2
-     - *U* of the admin list of the pending swap, same layout
-   * - 3
-     - *P* of the admin list of the pending swap, same layout
-
-The swap status (select 4) shows whether these values are in use. Bit 84 is set while a swap is
-pending and the walk of its admin list has ended. Bit 85 is set while the operational list has
-usable times, which is from a change time whose walk had ended. A read of select 7 with a list
-above 12 or ``index[7:2]`` not zero gets an error response.
+Discards are counted per port as transmission overruns in bits 127:96 of the transmit counters
+(table port 3, select 0), in the cycle after the copy is judged. The usable times of each port
+list can be read from table port 10, select 7, and the swap status shows whether they are in use
+(see "Usable times" under gate control lists).
 
 Rules for units not yet built
 -----------------------------

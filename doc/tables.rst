@@ -212,5 +212,7 @@ Egress (table port 3)
      - transmit underruns
    * - 95:64
      - frames dropped by the editor (FCS mismatch or uncorrectable buffer word)
+   * - 127:96
+     - transmission overruns, copies discarded at the queue head as too long for their class
 
 A write of any data clears the counters of that port.

@@ -173,6 +173,40 @@
 #define TSN_MERGE_FRAG_SIZE_MASK    0x00030000u
 #define TSN_MERGE_CLASSES_SHIFT     24
 #define TSN_MERGE_CLASSES_MASK      0xFF000000u
+
+/* egress scheduler, table port 3, index = port */
+#define TSN_SCHED_TBL_COUNTERS      0u
+#define TSN_SCHED_TBL_SHAPER        1u
+#define TSN_SCHED_TBL_PORT_TIMING   2u
+#define TSN_SCHED_TBL_MAX_SDU       3u
+/* maximum SDU entry: class c in bits 16c+15:16c, 0 for no limit */
+#define TSN_SCHED_MAX_SDU_SHIFT(c)  (16u * (c))
+#define TSN_SCHED_MAX_SDU_MASK      0xFFFFu
+/* counter entry: DATA3 holds the transmission overruns */
+#define TSN_SCHED_OVERRUN_WORD      3u
+
+/* gate control lists, table port 10, index = list << 8 | entry */
+#define TSN_GATE_TBL_ADMIN_ENTRY    0u
+#define TSN_GATE_TBL_OPER_ENTRY     1u
+#define TSN_GATE_TBL_ADMIN_BASE     2u
+#define TSN_GATE_TBL_ADMIN_CYCLE    3u
+#define TSN_GATE_TBL_SWAP           4u
+#define TSN_GATE_TBL_OPER_BASE      5u
+#define TSN_GATE_TBL_OPER_CYCLE     6u
+#define TSN_GATE_TBL_WINDOW         7u
+/* window entry number: usable or preemptable time of the operational or pending admin list */
+#define TSN_GATE_WINDOW_OPER_USABLE    0u
+#define TSN_GATE_WINDOW_OPER_PREEMPT   1u
+#define TSN_GATE_WINDOW_ADMIN_USABLE   2u
+#define TSN_GATE_WINDOW_ADMIN_PREEMPT  3u
+#define TSN_GATE_WINDOW_UNBOUNDED      0xFFFFu
+/* swap status bits, counted over the 128-bit entry */
+#define TSN_GATE_SWAP_PENDING_BIT      80u
+#define TSN_GATE_SWAP_CHANGE_VALID_BIT 81u
+#define TSN_GATE_SWAP_RUNNING_BIT      82u
+#define TSN_GATE_SWAP_REALIGNING_BIT   83u
+#define TSN_GATE_SWAP_ADMIN_WALKED_BIT 84u
+#define TSN_GATE_SWAP_OPER_WALKED_BIT  85u
 /* receive entry: DATA0 assembly errors, DATA1 SMD errors, DATA2 reassembled, DATA3 fragments */
 /* transmit entry: DATA0 fragments sent, DATA1 holds, DATA2 abandoned, DATA3 below */
 #define TSN_MERGE_STATE_MASK        0x00000007u

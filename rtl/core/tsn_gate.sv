@@ -333,6 +333,7 @@ module tsn_gate
   logic [AddrW-1:0] walk_read_addr;
   walk_result_t [NP-1:0] walk_oper;
   walk_result_t [NP-1:0] walk_admin;
+  logic [NP-1:0] walk_swapping;
   logic [NP-1:0] list_pending;
 
   always_comb begin
@@ -359,7 +360,8 @@ module tsn_gate
       .rd_data     (rd_data),
       .rd_double   (ram_double),
       .oper        (walk_oper),
-      .admin_result(walk_admin)
+      .admin_result(walk_admin),
+      .swapping    (walk_swapping)
   );
 
   always_comb begin
@@ -674,33 +676,40 @@ module tsn_gate
       end
     end
 
-    // A class open in every entry never closes, unless a pending list may close it. The last
-    // values are kept as well, because the operational result follows the swap a cycle late.
-    logic [7:0] never_close_now;
-    logic [3:0][7:0] never_close_q;
-    logic [7:0] never_close;
+    // A class open in every entry never closes and one closed in every entry never opens,
+    // unless a pending list may change that. The last values are kept as well, because the
+    // operational result follows the swap a cycle late.
+    logic [1:0][7:0] steady_now;
+    logic [3:0][1:0][7:0] steady_q;
+    logic [1:0][7:0] steady;
 
     always_comb begin
-      never_close_now = walk_oper[p].valid ? walk_oper[p].always_open : '0;
-      if (view_a[p].pending) begin
-        never_close_now &= walk_admin[p].valid ? walk_admin[p].always_open : '0;
+      steady_now = '0;
+      for (int c = 0; c < 8; c++) begin
+        steady_now[0][c] = walk_oper[p].valid && walk_oper[p].always_open[c];
+        steady_now[1][c] = walk_oper[p].valid && walk_oper[p].usable[c] == '0;
+        if (view_a[p].pending || walk_swapping[p]) begin
+          steady_now[0][c] &= walk_admin[p].valid && walk_admin[p].always_open[c];
+          steady_now[1][c] &= walk_admin[p].valid && walk_admin[p].usable[c] == '0;
+        end
       end
-      never_close = never_close_now;
+      steady = steady_now;
       for (int k = 0; k < 4; k++) begin
-        never_close &= never_close_q[k];
+        steady &= steady_q[k];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        never_close_q <= '0;
+        steady_q <= '0;
       end else begin
-        never_close_q <= {never_close_q[2:0], never_close_now};
+        steady_q <= {steady_q[2:0], steady_now};
       end
     end
 
+    // the cycle after a swap still counts as pending, because the old result is in place
     assign gate_window[p] = '{
-            pending: view_a[p].pending,
+            pending: view_a[p].pending || walk_swapping[p],
             oper: walk_oper[p],
             admin: walk_admin[p]
         };
@@ -710,7 +719,8 @@ module tsn_gate
         .rst_n          (rst_n),
         .now            (now_a[p]),
         .view           (view_a[p]),
-        .never_close    (never_close),
+        .never_close    (steady[0]),
+        .never_open     (steady[1]),
         .gate_left      (gate_left[p]),
         .gate_until_open(gate_until_open[p])
     );

@@ -9,6 +9,7 @@ module tsn_gate_left
     input  list_view_t                      view,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [7:0]                never_close,
+    input  logic       [7:0]                never_open,
     output logic       [7:0][GateLeftW-1:0] gate_left,
     output logic       [7:0][GateLeftW-1:0] gate_until_open
 );
@@ -148,6 +149,8 @@ module tsn_gate_left
 
         if (open3_q[c] || !next_valid3_q) begin
           gate_until_open[c] <= '0;
+        end else if (never_open[c]) begin
+          gate_until_open[c] <= '1;
         end else if (next_known3_q && !next_open3_q[c]) begin
           gate_until_open[c] <= shorten(second_left_q);
         end else begin

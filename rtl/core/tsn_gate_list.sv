@@ -138,14 +138,6 @@ module tsn_gate_list
   logic [IndexW-1:0] next_index;
   logic last_index_next;
 
-  function automatic logic hold_after(input logic hold, input gate_op_e op);
-    case (op)
-      OpSetHold: return 1'b1;
-      OpSetRelease: return 1'b0;
-      default: return hold;
-    endcase
-  endfunction
-
   // derived times
   tsn_gate_add u_next_end (
       .clk    (clk),

@@ -40,6 +40,15 @@ package tsn_gate_pkg;
 
   localparam int unsigned EntryW = $bits(gate_entry_t);
 
+  // hold request after an entry with this operation starts
+  function automatic logic hold_after(input logic hold, input gate_op_e op);
+    case (op)
+      OpSetHold: return 1'b1;
+      OpSetRelease: return 1'b0;
+      default: return hold;
+    endcase
+  endfunction
+
   typedef struct packed {
     gtime_t base;
     logic [IntervalW-1:0] cycle;

@@ -30,7 +30,9 @@ module tsn_gate_walk
     output logic [       AddrW-1:0] read_addr,
 
     output walk_result_t [NumPortLists-1:0] oper,
-    output walk_result_t [NumPortLists-1:0] admin_result
+    output walk_result_t [NumPortLists-1:0] admin_result,
+    // swapped lists whose operational result is taken over in this cycle
+    output logic         [NumPortLists-1:0] swapping
 );
 
   localparam int unsigned PortW = $clog2(NumPortLists);
@@ -62,14 +64,6 @@ module tsn_gate_walk
   function automatic logic [GateLeftW-1:0] max2(input logic [GateLeftW-1:0] a,
                                                 input logic [GateLeftW-1:0] b);
     return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic hold_after(input logic hold, input gate_op_e op);
-    case (op)
-      OpSetHold: return 1'b1;
-      OpSetRelease: return 1'b0;
-      default: return hold;
-    endcase
   endfunction
 
   // port lists only
@@ -371,7 +365,8 @@ module tsn_gate_walk
   logic [NumPortLists-1:0] swapped;
   walk_result_t done_result;
 
-  assign swapped = port_bank ^ bank_last_q;
+  assign swapped  = port_bank ^ bank_last_q;
+  assign swapping = swapped;
 
   always_comb begin
     done_result = '0;
@@ -391,7 +386,7 @@ module tsn_gate_walk
       admin_result <= '0;
     end else begin
       bank_last_q <= port_bank;
-      want_q <= (want_q & ~start) | port_swap;
+      want_q <= (want_q & ~start & ~swapped) | port_swap;
       for (int l = 0; l < NumPortLists; l++) begin
         if (swapped[l]) begin
           oper[l] <= admin_result[l];

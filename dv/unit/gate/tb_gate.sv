@@ -31,6 +31,13 @@ module tb_gate;
   localparam logic [3:0] SelAdminBase = 4'd2;
   localparam logic [3:0] SelAdminCycle = 4'd3;
   localparam logic [3:0] SelSwap = 4'd4;
+  localparam logic [3:0] SelWindow = 4'd7;
+
+  // ram errors are reported within this many cycles of the read, which is two cycles ahead of
+  // the error flags the testbench sees
+  localparam longint ReportCycles = 64;
+  localparam longint ReadToFlag = 2;
+  localparam longint Unbounded = 65_535;
 
   typedef struct {
     logic [7:0] states;
@@ -62,6 +69,7 @@ module tb_gate;
   logic [NumPorts-1:0] gate_hold;
   logic [NumPorts-1:0][7:0][15:0] gate_left;
   logic [NumPorts-1:0][7:0][15:0] gate_until_open;
+  tsn_gate_pkg::gate_window_t [NumPorts-1:0] gate_window;
   logic [NumStream-1:0] stream_gate_open;
   logic [NumStream-1:0][3:0] stream_gate_ipv;
   tbl_req_t tbl_req;
@@ -89,6 +97,7 @@ module tb_gate;
       .gate_hold       (gate_hold),
       .gate_left       (gate_left),
       .gate_until_open (gate_until_open),
+      .gate_window     (gate_window),
       .stream_gate_open(stream_gate_open),
       .stream_gate_ipv (stream_gate_ipv),
       .tbl_req         (tbl_req),
@@ -163,6 +172,14 @@ module tb_gate;
     bit check_on;
     int fault_count;
     fault_t last_fault;
+    int walks;
+    longint timing_cycle;
+    longint timing_seen;
+    int flags_seen;
+    int reports_seen;
+    longint worst_report;
+    // oldest ram error flag of each list not yet covered by a report, -1 for none
+    longint unreported[NumLists];
     // the model's state of each list and the span of times over which it holds
     bit span_ok[NumLists];
     longint span_lo[NumLists];
@@ -179,6 +196,13 @@ module tb_gate;
       step_cycle = -100;
       check_on = 1'b0;
       fault_count = 0;
+      walks = 0;
+      timing_cycle = 0;
+      timing_seen = -1;
+      flags_seen = 0;
+      reports_seen = 0;
+      worst_report = 0;
+      foreach (unreported[l]) unreported[l] = -1;
       foreach (span_ok[l]) span_ok[l] = 1'b0;
     endfunction
 
@@ -419,6 +443,117 @@ module tb_gate;
       seg.start = ct;
       segs[list].push_back(seg);
       span_ok[list] = 1'b0;
+      if (list < NumPorts) check_walk(list, seg, 1'b1);
+    endtask
+
+    // usable times of the executed cycle, computed the way the interface specification states
+    // them, segment by segment
+    function automatic void model_walk(input segment_t seg, output longint usable[8],
+                                       output longint preempt[8], output logic [7:0] always_open);
+      longint len[$];
+      longint seen[$];
+      logic [7:0] open[$];
+      logic [1:0] op[$];
+      logic hold[$];
+      longint t;
+      int n;
+      logic end_hold;
+      t = 0;
+      foreach (seg.entries[k]) begin
+        if (t >= seg.cycle) break;
+        len.push_back((seg.entries[k].interval < seg.cycle - t) ? seg.entries[k].interval :
+                      seg.cycle - t);
+        seen.push_back(len[$]);
+        open.push_back(seg.entries[k].states);
+        op.push_back(seg.entries[k].op);
+        t += seg.entries[k].interval;
+      end
+      n = len.size();
+      len[n-1] = seg.cycle - (t - seg.entries[n-1].interval);
+      // hold at the start of the cycle from the last hold operation executed
+      end_hold = 1'b0;
+      for (int i = 0; i < n; i++) begin
+        if (op[i] == 2'd1) end_hold = 1'b1;
+        if (op[i] == 2'd2) end_hold = 1'b0;
+      end
+      for (int i = 0; i < n; i++) begin
+        logic prior_hold;
+        prior_hold = (i == 0) ? end_hold : hold[i-1];
+        hold.push_back((op[i] == 2'd1) ? 1'b1 : (op[i] == 2'd2) ? 1'b0 : prior_hold);
+      end
+      for (int c = 0; c < 8; c++) begin
+        longint best;
+        longint run;
+        int broken_at;
+        always_open[c] = 1'b1;
+        best = 0;
+        for (int i = 0; i < n; i++) begin
+          int j;
+          longint v;
+          j = (i + 1) % n;
+          if (!open[i][c]) always_open[c] = 1'b0;
+          if (open[i][c]) begin
+            v = len[i] + (open[j][c] ? seen[j] : 0);
+            if (v > best) best = v;
+          end
+        end
+        usable[c] = always_open[c] ? Unbounded : (best > Unbounded ? Unbounded : best);
+        // runs open with hold released, around the cycle from a segment that breaks them
+        broken_at = -1;
+        for (int i = 0; i < n; i++) begin
+          if (!(open[i][c] && !hold[i])) broken_at = i;
+        end
+        if (broken_at < 0) begin
+          preempt[c] = Unbounded;
+        end else begin
+          best = 0;
+          run = 0;
+          for (int k = 1; k <= n; k++) begin
+            int i;
+            i = (broken_at + k) % n;
+            run = (open[i][c] && !hold[i]) ? run + len[i] : 0;
+            if (run > best) best = run;
+          end
+          preempt[c] = best > Unbounded ? Unbounded : best;
+        end
+      end
+    endfunction
+
+    // the walk results of a pending swap, or of the operational list once it runs
+    task automatic check_walk(input int list, input segment_t seg, input bit admin);
+      logic [127:0] status;
+      logic [127:0] usable_word;
+      logic [127:0] preempt_word;
+      longint usable[8];
+      longint preempt[8];
+      logic [7:0] always_open;
+      int tries;
+      tries = 0;
+      do begin
+        read_word(SelSwap, 16'({7'(list), 8'd0}), status);
+        tries++;
+      end while (admin && status[80] && !status[84] && tries < 200);
+      if (admin && !status[80]) begin
+        // the list already runs, so its results are the operational ones
+        admin = 1'b0;
+      end
+      if (admin ? !status[84] : !status[85]) begin
+        errors++;
+        $display("ERROR list %0d walk results not valid (status %h)", list, status[85:80]);
+        return;
+      end
+      read_word(SelWindow, 16'({7'(list), 8'(admin ? 2 : 0)}), usable_word);
+      read_word(SelWindow, 16'({7'(list), 8'(admin ? 3 : 1)}), preempt_word);
+      model_walk(seg, usable, preempt, always_open);
+      walks++;
+      for (int c = 0; c < 8; c++) begin
+        if (longint'(usable_word[16*c+:16]) != usable[c] ||
+            longint'(preempt_word[16*c+:16]) != preempt[c]) begin
+          errors++;
+          $display("ERROR list %0d class %0d usable %0d preemptable %0d, model %0d and %0d", list,
+                   c, usable_word[16*c+:16], preempt_word[16*c+:16], usable[c], preempt[c]);
+        end
+      end
     endtask
 
     function automatic segment_t make_list(input longint base, input longint cycle,
@@ -809,6 +944,177 @@ module tb_gate;
       end
     endtask
 
+    function automatic segment_t make_custom(input longint base, input longint cycle,
+                                             input logic [7:0] states[], input longint interval[],
+                                             input logic [1:0] op[]);
+      segment_t seg;
+      seg.start = 0;
+      seg.base  = base;
+      seg.cycle = cycle;
+      seg.ext   = 0;
+      foreach (states[k]) begin
+        entry_t e;
+        e.states = states[k];
+        e.op = op[k];
+        e.ipv = '0;
+        e.interval = interval[k];
+        seg.entries.push_back(e);
+      end
+      return seg;
+    endfunction
+
+    // lists whose windows differ from their entry intervals: a last entry that holds to the end
+    // of the cycle, entries past the cycle time, a class open in every entry, set and hold, a
+    // window across the cycle end and one of three entries
+    task automatic test_walk();
+      segment_t seg[6];
+      int list[6];
+      longint usable[8];
+      longint preempt[8];
+      logic [7:0] always_open;
+      longint base;
+      int bad;
+      int seen;
+      int open_cycles[2];
+      $display("test walk of committed lists");
+      base = (now_ns / 10_000 + 8) * 10_000;
+      list = '{4, 5, 9, 12, 6, 7};
+      seg[0] = make_custom(base, 10_000, '{8'h80, 8'h7f}, '{2_000, 500}, '{2'd0, 2'd0});
+      seg[1] = make_custom(base, 3_000, '{8'h01, 8'h03, 8'h02, 8'hff}, '{1_000, 1_500, 2_000, 500},
+                           '{2'd0, 2'd0, 2'd0, 2'd0});
+      seg[2] = make_custom(base, 10_000, '{8'h03, 8'h05, 8'h03, 8'h05, 8'h03, 8'h05, 8'h03,
+                                           8'h05, 8'h03, 8'h05},
+                           '{1_000, 1_000, 1_000, 1_000, 1_000, 1_000, 1_000, 1_000, 1_000, 1_000},
+                           '{2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0});
+      seg[3] = make_custom(base, 10_000, '{8'h04, 8'h04, 8'h01}, '{2_000, 1_000, 7_000},
+                           '{2'd1, 2'd2, 2'd0});
+      seg[4] = make_custom(base, 5_000, '{8'h01, 8'h02, 8'h01}, '{1_000, 3_000, 1_000},
+                           '{2'd0, 2'd0, 2'd0});
+      seg[5] = make_custom(base, 10_000, '{8'h01, 8'h01, 8'h01, 8'h02},
+                           '{1_000, 1_000, 1_000, 7_000}, '{2'd0, 2'd0, 2'd0, 2'd0});
+
+      // the model against figures worked out by hand
+      model_walk(seg[0], usable, preempt, always_open);
+      if (usable[7] != 2_000 || usable[0] != 8_000 || preempt[0] != 8_000) begin
+        errors++;
+        $display("ERROR model of the held last entry: %0d %0d %0d", usable[7], usable[0],
+                 preempt[0]);
+      end
+      model_walk(seg[1], usable, preempt, always_open);
+      if (usable[0] != 2_500 || usable[1] != 2_000 || usable[2] != 0) begin
+        errors++;
+        $display("ERROR model of the list past its cycle: %0d %0d %0d", usable[0], usable[1],
+                 usable[2]);
+      end
+      model_walk(seg[2], usable, preempt, always_open);
+      if (usable[0] != Unbounded || usable[1] != 1_000 || always_open != 8'h01) begin
+        errors++;
+        $display("ERROR model of the open class: %0d %0d %h", usable[0], usable[1], always_open);
+      end
+      model_walk(seg[3], usable, preempt, always_open);
+      if (usable[2] != 3_000 || preempt[2] != 1_000 || preempt[0] != 7_000) begin
+        errors++;
+        $display("ERROR model of set and hold: %0d %0d %0d", usable[2], preempt[2], preempt[0]);
+      end
+      model_walk(seg[4], usable, preempt, always_open);
+      if (usable[0] != 2_000 || preempt[0] != 2_000) begin
+        errors++;
+        $display("ERROR model of the window across the cycle end: %0d %0d", usable[0],
+                 preempt[0]);
+      end
+      model_walk(seg[5], usable, preempt, always_open);
+      if (usable[0] != 2_000 || preempt[0] != 3_000) begin
+        errors++;
+        $display("ERROR model of three open entries: %0d %0d", usable[0], preempt[0]);
+      end
+
+      foreach (seg[k]) begin
+        load_admin(list[k], seg[k]);
+        request_swap(list[k]);
+        accept_change(list[k], seg[k], now_ns);
+      end
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 200);
+      foreach (seg[k]) check_walk(list[k], seg[k], 1'b0);
+
+      // the class open in every entry shows no close, the others do
+      bad = 0;
+      seen = 0;
+      open_cycles = '{0, 0};
+      repeat (12_000) begin
+        @(negedge clk);
+        for (int c = 0; c < 2; c++) begin
+          open_cycles[c] = gate_open[9][c] ? open_cycles[c] + 1 : 0;
+        end
+        // gate_left follows the states four cycles late
+        if (open_cycles[0] > 8) begin
+          seen++;
+          if (gate_left[9][0] != 16'hffff) bad++;
+        end
+        if (open_cycles[1] > 8 && gate_left[9][1] > 16'd1_000) bad++;
+      end
+      if (seen == 0 || bad != 0) begin
+        errors++;
+        $display("ERROR time left of the class open in every entry: %0d samples, %0d wrong", seen,
+                 bad);
+      end
+    endtask
+
+    // Two stream gate lists run the same schedule, so their engines read the entry with the
+    // planted error in the same cycle; then a disagreement is forced in such a cycle. The
+    // monitor below checks every report.
+    task automatic test_error_reports();
+      segment_t seg;
+      int lists[2];
+      int together;
+      bit forced;
+      longint base;
+      logic [127:0] word;
+      $display("test ram errors of one cycle");
+      lists = '{NumPorts + 1, NumPorts + 2};
+      base = (now_ns / 10_000 + 8) * 10_000;
+      seg = make_custom(base, 2_000, '{8'h01, 8'h00}, '{1_000, 1_000}, '{2'd0, 2'd0});
+      foreach (lists[k]) begin
+        load_admin(lists[k], seg);
+        word = 128'({seg.entries[1].ipv, seg.entries[1].op, seg.entries[1].states,
+                     32'(seg.entries[1].interval)});
+        word[127:126] = 2'b01;
+        write_ok(SelAdminEntry, 16'({7'(lists[k]), 8'd1}), word);
+        request_swap(lists[k]);
+        accept_change(lists[k], seg, now_ns);
+      end
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 100);
+
+      together = 0;
+      repeat (6_000) begin
+        @(negedge clk);
+        if (dut.ram_single[lists[0]] && dut.ram_single[lists[1]]) together++;
+      end
+      if (together == 0) begin
+        errors++;
+        $display("ERROR the two lists never read their planted errors in one cycle");
+      end
+
+      forced = 1'b0;
+      for (int n = 0; n < 3_000 && !forced; n++) begin
+        @(negedge clk);
+        if (dut.ram_single[lists[0]] && dut.ram_single[lists[1]]) begin
+          flip_value = ~dut.bank_b;
+          force dut.bank_b = flip_value;
+          forced = 1'b1;
+          timing_cycle = cycle_count;
+        end
+      end
+      settle(20);
+      release dut.bank_b;
+      settle(200);
+      if (!forced || timing_seen < timing_cycle) begin
+        errors++;
+        $display("ERROR no disagreement in a cycle of ram errors (forced %0d)", forced);
+      end
+      $display("ram errors flagged %0d, reported %0d, longest flag to report %0d cycles",
+               flags_seen, reports_seen, worst_report);
+    endtask
+
     task automatic test_oper_readback();
       logic [127:0] word;
       $display("test operational list readback");
@@ -860,6 +1166,38 @@ module tb_gate;
     end
   end
 
+  // every ram error flag is covered by a report of its list within the limit of its read
+  always @(posedge clk) begin
+    if (rst_n && test != null) begin
+      if (fault.valid && fault.unit == UnitGate && fault.fault_class == FaultTiming) begin
+        test.timing_seen = cycle_count;
+      end
+      if (fault.valid && fault.unit == UnitGate && fault.fault_class != FaultTiming &&
+          32'(fault.index) < NumLists) begin
+        test.reports_seen++;
+        if (test.unreported[fault.index] >= 0) begin
+          if (cycle_count - test.unreported[fault.index] > test.worst_report) begin
+            test.worst_report = cycle_count - test.unreported[fault.index];
+          end
+          test.unreported[fault.index] = -1;
+        end
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        if (test.unreported[l] >= 0 && cycle_count - test.unreported[l] > ReportCycles - ReadToFlag)
+            begin
+          test.errors++;
+          $display("ERROR list %0d ram error flagged in cycle %0d not reported within %0d cycles",
+                   l, test.unreported[l], ReportCycles);
+          test.unreported[l] = -1;
+        end
+        if (dut.ram_single[l] || dut.ram_double[l]) begin
+          test.flags_seen++;
+          if (test.unreported[l] < 0) test.unreported[l] = cycle_count;
+        end
+      end
+    end
+  end
+
   initial begin
     rst_n = 1'b0;
     tbl_req = '0;
@@ -885,6 +1223,7 @@ module tb_gate;
     test.test_step(-NsPerSec, 1'b0);
     test.test_all_lists();
     test.test_step(-30_000, 1'b0);
+    test.test_walk();
     if (test.fault_count != 0) begin
       test.errors++;
       $display("ERROR %0d faults before the comparator test", test.fault_count);
@@ -892,9 +1231,15 @@ module tb_gate;
     test.test_comparator();
     test.test_ram_errors();
     test.test_scrub();
+    test.test_error_reports();
 
     $display("checks %0d, transitions measured %0d, error %0d ps to %0d ps", test.checks,
              test.transitions, test.err_min_ps, test.err_max_ps);
+    $display("walk results checked %0d", test.walks);
+    if (test.walks < 20) begin
+      test.errors++;
+      $display("ERROR too few walk results checked");
+    end
     if (test.transitions < 1000) begin
       test.errors++;
       $display("ERROR too few transitions measured");

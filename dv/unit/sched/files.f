@@ -1,6 +1,9 @@
 rtl/pkg/tsn_pkg.sv
+rtl/core/tsn_egress_pkg.sv
+rtl/core/tsn_gate_pkg.sv
 rtl/core/tsn_egress_permit_check.sv
 rtl/core/tsn_egress_permit.sv
 rtl/core/tsn_egress_shaper.sv
 rtl/core/tsn_egress_sched_cfg.sv
+rtl/core/tsn_egress_overrun.sv
 dv/unit/sched/tb_sched.sv

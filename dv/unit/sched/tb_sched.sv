@@ -21,6 +21,12 @@ module tb_sched;
   localparam int SlackSlow = 64;
   localparam int FragBytes = 148;
 
+  // queue-head test of copies too long for their windows
+  localparam int OpenLossNs = 18;
+  localparam int SduOverhead = 16;
+  localparam int ResumeBytes = 24;
+  localparam int HostPort = NP - 1;
+
   int errors;
   int cycle;
 
@@ -147,7 +153,35 @@ module tb_sched;
       .lo_credit    (lo_credit),
       .credit       (credit),
       .margin       (margin),
-      .hold_lead    (hold_lead)
+      .hold_lead    (hold_lead),
+      .max_sdu      (max_sdu)
+  );
+
+  // copies judged at the queue head
+  tsn_gate_pkg::gate_window_t [NP-1:0] window;
+  logic [NP-1:0][7:0][15:0] max_sdu;
+  logic judge_valid;
+  logic [$clog2(num_sources(Cfg))-1:0] judge_ctx;
+  logic [ClassW-1:0] judge_class;
+  logic [FrameLenW-1:0] judge_length;
+  logic too_long;
+
+  tsn_egress_overrun #(
+      .Cfg(Cfg)
+  ) u_overrun (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window      (window),
+      .max_sdu     (max_sdu),
+      .margin      (margin),
+      .hold_lead   (hold_lead),
+      .preempt     (preempt),
+      .active      (active),
+      .judge_valid (judge_valid),
+      .judge_ctx   (judge_ctx),
+      .judge_class (judge_class),
+      .judge_length(judge_length),
+      .too_long    (too_long)
   );
 
   // gate windows in ns of testbench time, one per class; manual leaves the gate inputs alone
@@ -416,6 +450,176 @@ module tb_sched;
     // hold before the preemptable class in transmission closes, only if its remainder would cross
     // the gate of the preemptable class in transmission, one cycle behind the states sent to the
     // MAC, and open while no preemptable frame is in transmission
+    // longest egress length kept by one usable time, from the rule of the specification;
+    // -1 when the time sets no limit
+    function automatic int keep_length(input int p, input int usable, input int margin_bytes,
+                                       input int extra);
+      int t;
+      int b;
+      if (usable == 0 || usable == 65535) return -1;
+      t = (usable > OpenLossNs) ? usable - OpenLossNs : 0;
+      b = (p >= NumXg && p < HostPort) ? t / 8 : t + t / 4;
+      return b - HeadBytes - margin_bytes - ((p >= NumXg && p < HostPort) ? StageSlow : StageFast)
+          - extra;
+    endfunction
+
+    function automatic bit model_too_long(input int p, input int k, input int len,
+                                          input int margin_bytes, input int lead_bytes,
+                                          input int sdu);
+      bit pre_on;
+      bit oper_fail;
+      bit admin_fail;
+      int keep;
+      pre_on = preempt[p][k] && active[p];
+      keep = keep_length(p, window[p].oper.usable[k], margin_bytes, 0);
+      oper_fail = keep >= 0 && len > keep;
+      keep = keep_length(p, window[p].oper.preempt[k], margin_bytes, lead_bytes + ResumeBytes);
+      oper_fail |= pre_on && keep >= 0 && len > keep;
+      keep = keep_length(p, window[p].admin.usable[k], margin_bytes, 0);
+      admin_fail = keep >= 0 && len > keep;
+      keep = keep_length(p, window[p].admin.preempt[k], margin_bytes, lead_bytes + ResumeBytes);
+      admin_fail |= pre_on && keep >= 0 && len > keep;
+      if (sdu != 0 && len - SduOverhead > sdu) return 1'b1;
+      if (!window[p].oper.valid) return 1'b0;
+      if (window[p].pending) return oper_fail && window[p].admin.valid && admin_fail;
+      return oper_fail;
+    endfunction
+
+    task automatic judge(input int p, input int k, input int len, output bit verdict);
+      @(negedge clk);
+      #2;
+      judge_valid = 1'b1;
+      judge_ctx = 2 * p;
+      judge_class = 3'(k);
+      judge_length = 11'(len);
+      @(negedge clk);
+      #2;
+      judge_valid = 1'b0;
+      verdict = too_long;
+    endtask
+
+    // random windows, lists, margins and maximum SDUs against the model, then the boundary of
+    // the rule against the permit unit itself
+    task automatic test_too_long();
+      int checks;
+      int discards;
+      int sdu[NP][8];
+      int margins[NP];
+      int leads[NP];
+      int ports[3];
+      logic [127:0] d;
+      quiet();
+      ports = '{FastPort, SlowPort, HostPort};
+
+      // maximum SDU entries read back whole, an index past the ports is refused
+      for (int p = 0; p < NP; p++) begin
+        d = '0;
+        for (int k = 0; k < 8; k++) begin
+          sdu[p][k] = ($urandom % 3 == 0) ? 0 : 46 + $urandom % 1500;
+          d[16*k+:16] = 16'(sdu[p][k]);
+        end
+        tbl_access(1, 3, p, d, d);
+        tbl_access(0, 3, p, '0, d);
+        for (int k = 0; k < 8; k++) begin
+          if (d[16*k+:16] != 16'(sdu[p][k])) fail($sformatf("maximum SDU %0d/%0d read back", p, k));
+        end
+      end
+      @(negedge clk);
+      #2;
+      tbl_req = '0;
+      tbl_req.valid = 1'b1;
+      tbl_req.table_sel = 4'd3;
+      tbl_req.index = 16'(NP);
+      @(negedge clk);
+      #2;
+      tbl_req = '0;
+      if (!tbl_rsp.valid || !tbl_rsp.error) fail("maximum SDU index past the ports answered");
+
+      checks = 0;
+      discards = 0;
+      for (int round = 0; round < 300; round++) begin
+        foreach (ports[i]) begin
+          int p;
+          p = ports[i];
+          margins[p] = 8 + $urandom % 40;
+          leads[p] = 100 + $urandom % 300;
+          set_port(p, margins[p], leads[p]);
+          window[p].pending = $urandom % 3 == 0;
+          window[p].oper.valid = $urandom % 5 != 0;
+          window[p].admin.valid = $urandom % 4 != 0;
+          preempt[p] = 8'($urandom);
+          active[p] = $urandom % 2;
+          for (int k = 0; k < 8; k++) begin
+            int pick;
+            pick = $urandom % 8;
+            window[p].oper.usable[k] = (pick == 0) ? 16'd0 : (pick == 1) ? 16'hffff :
+                16'(64 + $urandom % ((p >= NumXg && p < HostPort) ? 16_000 : 1_600));
+            pick = $urandom % 8;
+            window[p].admin.usable[k] = (pick == 0) ? 16'd0 : (pick == 1) ? 16'hffff :
+                16'(64 + $urandom % ((p >= NumXg && p < HostPort) ? 16_000 : 1_600));
+            window[p].oper.preempt[k] = 16'(64 + $urandom % 16_000);
+            window[p].admin.preempt[k] = 16'(64 + $urandom % 16_000);
+          end
+        end
+        step(6);
+        for (int n = 0; n < 24; n++) begin
+          int p;
+          int k;
+          int len;
+          bit verdict;
+          p = ports[$urandom % 3];
+          k = $urandom % 8;
+          len = 64 + $urandom % 1_473;
+          judge(p, k, len, verdict);
+          checks++;
+          discards += verdict;
+          if (verdict != model_too_long(p, k, len, margins[p], leads[p], sdu[p][k])) begin
+            fail($sformatf("port %0d class %0d length %0d judged %0d, usable %0d/%0d", p, k, len,
+                           verdict, window[p].oper.usable[k], window[p].admin.usable[k]));
+          end
+        end
+      end
+
+      // the longest copy kept gets its permit when the gate opens with nothing ahead, and one
+      // byte more does not, with the time left that the gate unit shows at the window start
+      for (int p = 0; p < NP; p++) begin
+        tbl_access(1, 3, p, '0, d);
+        set_port(p, MarginReset, LeadReset);
+      end
+      window = '0;
+      active = '0;
+      foreach (ports[i]) begin
+        int p;
+        p = ports[i];
+        if (p == HostPort) continue;
+        for (int k = 0; k < 4; k++) begin
+          int usable;
+          int keep;
+          bit verdict;
+          usable = (p < NumXg) ? 200 + 300 * k : 1_000 + 4_000 * k;
+          window[p].oper.valid = 1'b1;
+          window[p].oper.usable[2] = 16'(usable);
+          step(6);
+          keep = keep_length(p, usable, MarginReset, 0);
+          if (keep >= 64) begin
+            judge(p, 2, keep, verdict);
+            if (verdict) fail($sformatf("port %0d usable %0d: length %0d discarded", p, usable, keep));
+            offer(p, 0, 2, keep, 1'b1, usable - OpenLossNs, 1'b1, $sformatf(
+                  "port %0d usable %0d longest kept", p, usable));
+          end
+          judge(p, 2, keep + 1, verdict);
+          if (!verdict) fail($sformatf("port %0d usable %0d: length %0d kept", p, usable, keep + 1));
+          offer(p, 0, 2, keep + 1, 1'b1, usable - OpenLossNs, 1'b0, $sformatf(
+                "port %0d usable %0d shortest discarded", p, usable));
+          checks += 2;
+        end
+      end
+      window = '0;
+      quiet();
+      $display("too long: %0d copies judged, %0d discarded by the model and the design", checks,
+               discards);
+    endtask
+
     task automatic test_pre_open();
       int checks = 0;
       for (int p = 0; p < NP - 1; p++) begin
@@ -781,6 +985,11 @@ module tb_sched;
     sent_class = '0;
     sent_wire = '0;
     tbl_req = '0;
+    window = '0;
+    judge_valid = 1'b0;
+    judge_ctx = '0;
+    judge_class = '0;
+    judge_length = '0;
     for (int p = 0; p < NP; p++) begin
       for (int k = 0; k < 8; k++) begin
         open_ns[p][k]  = 0.0;
@@ -800,6 +1009,7 @@ module tb_sched;
     t.test_shaper_rate(SlowPort, 1, 2, 0.5, 400_000);
     t.test_shaper_credit();
     t.test_pre_open();
+    t.test_too_long();
     if (errors == 0) $display("PASS tb_sched");
     else $display("FAIL tb_sched: %0d errors", errors);
     $finish;
