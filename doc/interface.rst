@@ -615,18 +615,19 @@ count on them. *U* is saturated at 65,535 ns, and 65,535 also stands for a class
 every segment, whose ``gate_left`` is then always 65,535 (no close). *U* is 0 for a class that is
 closed in every segment.
 
-For a class marked preemptable in the MAC merge configuration, the walk also finds the preemptable
-usable time *P*: the longest time in the executed cycle, over consecutive segments and across the
-cycle end, during which the class is open and the list's hold is released. The hold of a segment
+The walk also finds for each class the preemptable usable time *P*, which is used for a class
+marked preemptable in the MAC merge configuration. *P* is the longest time in the executed cycle,
+over consecutive segments and across the cycle end, during which the class is open and the list's
+hold is released. The hold of a segment
 is that of the list operations up to it, with the hold at the cycle start taken from the last
 executed entry whose operation is set and hold or set and release (released when there is none).
 *P* is saturated at 65,535 ns like *U* and is 0 when there is no such time.
 
 Before the first swap of a port list, and until the walk of a committed list has ended, a port
-has no usable-time limit. The walk reads every entry twice, in RAM read cycles that the list
-engines and table reads leave free, and the walks of the port lists are served one at a time.
-Thirteen walks of 256-entry lists take about 6,800 core cycles, less than the lookahead of the
-change time.
+has no usable-time limit. The walk reads each executed entry once, in RAM read cycles that the
+list engines and table reads leave free, and the walks of the port lists are served one at a
+time. Thirteen walks of 256-entry lists take about 3,400 core cycles when the RAMs are free, far
+less than the lookahead of the change time.
 
 Window rule
 ^^^^^^^^^^^
@@ -693,8 +694,8 @@ Registers
      - maximum SDU of class *c* in bytes, 0 for no limit
      - 0
 
-The entry is read and written whole. A write takes effect for copies judged from the third core
-cycle after the request.
+The entry is read and written whole. A write applies to copies judged two core cycles or more
+after the request.
 
 Discards are counted per port as transmission overruns in bits 127:96 of the transmit counters
 (table port 3, select 0), in the cycle after the copy is judged. The usable times of each port

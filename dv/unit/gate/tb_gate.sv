@@ -934,6 +934,8 @@ module tb_gate;
         errors++;
         $display("ERROR scrub with a table write in its window not cancelled");
       end
+      // the report of the error the scrub read found leaves first
+      settle(10);
       first = fault_count;
       table_access(1'b0, SelAdminEntry, 16'({7'd4, 8'd32}), '0, error, word);
       settle(10);

@@ -26,6 +26,7 @@ module tb_sched;
   localparam int SduOverhead = 16;
   localparam int ResumeBytes = 24;
   localparam int HostPort = NP - 1;
+  localparam int NoLimit = 1 << 30;
 
   int errors;
   int cycle;
@@ -450,13 +451,13 @@ module tb_sched;
     // hold before the preemptable class in transmission closes, only if its remainder would cross
     // the gate of the preemptable class in transmission, one cycle behind the states sent to the
     // MAC, and open while no preemptable frame is in transmission
-    // longest egress length kept by one usable time, from the rule of the specification;
-    // -1 when the time sets no limit
+    // longest egress length kept by one usable time, from the rule of the specification; below
+    // zero when no copy is kept, NoLimit when the time sets no limit
     function automatic int keep_length(input int p, input int usable, input int margin_bytes,
                                        input int extra);
       int t;
       int b;
-      if (usable == 0 || usable == 65535) return -1;
+      if (usable == 0 || usable == 65535) return NoLimit;
       t = (usable > OpenLossNs) ? usable - OpenLossNs : 0;
       b = (p >= NumXg && p < HostPort) ? t / 8 : t + t / 4;
       return b - HeadBytes - margin_bytes - ((p >= NumXg && p < HostPort) ? StageSlow : StageFast)
@@ -472,13 +473,13 @@ module tb_sched;
       int keep;
       pre_on = preempt[p][k] && active[p];
       keep = keep_length(p, window[p].oper.usable[k], margin_bytes, 0);
-      oper_fail = keep >= 0 && len > keep;
+      oper_fail = len > keep;
       keep = keep_length(p, window[p].oper.preempt[k], margin_bytes, lead_bytes + ResumeBytes);
-      oper_fail |= pre_on && keep >= 0 && len > keep;
+      oper_fail |= pre_on && len > keep;
       keep = keep_length(p, window[p].admin.usable[k], margin_bytes, 0);
-      admin_fail = keep >= 0 && len > keep;
+      admin_fail = len > keep;
       keep = keep_length(p, window[p].admin.preempt[k], margin_bytes, lead_bytes + ResumeBytes);
-      admin_fail |= pre_on && keep >= 0 && len > keep;
+      admin_fail |= pre_on && len > keep;
       if (sdu != 0 && len - SduOverhead > sdu) return 1'b1;
       if (!window[p].oper.valid) return 1'b0;
       if (window[p].pending) return oper_fail && window[p].admin.valid && admin_fail;
