@@ -315,3 +315,11 @@ the run, against the idle slope as a share of the port rate.
    * - frames started in 20 random gate cycles, 10G and 1G
      - 66 and 29, none past its close
      - no frame past its close
+   * - copies judged as too long for their windows or their maximum SDU, random limits, lists and
+       margins on a 10G, a 1G and the host port
+     - 7,216 judged, 3,461 discarded, no verdict differing from the model
+     - the model of the interface specification
+   * - longest copy kept and shortest copy discarded, 10G and 1G, four usable times each, offered
+       to the permit unit with the time left of the window start
+     - the longest kept gets its permit, the shortest discarded does not
+     - the same
