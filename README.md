@@ -39,6 +39,7 @@ checked again on the way out.
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
 | Frame preemption (802.3br/802.1Qbu) | not built; the MAC merge sublayer carries express frames only |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
+| Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate` and `unit-sched`, no top-level test yet |
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
