@@ -312,8 +312,13 @@ Results
 ~~~~~~~
 
 Measured by ``make unit-gate`` with seed 1, over the swap, extension, clock step (+30 us, -30 us,
-+1 s, -1 s, and -30 us again with all 77 lists running) and comparator cases. The testbench clock
-runs at 1.875 ns a cycle.
++1 s, -1 s, and -30 us again with all 77 lists running), walk, comparator and RAM error cases.
+The testbench clock runs at 1.875 ns a cycle. The walk results of every port list swap are read
+back while the swap is pending, and those of six hand-made lists again once they run, and are
+compared with a model of the rule in the testbench. Every RAM error flag is followed to a report
+of its list. The RAM error case plants a single-bit error in the same entry of two stream gate
+lists that run one schedule, so that both engines read it in the same cycle, and then forces a
+comparator disagreement in such a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +327,7 @@ runs at 1.875 ns a cycle.
      - Design
      - Limit
    * - transitions measured
-     - 107,954
+     - 52,394
      - at least 1,000
    * - transition error against the schedule
      - -500 to +1,250 ps
@@ -330,3 +335,12 @@ runs at 1.875 ns a cycle.
    * - timing faults before the comparator test
      - 0
      - 0
+   * - walk results checked against the model
+     - 48, none differing
+     - at least 20
+   * - ``gate_left`` of a class open in every entry, once open for eight cycles
+     - 65,535 in every sample
+     - 65,535
+   * - RAM error flags and their reports
+     - 23 flags, 23 reports, at most 3 cycles from flag to report
+     - every flag reported within 62 cycles (64 from the read)
