@@ -40,6 +40,15 @@ package tsn_gate_pkg;
 
   localparam int unsigned EntryW = $bits(gate_entry_t);
 
+  // hold request after an entry with this operation starts
+  function automatic logic hold_after(input logic hold, input gate_op_e op);
+    case (op)
+      OpSetHold: return 1'b1;
+      OpSetRelease: return 1'b0;
+      default: return hold;
+    endcase
+  endfunction
+
   typedef struct packed {
     gtime_t base;
     logic [IntervalW-1:0] cycle;
@@ -124,5 +133,20 @@ package tsn_gate_pkg;
     logic [7:0] later_valid;
     gtime_t [7:0] later_time;
   } list_view_t;
+
+  // usable times of each class of a port list, from the walk of the list at its swap request
+  typedef struct packed {
+    logic valid;
+    logic [7:0] always_open;
+    logic [7:0][GateLeftW-1:0] usable;
+    logic [7:0][GateLeftW-1:0] preempt;
+  } walk_result_t;
+
+  // what the scheduler needs to judge a copy against the windows of its class
+  typedef struct packed {
+    logic pending;
+    walk_result_t oper;
+    walk_result_t admin;
+  } gate_window_t;
 
 endpackage
