@@ -261,7 +261,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C-34 to C-43 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index.
 
 .. list-table::
    :header-rows: 1
@@ -554,17 +554,102 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof.
        1,424-byte preemptable frame with 2,087 bytes of open time. If the express frame starts
        first, the preemptable frame ends about 350 byte times after its gate closes.
      - major
-     - Not fixed here. The fix counts the other MAC's permitted but unreported frame in the latest
-       start of each permit.
-     - Found by a bounded run of the closed-gate proof (``dv/formal/gate.sby``) outside CI. No
-       test covers it.
+     - The permit unit counts the other MAC's permitted but unreported frame in the latest start
+       of each permit, and the express MAC wins when both could be permitted in one cycle.
+     - ``top-gate_other_mac_permit`` (six pairs around a close on a 10G port without preemption,
+       checked at the MII by the testbench's own gate model). It was not run on the unfixed
+       design.
    * - C-33
      - Software clears ``preempt_enable`` while an express frame holds a permit that counted a
        preemptable frame in progress as one 148-byte fragment. The express frame then waits for
        the whole preemptable frame and can end after its gate closes.
      - minor
-     - Not fixed here. The rule for software (change the MAC merge configuration only while the
-       express classes of the port have no frame waiting or in transmission) is not yet in the
-       specification.
-     - ``formal-gate-port0`` to ``formal-gate-port2`` fail by induction with this case and are
+     - Any change of ``preempt_active`` restarts the settling check of the permit unit and blocks
+       permits in that cycle, and the 148-byte limit applies only to preemptable frames started
+       after preemption has been active for 8 cycles. The MAC side of the rule (no preemptable
+       start for 32 core cycles after preemption stops) is not built, so the software rule of
+       the MAC merge configuration still applies.
+     - ``formal-gate-port0`` to ``formal-gate-port2`` do not finish their induction step and are
        listed as known issues.
+   * - C-34
+     - The MAC merge counter check of ``unit-mac`` declared its event vector with an initializer
+       inside an ``always`` block, which runs once, so the check saw one random value in every
+       cycle and every counter comparison failed (test fault).
+     - minor
+     - The vector is declared ``automatic``.
+     - ``unit-mac`` (counter events against the decoders of the testbench).
+   * - C-35
+     - The transmit packer of the MAC merge took every word through two run stages, so an
+       express frame left two transmit cycles later than through the express-only path and the
+       64-byte latency rose from 250.7 to 263.5 ns.
+     - minor
+     - A whole express or unfragmented frame bypasses the run stages while they are empty, and a
+       word waits while the output is stalled, so the stream stays gapless.
+     - ``top-latency`` (250.7 ns idle again), ``unit-mac`` (transmit gap 12.000 bytes on
+       average).
+   * - C-36
+     - After a core reset a frame whose last word had left the transmit MAC could still be held
+       by the MAC merge sublayer for up to 20 words, longer than the testbench allowed, and the
+       specification gave no bound at the MII.
+     - minor
+     - The specification states the bound of 20 words behind the transmit MAC, and the reset
+       tests and ``top-first_access`` judge stale frames by it.
+     - ``top-reset_pulses``, ``top-reset_core``, ``top-host_reset``, ``top-first_access``.
+   * - C-37
+     - The transmit MAC did not check the synchronized gate of a frame's class at its start, so a
+       permit granted in the last cycles before a clock step could start a frame while the lists
+       realign.
+     - major
+     - The permit carries its class. A frame whose class gate the MAC sees closed at the start is
+       withdrawn unstarted like one that missed its window.
+     - ``unit-mac`` (each FIFO of both ports, permit granted and gate closed before the start),
+       ``top-gate_step_permit``.
+   * - C-38
+     - A shaper kept counting a frame on the wire after it was disabled or moved to another class,
+       so the new class was charged the send slope (``unit-sched`` seed 2: credit 17.9 where the
+       high credit of 500 was expected).
+     - major
+     - The shaper clears its frame on the wire when it is disabled or its class changes.
+     - ``unit-sched`` at seeds 1, 2 and 3 (a fixed case of the bench catches it at every seed).
+   * - C-39
+     - Two gate lists reading words with single-bit errors in one cycle reported only the lower
+       list, and an error in the first cycle of a comparator disagreement was dropped.
+     - major
+     - A pending flag per list holds each error until it is reported, one list per cycle, a
+       disagreement first. With more than about 60 lists waiting at once the last report can
+       still come after 64 cycles (81 cycles with all 77 lists and a disagreement), because the
+       safety unit takes one fault of the gate unit per cycle.
+     - ``unit-gate`` (errors planted in two lists of one cycle and in a disagreement cycle).
+   * - C-40
+     - A copy longer than every usable window of its class never got a permit and held its queue,
+       and with it every copy behind it.
+     - major
+     - The usable time of each class is found by a walk of each committed list, the configured
+       maximum SDU is checked, and a copy that would fail the permit test at the start of the
+       longest usable window is discarded at the queue head and counted as a transmission
+       overrun.
+     - ``unit-gate`` (walk results against the bench model), ``unit-sched`` (3,461 of 7,216
+       copies discarded, no verdict apart from the model), ``top-gate_too_long_*`` (written from
+       the specification; see the known issues for their state).
+   * - C-41
+     - A frame permitted at the open of its window starts 55 to 61 ns after the open at the MII,
+       which the permit margin does not cover, so a frame that just fits ends after the close
+       (10G port 1, class 7: a 1,188-byte frame in a 1,000 ns window ended 12.4 ns late).
+     - major
+     - Not fixed.
+     - ``top-gate_too_long_edge``, ``top-gate_too_long_wrap`` (listed as known issues).
+   * - C-42
+     - With preemption active, an express frame started 145 ns after the scheduled open of its
+       window, more than one fragment boundary (118.4 ns at 10G), after a preempted frame.
+     - major
+     - Not fixed.
+     - ``top-preempt_window_open`` (listed as a known issue).
+   * - C-43
+     - The buffer manager reports a RAM error with the number of the RAM, not the word, and the
+       VLAN table, the group table and the ingress arbiter records report indexes that the
+       specification does not give, so the fault campaign cannot match those records to their
+       upsets.
+     - major
+     - Not fixed.
+     - ``top-fault_campaign`` (upsets matched by unit and index, listed as a known issue at
+       89.60% of 1,000 upsets).
