@@ -181,6 +181,46 @@ module tsn_frer_pipe
       .err_double(rd_double[2])
   );
 
+  // Forwarding matches are found a cycle ahead, from the stage before each compute stage, and
+  // every copy compares on its own. A result written at the commit counts for the counters.
+  logic commit_ok;
+  // only the fields of the commit stage are used here
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t commit;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign commit = stage_q[Commit];
+  assign commit_ok = valid_q[Commit] && !commit.failed && !commit.poisoned;
+
+  logic [Window:1] match_a_q;
+  logic [Window:1] match_b_q;
+  logic [Window:1] match_count_q;
+  logic [Window:1] written_next;
+
+  always_comb begin
+    for (int age = 1; age <= Window; age++) begin
+      written_next[age] = valid_q[Commit-1+age] && stage_q[Commit-1+age].written;
+    end
+    written_next[1] = commit_ok;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_a_q <= '0;
+      match_b_q <= '0;
+      match_count_q <= '0;
+    end else begin
+      for (int age = 1; age <= Window; age++) begin
+        match_a_q[age] <= valid_q[ComputeA-1+age] &&
+            stage_q[ComputeA-1+age].op.entry == stage_q[ComputeA-1].op.entry;
+        match_b_q[age] <= valid_q[ComputeB-1+age] &&
+            stage_q[ComputeB-1+age].op.entry == stage_q[ComputeB-1].op.entry;
+        match_count_q[age] <= written_next[age] &&
+            stage_q[Commit-1+age].op.entry == stage_q[Commit-1].op.entry;
+      end
+    end
+  end
+
   // copy A: youngest own result on the same entry, else the RAM word
   inst_state_t base_a;
   inst_state_t next_a;
@@ -188,9 +228,9 @@ module tsn_frer_pipe
 
   always_comb begin
     base_a = state_rdata;
-    for (int age = ComputeA + Window; age > ComputeA; age--) begin
-      if (valid_q[age] && stage_q[age].op.entry == stage_q[ComputeA].op.entry) begin
-        base_a = stage_q[age].state_a;
+    for (int age = Window; age >= 1; age--) begin
+      if (match_a_q[age]) begin
+        base_a = stage_q[ComputeA+age].state_a;
       end
     end
   end
@@ -214,9 +254,9 @@ module tsn_frer_pipe
 
   always_comb begin
     base_b = stage_q[ComputeB].ram_state;
-    for (int age = ComputeB + Window; age > ComputeB; age--) begin
-      if (valid_q[age] && stage_q[age].op.entry == stage_q[ComputeB].op.entry) begin
-        base_b = stage_q[age].state_b;
+    for (int age = Window; age >= 1; age--) begin
+      if (match_b_q[age]) begin
+        base_b = stage_q[ComputeB+age].state_b;
       end
     end
   end
@@ -238,21 +278,13 @@ module tsn_frer_pipe
   // counters and latent-error state after the agreed result
   inst_count_t count_base;
   inst_count_t count_next;
-  logic commit_ok;
   logic latent_fault;
-  // only the fields of the commit stage are used here
-  // verilator lint_off UNUSEDSIGNAL
-  stage_t commit;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign commit = stage_q[Commit];
-  assign commit_ok = valid_q[Commit] && !commit.failed && !commit.poisoned;
 
   always_comb begin
     count_base = commit.ram_count;
-    for (int age = Commit + Window; age > Commit; age--) begin
-      if (valid_q[age] && stage_q[age].written && stage_q[age].op.entry == commit.op.entry) begin
-        count_base = stage_q[age].count;
+    for (int age = Window; age >= 1; age--) begin
+      if (match_count_q[age]) begin
+        count_base = stage_q[Commit+age].count;
       end
     end
   end
