@@ -461,4 +461,16 @@ module tsn_frer_pipe
 
   assert property (@(posedge clk) disable iff (!rst_n) cfg_fix_we |-> !cfg_we && !walk_busy);
 
+  for (genvar age = 1; age <= Window; age++) begin : g_match_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_a_q[age] == (valid_q[ComputeA+age] &&
+        stage_q[ComputeA+age].op.entry == stage_q[ComputeA].op.entry));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_b_q[age] == (valid_q[ComputeB+age] &&
+        stage_q[ComputeB+age].op.entry == stage_q[ComputeB].op.entry));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_count_q[age] == (valid_q[Commit+age] && stage_q[Commit+age].written &&
+        stage_q[Commit+age].op.entry == commit.op.entry));
+  end
+
 endmodule

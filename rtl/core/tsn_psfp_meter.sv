@@ -315,17 +315,33 @@ module tsn_psfp_meter #(
 
   // The write back lands three cycles after the read of a later operation on the same meter
   // could have been issued, so the three newest write backs are forwarded in place of the RAM.
+  // The meters are compared a cycle ahead, against the write backs they will meet.
+  logic   wb_match_q;
+  logic   hist1_match_q;
+  logic   hist2_match_q;
   state_t current;
   logic   forwarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_match_q <= 1'b0;
+      hist1_match_q <= 1'b0;
+      hist2_match_q <= 1'b0;
+    end else begin
+      wb_match_q <= op4.valid && op4.meter == op3.meter;
+      hist1_match_q <= wb_q.valid && wb_q.meter == op3.meter;
+      hist2_match_q <= hist1_q.valid && hist1_q.meter == op3.meter;
+    end
+  end
 
   always_comb begin
     current   = state_rdata;
     forwarded = 1'b1;
-    if (wb_q.valid && wb_q.meter == op4.meter) begin
+    if (wb_match_q) begin
       current = wb_q.state;
-    end else if (hist1_q.valid && hist1_q.meter == op4.meter) begin
+    end else if (hist1_match_q) begin
       current = hist1_q.state;
-    end else if (hist2_q.valid && hist2_q.meter == op4.meter) begin
+    end else if (hist2_match_q) begin
       current = hist2_q.state;
     end else begin
       forwarded = 1'b0;
@@ -427,6 +443,22 @@ module tsn_psfp_meter #(
     end
   end
 
+  // the table reads the same state as the write back, without the refresh and frame arithmetic
+  state_t table_state;
+
+  always_comb begin
+    table_state = current;
+    if (op4.kind == OpRestart) begin
+      table_state.committed = bounds4.cbs[TokW-1:0];
+      table_state.excess = bounds4.ebs[TokW-1:0];
+      table_state.mark_red = 1'b0;
+    end else if (state_bad) begin
+      table_state = '0;
+    end else if (op4.kind == OpClear) begin
+      table_state.mark_red = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_q <= '0;
@@ -472,7 +504,7 @@ module tsn_psfp_meter #(
         tbl_done <= 1'b1;
         if (tbl_state) begin
           tbl_error <= state_bad;
-          tbl_rdata <= 128'(next_state);
+          tbl_rdata <= 128'(table_state);
         end else begin
           tbl_error <= cfg_bad4;
           tbl_rdata <= 128'(cfg4);
@@ -520,5 +552,11 @@ module tsn_psfp_meter #(
   assert property (@(posedge clk) disable iff (!rst_n) tbl_done |-> !table_issue);
   assert property (@(posedge clk) disable iff (!rst_n) tbl_error |-> tbl_done);
   assert property (@(posedge clk) disable iff (!rst_n) scrub_valid && scrub_ready |-> !table_issue && !req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op4.valid && op4.kind inside {OpRestart, OpClear, OpRead} |-> table_state == next_state);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_match_q == (wb_q.valid && wb_q.meter == op4.meter) &&
+      hist1_match_q == (hist1_q.valid && hist1_q.meter == op4.meter) &&
+      hist2_match_q == (hist2_q.valid && hist2_q.meter == op4.meter));
 
 endmodule
