@@ -183,16 +183,45 @@ module tsn_bufmgr_queue #(
   assign drop_valid = enq_busy_q && drop_pending_q;
   assign enq_drop = drop_valid && drop_ready;
 
+  // The queue of the next step is also kept one-hot, so that its state words are selected
+  // without a decoder on the way to the copy link RAM.
+  logic [MaxPorts-1:0] remaining_next;
+  logic [ClassW-1:0] class_next;
+  logic [PortW-1:0] port_next;
+  logic [NumQueues-1:0] step_select_q;
+
+  always_comb begin
+    remaining_next = remaining_q;
+    class_next = enq_class_q;
+    if (enq_accept) begin
+      remaining_next = admitted_mask;
+      class_next = enq_desc.tclass;
+    end else if (step_go) begin
+      remaining_next = remaining_q & ~(MaxPorts'(1) << step_port);
+    end
+
+    port_next = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (remaining_next[p]) begin
+        port_next = PortW'(p);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enq_busy_q <= 1'b0;
       drop_pending_q <= 1'b0;
       remaining_q <= '0;
+      enq_class_q <= '0;
+      step_select_q <= NumQueues'(1);
     end else begin
+      step_select_q <= NumQueues'(1) << {port_next, class_next};
       if (enq_accept) begin
         enq_busy_q <= 1'b1;
         drop_pending_q <= enq_desc.admit_mask == '0;
         remaining_q <= admitted_mask;
+        enq_class_q <= enq_desc.tclass;
       end else begin
         if (step_last) begin
           enq_busy_q <= 1'b0;
@@ -210,7 +239,6 @@ module tsn_bufmgr_queue #(
   always_ff @(posedge clk) begin
     if (enq_accept) begin
       keep_q <= enq_desc.admit_mask;
-      enq_class_q <= enq_desc.tclass;
       enq_cells_q <= enq_desc.num_cells;
       enq_head_q <= enq_desc.cells[0][CellW-1:0];
     end
@@ -352,10 +380,22 @@ module tsn_bufmgr_queue #(
       .double_err(rq_double[1])
   );
 
+  logic [  PtrCodeW-1:0] step_tail_code;
+  logic [CountCodeW-1:0] step_count_code;
+
+  always_comb begin
+    step_tail_code  = '0;
+    step_count_code = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      step_tail_code |= tail_code_q[q] & {PtrCodeW{step_select_q[q]}};
+      step_count_code |= count_code_q[q] & {CountCodeW{step_select_q[q]}};
+    end
+  end
+
   tsn_secded_dec #(
       .DataW(CopyW)
   ) u_tail_dec (
-      .code      (tail_code_q[step_queue]),
+      .code      (step_tail_code),
       .data      (enq_tail),
       .single_err(state_single[0]),
       .double_err(state_double[0])
@@ -364,7 +404,7 @@ module tsn_bufmgr_queue #(
   tsn_secded_dec #(
       .DataW(CountW)
   ) u_enq_count_dec (
-      .code      (count_code_q[step_queue]),
+      .code      (step_count_code),
       .data      (enq_count),
       .single_err(state_single[1]),
       .double_err(state_double[1])
@@ -719,12 +759,16 @@ module tsn_bufmgr_queue #(
         head_code_q[d2_queue_q] <= deq_head_code;
       end
       if (enq_link) begin
-        count_code_q[step_queue] <= enq_count_code;
-        tail_code_q[step_queue] <= enq_tail_code;
-        nonempty_q[step_queue[QueueIdxW-1:0]] <= 1'b1;
-        if (enq_count == '0) begin
-          head_code_q[step_queue] <= enq_head_code;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (step_select_q[q]) begin
+            count_code_q[q] <= enq_count_code;
+            tail_code_q[q]  <= enq_tail_code;
+            if (enq_count == '0) begin
+              head_code_q[q] <= enq_head_code;
+            end
+          end
         end
+        nonempty_q[step_queue[QueueIdxW-1:0]] <= 1'b1;
       end
       if (requeue_fire) begin
         head_code_q[rq_queue] <= rq_head_code;
@@ -801,6 +845,8 @@ module tsn_bufmgr_queue #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) enq_accept |-> admitted_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_select_q == NumQueues'(1) << step_queue);
   assert property (@(posedge clk) disable iff (!rst_n)
                    walk |-> !enq_busy_q && !d1_valid_q && !done_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)

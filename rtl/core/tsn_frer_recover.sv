@@ -56,9 +56,9 @@ module tsn_frer_recover
   // A forward step shifts out exactly ahead bits of the window, so the lost numbers are the
   // clear bits among them. They are counted by an adder tree to keep the subtract off the path.
   always_comb begin
-    logic [HistW/2-1:0][1:0] pairs;
-    logic [HistW/4-1:0][2:0] quads;
-    logic [HistW/8-1:0][3:0] octets;
+    logic [ HistW/2-1:0][1:0] pairs;
+    logic [ HistW/4-1:0][2:0] quads;
+    logic [ HistW/8-1:0][3:0] octets;
     logic [HistW/16-1:0][4:0] halves;
 
     shifted_out = window & ~(window >> ahead);

@@ -30,6 +30,10 @@ module tsn_safety_marks #(
   logic [CodeW-1:0] fix_code;
   logic pick_valid;
   logic [IndexW-1:0] pick;
+  logic fix_valid_q;
+  logic [IndexW-1:0] fix_index_q;
+  logic [WordW-1:0] fix_data_q;
+  logic [Words-1:0] fixing_q;
 
   tsn_secded_enc #(
       .DataW(WordW)
@@ -50,22 +54,42 @@ module tsn_safety_marks #(
     );
   end
 
-  // one word per cycle is reported, and a single-bit error is written back corrected
+  // One word per cycle is reported, and a single-bit error is written back corrected in the
+  // next cycle. The word is left out of that cycle's pick, because it was reported already.
   always_comb begin
     pick_valid = 1'b0;
     pick = '0;
     for (int word = Words - 1; word >= 0; word--) begin
-      if (single[word] || (double[word] && !reported_q[word])) begin
+      if ((single[word] || (double[word] && !reported_q[word])) && !fixing_q[word]) begin
         pick_valid = 1'b1;
         pick = IndexW'(word);
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid_q <= 1'b0;
+      fix_index_q <= '0;
+      fixing_q <= '0;
+    end else begin
+      fix_valid_q <= pick_valid && single[pick] && !(wr_valid && wr_index == pick);
+      fix_index_q <= pick;
+      fixing_q <= '0;
+      if (pick_valid && single[pick] && !(wr_valid && wr_index == pick)) begin
+        fixing_q[pick] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fix_data_q <= data[pick];
+  end
+
   tsn_secded_enc #(
       .DataW(WordW)
   ) u_fix_enc (
-      .data(data[pick]),
+      .data(fix_data_q),
       .code(fix_code)
   );
 
@@ -75,8 +99,8 @@ module tsn_safety_marks #(
       code_q <= '0;
       reported_q <= '0;
     end else begin
-      if (pick_valid && single[pick] && !(wr_valid && wr_index == pick)) begin
-        code_q[pick] <= fix_code;
+      if (fix_valid_q && !(wr_valid && wr_index == fix_index_q)) begin
+        code_q[fix_index_q] <= fix_code;
       end
       if (pick_valid && double[pick]) begin
         reported_q[pick] <= 1'b1;
@@ -113,8 +137,11 @@ module tsn_safety_marks #(
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |=> fault.valid);
   assert property (@(posedge clk) disable iff (!rst_n) !wr_valid && pick_valid && single[pick] |=>
-                   !single[$past(
+                   fix_valid_q && fix_index_q == $past(
       pick
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) fix_valid_q && !wr_valid |=> !single[$past(
+      fix_index_q
   )]);
 
 endmodule
