@@ -270,7 +270,7 @@ module tsn_psfp_meter #(
       bounds4.committed_room <= derived3.committed_room;
       bounds4.excess_room <= derived3.excess_room;
       bounds4.spill <= derived3.rates - derived3.cbs;
-      bounds4.spill_room <= derived3.rates - derived3.buckets;
+      bounds4.spill_room <= derived3.rates + ~derived3.buckets;
       cfg4 <= cfg3;
       cfg_bad4 <= cfg_bad3;
       cfg_fixed4 <= cfg_fixed3;
@@ -373,10 +373,12 @@ module tsn_psfp_meter #(
     excess = SumW'(current.excess);
     frame_tokens = SumW'({op4.bytes, FracW'(0)});
 
+    // Each overflow is taken one below its value (x + ~room is x - room - 1, and the spill room
+    // is stored one below), so that its sign bit alone tells a full bucket without a zero detect.
     committed_fill = committed + bounds4.cir;
-    committed_over = committed - bounds4.committed_room;
+    committed_over = committed + ~bounds4.committed_room;
     excess_fill = excess + bounds4.eir;
-    excess_over = excess - bounds4.excess_room;
+    excess_over = excess + ~bounds4.excess_room;
     excess_spill = excess + committed + bounds4.spill;
     excess_spill_over = excess + committed + bounds4.spill_room;
     committed_left = committed - frame_tokens;
@@ -390,17 +392,17 @@ module tsn_psfp_meter #(
     unique case (op4.kind)
       OpRefresh: begin
         if (!cfg_bad4 && !state_bad) begin
-          if (committed_over > 0) begin
+          if (committed_over >= 0) begin
             next_state.committed = bounds4.cbs[TokW-1:0];
             if (!cfg4.coupling) begin
-              next_state.excess = (excess_over > 0) ? bounds4.ebs[TokW-1:0] : excess_fill[TokW-1:0];
+              next_state.excess = (excess_over >= 0) ? bounds4.ebs[TokW-1:0] : excess_fill[TokW-1:0];
             end else begin
-              next_state.excess = (excess_spill_over > 0) ? bounds4.ebs[TokW-1:0] :
+              next_state.excess = (excess_spill_over >= 0) ? bounds4.ebs[TokW-1:0] :
                   excess_spill[TokW-1:0];
             end
           end else begin
             next_state.committed = committed_fill[TokW-1:0];
-            next_state.excess = (excess_over > 0) ? bounds4.ebs[TokW-1:0] : excess_fill[TokW-1:0];
+            next_state.excess = (excess_over >= 0) ? bounds4.ebs[TokW-1:0] : excess_fill[TokW-1:0];
           end
         end
       end
