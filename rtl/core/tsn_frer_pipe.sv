@@ -37,11 +37,12 @@ module tsn_frer_pipe
   import tsn_pkg::FaultStream;
   import tsn_pkg::UnitFrer;
 
-  localparam int unsigned Depth = 10;
   localparam int unsigned ComputeA = 2;
   localparam int unsigned ComputeB = 4;
   localparam int unsigned Commit = 5;
   localparam int unsigned Window = 5;
+  localparam int unsigned CountWindow = Window + 1;
+  localparam int unsigned Depth = Commit + CountWindow;
 
   typedef struct packed {
     op_t op;
@@ -162,6 +163,25 @@ module tsn_frer_pipe
       .err_double(rd_double[1])
   );
 
+  // The counter word is written a cycle after its commit, because its check bits do not fit
+  // behind the adders, and the counters forward from one stage more than the state.
+  logic count_we_q;
+  logic [InstW-1:0] count_waddr_q;
+  inst_count_t count_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_we_q <= 1'b0;
+    end else begin
+      count_we_q <= walk_busy || count_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_waddr_q <= walk_busy ? walk_index : stage_q[Commit].op.entry;
+    count_wdata_q <= walk_busy ? '0 : count_wdata;
+  end
+
   tsn_ram_1r1w #(
       .Depth(NumInstances),
       .Width($bits(inst_count_t)),
@@ -169,9 +189,9 @@ module tsn_frer_pipe
   ) u_count_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .we        (walk_busy || count_we),
-      .waddr     (walk_busy ? walk_index : stage_q[Commit].op.entry),
-      .wdata     (walk_busy ? '0 : count_wdata),
+      .we        (count_we_q),
+      .waddr     (count_waddr_q),
+      .wdata     (count_wdata_q),
       .inject    (2'b00),
       .re        (issue_valid),
       .raddr     (issue_op.entry),
@@ -194,11 +214,11 @@ module tsn_frer_pipe
 
   logic [Window:1] match_a_q;
   logic [Window:1] match_b_q;
-  logic [Window:1] match_count_q;
-  logic [Window:1] written_next;
+  logic [CountWindow:1] match_count_q;
+  logic [CountWindow:1] written_next;
 
   always_comb begin
-    for (int age = 1; age <= Window; age++) begin
+    for (int age = 1; age <= CountWindow; age++) begin
       written_next[age] = valid_q[Commit-1+age] && stage_q[Commit-1+age].written;
     end
     written_next[1] = commit_ok;
@@ -215,6 +235,8 @@ module tsn_frer_pipe
             stage_q[ComputeA-1+age].op.entry == stage_q[ComputeA-1].op.entry;
         match_b_q[age] <= valid_q[ComputeB-1+age] &&
             stage_q[ComputeB-1+age].op.entry == stage_q[ComputeB-1].op.entry;
+      end
+      for (int age = 1; age <= CountWindow; age++) begin
         match_count_q[age] <= written_next[age] &&
             stage_q[Commit-1+age].op.entry == stage_q[Commit-1].op.entry;
       end
@@ -282,7 +304,7 @@ module tsn_frer_pipe
 
   always_comb begin
     count_base = commit.ram_count;
-    for (int age = Window; age >= 1; age--) begin
+    for (int age = CountWindow; age >= 1; age--) begin
       if (match_count_q[age]) begin
         count_base = stage_q[Commit+age].count;
       end
@@ -290,10 +312,12 @@ module tsn_frer_pipe
   end
 
   always_comb begin
-    logic signed [32:0] spread;
-    count_next = count_base;
+    logic signed [34:0] spread_over;
+    logic signed [34:0] spread_under;
+    count_next   = count_base;
     latent_fault = 1'b0;
-    spread = '0;
+    spread_over  = '0;
+    spread_under = '0;
 
     unique case (commit.op.kind)
       OpFrame: begin
@@ -302,7 +326,7 @@ module tsn_frer_pipe
           count_next.count[CountDiscarded] += CountW'(commit.outcome_b.discarded);
           count_next.count[CountOutOfOrder] += CountW'(commit.outcome_b.out_of_order);
           count_next.count[CountRogue] += CountW'(commit.outcome_b.rogue);
-          count_next.count[CountLost] += CountW'(commit.outcome_b.lost);
+          count_next.count[CountLost] += CountW'(count_lost(commit.outcome_b.lost));
           count_next.count[CountTagless] += CountW'(commit.outcome_b.tagless);
           if (commit.cfg.latent_enable) begin
             if (commit.outcome_b.passed) begin
@@ -323,9 +347,12 @@ module tsn_frer_pipe
               count_next.period_left = count_base.period_left - 1'b1;
             end else begin
               count_next.period_left = commit.cfg.latent_period_msec;
-              spread = 33'($signed(count_base.latent_diff)) - 33'($signed(count_base.latent_base));
-              if (spread < 0) spread = -spread;
-              latent_fault = spread > $signed({1'b0, commit.cfg.latent_difference});
+              // |diff - base| > limit, tested on both signs at once to avoid a negation
+              spread_over = 35'($signed(count_base.latent_diff)) -
+                  35'($signed(count_base.latent_base)) - 35'(commit.cfg.latent_difference) - 35'sd1;
+              spread_under = 35'($signed(count_base.latent_diff)) -
+                  35'($signed(count_base.latent_base)) + 35'(commit.cfg.latent_difference);
+              latent_fault = spread_over >= 0 || spread_under < 0;
             end
           end
           if (commit.cfg.latent_reset_msec != '0) begin
@@ -468,6 +495,9 @@ module tsn_frer_pipe
     assert property (@(posedge clk) disable iff (!rst_n)
         match_b_q[age] == (valid_q[ComputeB+age] &&
         stage_q[ComputeB+age].op.entry == stage_q[ComputeB].op.entry));
+  end
+
+  for (genvar age = 1; age <= CountWindow; age++) begin : g_count_match_check
     assert property (@(posedge clk) disable iff (!rst_n)
         match_count_q[age] == (valid_q[Commit+age] && stage_q[Commit+age].written &&
         stage_q[Commit+age].op.entry == commit.op.entry));

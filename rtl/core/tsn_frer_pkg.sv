@@ -63,10 +63,31 @@ package tsn_frer_pkg;
     logic discarded;
     logic out_of_order;
     logic rogue;
-    logic [5:0] lost;
+    logic [HistW-1:0] lost;
     logic tagless;
     logic reset;
   } outcome_t;
+
+  function automatic logic [5:0] count_lost(logic [HistW-1:0] lost);
+    logic [ HistW/2-1:0][1:0] pairs;
+    logic [ HistW/4-1:0][2:0] quads;
+    logic [ HistW/8-1:0][3:0] octets;
+    logic [HistW/16-1:0][4:0] halves;
+
+    for (int i = 0; i < HistW / 2; i++) begin
+      pairs[i] = 2'(lost[2*i]) + 2'(lost[2*i+1]);
+    end
+    for (int i = 0; i < HistW / 4; i++) begin
+      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    for (int i = 0; i < HistW / 8; i++) begin
+      octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
+    end
+    for (int i = 0; i < HistW / 16; i++) begin
+      halves[i] = 5'(octets[2*i]) + 5'(octets[2*i+1]);
+    end
+    return 6'(halves[0]) + 6'(halves[1]);
+  endfunction
 
   typedef struct packed {
     op_e kind;

@@ -21,8 +21,6 @@ module tsn_frer_recover
   logic rogue;
   logic seen;
   logic [HistW-1:0] shifted_out;
-  logic [HistW-1:0] missed_bits;
-  logic [5:0] missed;
   logic [6:0] forward_limit;
 
   // history length clamped to 1 to 32
@@ -53,31 +51,8 @@ module tsn_frer_recover
   ));
   assign seen = state_in.history[back];
 
-  // A forward step shifts out exactly ahead bits of the window, so the lost numbers are the
-  // clear bits among them. They are counted by an adder tree to keep the subtract off the path.
-  always_comb begin
-    logic [ HistW/2-1:0][1:0] pairs;
-    logic [ HistW/4-1:0][2:0] quads;
-    logic [ HistW/8-1:0][3:0] octets;
-    logic [HistW/16-1:0][4:0] halves;
-
-    shifted_out = window & ~(window >> ahead);
-    missed_bits = shifted_out & ~state_in.history;
-
-    for (int i = 0; i < HistW / 2; i++) begin
-      pairs[i] = 2'(missed_bits[2*i]) + 2'(missed_bits[2*i+1]);
-    end
-    for (int i = 0; i < HistW / 4; i++) begin
-      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
-    end
-    for (int i = 0; i < HistW / 8; i++) begin
-      octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
-    end
-    for (int i = 0; i < HistW / 16; i++) begin
-      halves[i] = 5'(octets[2*i]) + 5'(octets[2*i+1]);
-    end
-    missed = 6'(halves[0]) + 6'(halves[1]);
-  end
+  // vector bits that leave the window on a forward step
+  assign shifted_out = window & ~(window >> ahead);
 
   always_comb begin
     state_out = state_in;
@@ -123,7 +98,8 @@ module tsn_frer_recover
         end else begin
           outcome.passed = 1'b1;
           outcome.out_of_order = delta != 16'sd1;
-          outcome.lost = missed;
+          // exactly ahead bits are shifted out, and the clear ones are counted at the commit
+          outcome.lost = shifted_out & ~state_in.history;
           state_out.history = ((state_in.history << ahead) | HistW'(1)) & window;
           state_out.recov_seq = seq;
           state_out.remaining = cfg.reset_msec;
