@@ -432,17 +432,22 @@ module tsn_frer #(
 
   assign issue_mask = slot_issue[issue_slot];
 
+  // the rank counts the recovery ports below the lowest issuing one, marked by a prefix OR
+  logic [MaxPorts-1:0] issue_seen;
+  logic [MaxPorts-1:0] issue_below;
+
   always_comb begin
     issue_port = '0;
     for (int p = MaxPorts - 1; p >= 0; p--) begin
       if (issue_mask[p]) issue_port = PortW'(p);
     end
-    issue_rank = '0;
-    for (int p = 0; p < MaxPorts; p++) begin
-      if (PortW'(p) < issue_port) begin
-        issue_rank += 4'(slot_stream[issue_slot].recovery_ports[p]);
-      end
+
+    issue_seen[0] = issue_mask[0];
+    for (int p = 1; p < MaxPorts; p++) begin
+      issue_seen[p] = issue_seen[p-1] || issue_mask[p];
     end
+    issue_below = ~issue_seen & {MaxPorts{issue_seen[MaxPorts-1]}};
+    issue_rank  = 4'(count_ones(HistW'(slot_stream[issue_slot].recovery_ports & issue_below)));
   end
 
   assign frame_op_valid = slot_loaded[issue_slot] && !slot_issued[issue_slot] && issue_mask != '0;

@@ -326,7 +326,7 @@ module tsn_frer_pipe
           count_next.count[CountDiscarded] += CountW'(commit.outcome_b.discarded);
           count_next.count[CountOutOfOrder] += CountW'(commit.outcome_b.out_of_order);
           count_next.count[CountRogue] += CountW'(commit.outcome_b.rogue);
-          count_next.count[CountLost] += CountW'(count_lost(commit.outcome_b.lost));
+          count_next.count[CountLost] += CountW'(count_ones(commit.outcome_b.lost));
           count_next.count[CountTagless] += CountW'(commit.outcome_b.tagless);
           if (commit.cfg.latent_enable) begin
             if (commit.outcome_b.passed) begin

@@ -68,14 +68,14 @@ package tsn_frer_pkg;
     logic reset;
   } outcome_t;
 
-  function automatic logic [5:0] count_lost(logic [HistW-1:0] lost);
+  function automatic logic [5:0] count_ones(logic [HistW-1:0] bits);
     logic [ HistW/2-1:0][1:0] pairs;
     logic [ HistW/4-1:0][2:0] quads;
     logic [ HistW/8-1:0][3:0] octets;
     logic [HistW/16-1:0][4:0] halves;
 
     for (int i = 0; i < HistW / 2; i++) begin
-      pairs[i] = 2'(lost[2*i]) + 2'(lost[2*i+1]);
+      pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
     end
     for (int i = 0; i < HistW / 4; i++) begin
       quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
