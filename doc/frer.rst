@@ -389,6 +389,10 @@ An operation issued in cycle *t* reads the state RAM in cycle *t*, and the read 
 as it was before any write of cycle *t*. Copy A of the recovery logic computes the result in cycle
 *t* + 2. Copy B gets the same inputs and computes in cycle *t* + 4. The two results are compared
 and the agreed one is written in cycle *t* + 5, where it is first seen by a read in cycle *t* + 6.
+The counter word is updated in cycle *t* + 5 as well but written to its RAM in cycle *t* + 6, so
+the counters are forwarded from the results of the last six cycles. Each copy gives the lost
+numbers of a frame as the vector of clear bits shifted out of the window, the copies compare the
+vectors, and the lost counter adds the bits of the vector at the write.
 Later operations on the same instance issued in cycles *t* + 1 to *t* + 5 read the word before
 this write, so the hazard is resolved by forwarding. Each copy keeps its own results of the last
 five cycles with their instance indexes. When a copy computes, it takes the youngest of those
