@@ -142,7 +142,7 @@ clock skew and the wire delay of a placed design.
 Results
 ~~~~~~~
 
-Measured by ``make synth-<unit>``, one unit at a time, on the final RTL. Area is the standard
+Measured by the make target in the second column, one unit at a time. Area is the standard
 cell and macro area in square micrometres after buffering. The slack is the worst setup slack
 between two flip-flops of the unit, and levels count the logic cells between them, with buffers
 left out. Paths from and to the unit's ports are in ``unit_timing.txt`` but not in the table,
@@ -153,6 +153,7 @@ neighbouring unit.
    :header-rows: 1
 
    * - Unit
+     - Target
      - Cells
      - Area (um2)
      - Macros
@@ -160,13 +161,15 @@ neighbouring unit.
      - Levels
      - Worst path
    * - ``u_frer``
-     - 82,457
-     - 43,631
+     - ``make synth-frer``
+     - 82,976
+     - 43,940
      - 112
-     - -717
-     - 40
-     - ``u_pipe.stage_q[2][1053]`` to ``u_pipe.stage_q[3][438]``
+     - -108
+     - 29
+     - ``u_pipe.match_b_q[5]`` to the ``failed`` flag of ``u_pipe.stage_q[5]``
    * - ``u_safety``
+     - ``make synth-safety``
      - 185,738
      - 25,899
      - 2
@@ -174,6 +177,7 @@ neighbouring unit.
      - 26
      - ``u_marks.code_q[707]`` to ``u_marks.code_q[573]``
    * - ``u_egress_sched``
+     - ``make synth-egress_sched``
      - 235,236
      - 33,876
      - 0
@@ -181,20 +185,31 @@ neighbouring unit.
      - 27
      - ``u_copies.head_q[6]`` to ``u_copies.back_q[71]``
    * - ``u_psfp``
-     - 69,776
-     - 19,639
+     - ``make synth-psfp``
+     - 69,563
+     - 19,606
      - 34
-     - -173
-     - 28
-     - ``u_meter.op4[18]`` to ``u_meter.tbl_rdata[55]``
+     - +177
+     - 25
+     - ``u_meter.hist2_match_q`` to ``u_meter.wb_q[40]``
    * - ``u_bufmgr``
+     - ``make synth-bufmgr``
      - 266,472
      - 700,132
      - 960
      - -97
      - 24
      - ``u_queue.enq_class_q[1]`` to ``u_queue.u_copy_next.g_macro.g_tile_row[119].g_tile_col[0].g_shape.u_macro/wen_in``
+   * - ``u_stream_id``
+     - ``make synth-stream_id``
+     - 143,770
+     - 41,718
+     - 80
+     - +452
+     - 12
+     - ``g_way[3].u_full.g_macro.read_row_q`` to ``g_way[0].u_full.err_single``
    * - ``u_host_rx``
+     - ``make synth-host_rx``
      - 37,141
      - 5,489
      - 0
@@ -202,6 +217,7 @@ neighbouring unit.
      - 20
      - ``a_total_q[7]`` to ``crc_q[4]``
    * - ``u_host_ts``
+     - ``make synth-host_ts``
      - 16,823
      - 2,881
      - 2
@@ -209,6 +225,7 @@ neighbouring unit.
      - 21
      - ``u_record.u_adjust.stage2_sec_q[1]`` to ``u_record.u_adjust.out_time[78]``
    * - ``u_time``
+     - ``make synth-time``
      - 62,808
      - 9,913
      - 2
@@ -216,6 +233,7 @@ neighbouring unit.
      - 22
      - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
    * - ``u_ingress_arb``
+     - ``make synth-ingress_arb``
      - 94,543
      - 16,547
      - 11
@@ -223,6 +241,7 @@ neighbouring unit.
      - 15
      - ``u_counters.upd_valid_q`` to ``u_counters.count_q[1439]``
    * - ``u_fwd``
+     - ``make synth-fwd``
      - 57,217
      - 35,894
      - 98
@@ -230,6 +249,7 @@ neighbouring unit.
      - 12
      - ``u_fdb.g_way[0].u_ram.g_macro.read_row_q[2]`` to ``u_fdb.g_way[0].u_ram.err_double``
    * - ``u_csr``
+     - ``make synth-csr``
      - 21,546
      - 2,967
      - 0
@@ -237,6 +257,7 @@ neighbouring unit.
      - 17
      - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
    * - 1G port, each of 4
+     - ``make synth-port_g0``
      - 55,770
      - 8,456
      - 0
@@ -244,6 +265,7 @@ neighbouring unit.
      - 13
      - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
    * - 10G port, each of 8
+     - ``make synth-port_xg0``
      - 81,460
      - 12,131
      - 0
@@ -251,6 +273,7 @@ neighbouring unit.
      - 13
      - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
    * - ``u_host_tx``
+     - ``make synth-host_tx``
      - 32,052
      - 4,732
      - 0
@@ -258,10 +281,16 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The other units (``u_gate``, ``u_stream_id``, ``u_egress_editor`` and the top-level glue) were not synthesized again on the final RTL, and the whole design was not timed,
-so the paths between units are not measured on it. The gate unit was stopped after 41 minutes in
-the memory passes of Yosys, which its gate list arrays of up to 4,096 bits each keep busy. Every
-unit in the table used less than 3.1 GB of memory, and the buffer manager took 19 minutes.
+The PSFP and stream identification rows and the FRER row were measured on this RTL. The safety
+unit and buffer manager rows are from the RTL before the changes to their paths listed below,
+and neither unit was synthesized again after them. The other rows are of units that those changes
+do not touch. The gate unit, the editor and the top-level glue were not synthesized on this RTL,
+and the whole design was not timed, so the paths between units are not measured on it. The gate
+unit was stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate
+list arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than
+3.1 GB of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
+and PSFP units took 20 minutes each and the FRER unit 59 minutes on a machine shared with other
+simulation and synthesis runs.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
 the change, from the netlists of the unit:
@@ -296,6 +325,62 @@ the change, from the netlists of the unit:
      - +696
      - ``tsn_stats`` takes the new parity from the low part of the sum and the carry into the
        high part
+   * - FRER copy A, from the forwarding match through the recovery logic to the lost count of
+       stage 3 (``u_pipe.stage_q[2]`` to ``u_pipe.stage_q[3]``)
+     - -717
+     - +211
+     - ``tsn_frer_pipe`` compares the instance indexes for forwarding a cycle ahead, and both
+       copies give the lost numbers as a vector that the commit counts with an adder tree
+   * - FRER copy B into the disagreement flag of stage 5
+     - -467
+     - -108
+     - as for copy A
+   * - FRER counter word into the data pins of the counter RAM
+     - -287
+     - +1,334 at the RAM pins, -13 from the counter forwarding through the latent-error test
+       into the fault FIFO
+     - ``tsn_frer_pipe`` registers the counter RAM write and forwards the counters from one stage
+       more, and tests the latent-error spread with two sums instead of a negation
+   * - FRER issue slot through the port rank into the read enables of the instance RAMs
+     - -205
+     - +38
+     - ``tsn_frer`` counts the recovery ports below the issuing one with a prefix OR and an adder
+       tree instead of a chain of compares
+   * - PSFP meter, from the stage 4 operation through the state forwarding to the table read
+       data and the write-back state
+     - -173
+     - +177
+     - ``tsn_psfp_meter`` compares the meters for forwarding a cycle ahead, reads the table state
+       apart from the bucket arithmetic, and tells a full bucket by the sign of a sum taken one
+       below
+   * - safety unit, fail-safe marks from the codeword through the pick and the encoder back to
+       the codeword
+     - -186
+     - not measured
+     - ``tsn_safety_marks`` registers the picked word and writes its correction back a cycle
+       later, and leaves the word out of that cycle's pick
+   * - buffer manager, enqueue class register into the write enable of the copy link RAM
+     - -97
+     - not measured
+     - ``tsn_bufmgr_queue`` keeps the queue of the next enqueue step one-hot in a register and
+       selects the state words by it
+
+The before figures of FRER copy B, the counter word and the issue path were measured after the
+forwarding matches had been moved a cycle ahead, which left copy A at -595 ps and showed them.
+The other before figures are from the results table of the earlier RTL. In the netlist the
+pipeline registers are one vector (``u_pipe.stage_q[0]``), and the paths above are named by the
+fields of the RTL.
+
+The PSFP, safety and buffer manager changes and the FRER changes other than the counter write keep
+the cycle timing of every output. The fail-safe marks correct a single-bit error a cycle later
+than before, and the mark output is taken from the decoded words, so it is unchanged. The FRER
+counter RAM is written a cycle later, which the forwarding covers, and the copies now compare the
+vectors of lost numbers, which is a stronger check than the compare of their counts. Each
+forwarding match register and the one-hot enqueue queue has an assertion that compares it with
+the direct compare. The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr``
+and ``make unit-csr`` (which contains the safety unit) pass on this RTL. The top-level tests of the changed units (``make top-frer_hazard``,
+``make top-frer_streams`` and ``make top-safety_inject``) were not run, because the top-level
+testbench build had not finished after an hour on the shared machine and was stopped.
 
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
@@ -313,13 +398,16 @@ rate is unchanged. A request that first appears in a read slot would wait for th
 register between admission and enqueue of the earlier RTL is the third admission stage of
 ``tsn_bufmgr_adm`` now, and its load enable is buffered inside the buffer manager. From the
 FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
-input budget, so it was left unchanged. The copy list's release pick still misses after one
-change. The buffer manager has an internal miss from the enqueue class register to the write
-enable of the copy link RAM, the safety unit one in the codeword of its fail-safe marks, the
-PSFP unit one in its meter from the stage 4 operation to the table read data, and the FRER unit
-one of 40 levels between the third and fourth stages of its pipeline. None of these was worked
-on. The copy-return path into the queue counts enters the buffer manager at ``requeue_req`` and
-``deq_req``, and its slack in the whole design was not measured.
+input budget, so it was left unchanged. The copy list's release pick of the scheduler still
+misses after one change. After two changes the FRER unit misses by 108 ps from the forwarding
+select of copy B through the recovery logic and the compare of the copies into the ``failed``
+flag of stage 5 (29 levels), and by 13 ps from the counter forwarding through the latent-error
+test into the fault FIFO. Both paths start with the priority select of the youngest matching
+result, which could be resolved one-hot a cycle ahead as well; this was not tried. The safety
+unit and the buffer manager were not synthesized after their changes, so their paths are not
+known to meet the period. The copy-return path into the queue counts enters the
+buffer manager at ``requeue_req`` and ``deq_req``, and its slack in the whole design was not
+measured.
 
 The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
 editor and 751 ps for the module alone between flip-flops (16 levels), so it is not pipelined.
