@@ -369,7 +369,8 @@ The before figures of FRER copy B, the counter word and the issue path were meas
 forwarding matches had been moved a cycle ahead, which left copy A at -595 ps and showed them.
 The other before figures are from the results table of the earlier RTL. In the netlist the
 pipeline registers are one vector (``u_pipe.stage_q[0]``), and the paths above are named by the
-fields of the RTL.
+fields of the RTL. The prefix OR of the issue rank was written with a local variable after the
+FRER run, for lint, with the same logic.
 
 The PSFP, safety and buffer manager changes and the FRER changes other than the counter write keep
 the cycle timing of every output. The fail-safe marks correct a single-bit error a cycle later

@@ -437,14 +437,17 @@ module tsn_frer #(
   logic [MaxPorts-1:0] issue_below;
 
   always_comb begin
+    logic seen;
+
     issue_port = '0;
     for (int p = MaxPorts - 1; p >= 0; p--) begin
       if (issue_mask[p]) issue_port = PortW'(p);
     end
 
-    issue_seen[0] = issue_mask[0];
-    for (int p = 1; p < MaxPorts; p++) begin
-      issue_seen[p] = issue_seen[p-1] || issue_mask[p];
+    seen = 1'b0;
+    for (int p = 0; p < MaxPorts; p++) begin
+      seen = seen || issue_mask[p];
+      issue_seen[p] = seen;
     end
     issue_below = ~issue_seen & {MaxPorts{issue_seen[MaxPorts-1]}};
     issue_rank  = 4'(count_ones(HistW'(slot_stream[issue_slot].recovery_ports & issue_below)));
