@@ -170,12 +170,12 @@ neighbouring unit.
      - ``u_pipe.match_b_q[5]`` to the ``failed`` flag of ``u_pipe.stage_q[5]``
    * - ``u_safety``
      - ``make synth-safety``
-     - 185,738
-     - 25,899
+     - 186,711
+     - 26,016
      - 2
-     - -186
-     - 26
-     - ``u_marks.code_q[707]`` to ``u_marks.code_q[573]``
+     - +218
+     - 24
+     - ``last_q[1]`` to ``lost_q[4]``
    * - ``u_egress_sched``
      - ``make synth-egress_sched``
      - 235,236
@@ -281,16 +281,16 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The PSFP and stream identification rows and the FRER row were measured on this RTL. The safety
-unit and buffer manager rows are from the RTL before the changes to their paths listed below,
-and neither unit was synthesized again after them. The other rows are of units that those changes
+The FRER, safety, PSFP and stream identification rows were measured on this RTL. The buffer
+manager row is from the RTL before the change to its path listed below, and the unit was not
+synthesized again after it. The other rows are of units that those changes
 do not touch. The gate unit, the editor and the top-level glue were not synthesized on this RTL,
 and the whole design was not timed, so the paths between units are not measured on it. The gate
 unit was stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate
 list arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than
 3.1 GB of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
-and PSFP units took 20 minutes each and the FRER unit 59 minutes on a machine shared with other
-simulation and synthesis runs.
+and PSFP units took 20 minutes each, the safety unit 18 minutes and the FRER unit 59 minutes on
+a machine shared with other simulation and synthesis runs.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
 the change, from the netlists of the unit:
@@ -356,7 +356,7 @@ the change, from the netlists of the unit:
    * - safety unit, fail-safe marks from the codeword through the pick and the encoder back to
        the codeword
      - -186
-     - not measured
+     - +263, into the register of the picked word's data +298
      - ``tsn_safety_marks`` registers the picked word and writes its correction back a cycle
        later, and leaves the word out of that cycle's pick
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
@@ -404,11 +404,10 @@ misses after one change. After two changes the FRER unit misses by 108 ps from t
 select of copy B through the recovery logic and the compare of the copies into the ``failed``
 flag of stage 5 (29 levels), and by 13 ps from the counter forwarding through the latent-error
 test into the fault FIFO. Both paths start with the priority select of the youngest matching
-result, which could be resolved one-hot a cycle ahead as well; this was not tried. The safety
-unit and the buffer manager were not synthesized after their changes, so their paths are not
-known to meet the period. The copy-return path into the queue counts enters the
-buffer manager at ``requeue_req`` and ``deq_req``, and its slack in the whole design was not
-measured.
+result, which could also be resolved one-hot a cycle ahead, but that was not tried. The buffer
+manager was not synthesized after its change, so its path is not known to meet the period. The
+copy-return path into the queue counts enters the buffer manager at ``requeue_req`` and
+``deq_req``, and its slack in the whole design was not measured.
 
 The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
 editor and 751 ps for the module alone between flip-flops (16 levels), so it is not pipelined.
