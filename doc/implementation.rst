@@ -283,12 +283,12 @@ neighbouring unit.
 
 The FRER, safety, PSFP and stream identification rows were measured on this RTL. The buffer
 manager row is from the RTL before the change to its path listed below, and the unit was not
-synthesized again after it. The other rows are of units that those changes
-do not touch. The gate unit, the editor and the top-level glue were not synthesized on this RTL,
-and the whole design was not timed, so the paths between units are not measured on it. The gate
-unit was stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate
-list arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than
-3.1 GB of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
+synthesized again after it. The other rows are of units that those changes do not touch. The
+gate unit, the editor and the top-level glue were not synthesized on this RTL, and the whole
+design was not timed, so the paths between units are not measured on it. The gate unit was
+stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate list
+arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than 3.1 GB
+of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
 and PSFP units took 20 minutes each, the safety unit 18 minutes and the FRER unit 59 minutes on
 a machine shared with other simulation and synthesis runs.
 
@@ -372,16 +372,20 @@ pipeline registers are one vector (``u_pipe.stage_q[0]``), and the paths above a
 fields of the RTL. The prefix OR of the issue rank was written with a local variable after the
 FRER run, for lint, with the same logic.
 
-The PSFP, safety and buffer manager changes and the FRER changes other than the counter write keep
-the cycle timing of every output. The fail-safe marks correct a single-bit error a cycle later
-than before, and the mark output is taken from the decoded words, so it is unchanged. The FRER
-counter RAM is written a cycle later, which the forwarding covers, and the copies now compare the
-vectors of lost numbers, which is a stronger check than the compare of their counts. Each
-forwarding match register and the one-hot enqueue queue has an assertion that compares it with
-the direct compare. The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr``
-and ``make unit-csr`` (which contains the safety unit) pass on this RTL. The top-level tests of the changed units (``make top-frer_hazard``,
-``make top-frer_streams`` and ``make top-safety_inject``) were not run, because the top-level
-testbench build had not finished after an hour on the shared machine and was stopped.
+The PSFP, buffer manager and FRER changes keep the cycle timing of every output of their units.
+The FRER counter RAM is written a cycle later, which the longer counter forwarding covers, and the
+copies now compare their vectors of lost numbers, which catches every disagreement that the
+compare of the counts caught. The fail-safe marks correct a single-bit error a cycle later than
+before. The mark output and the read data come from the decoded words, so they do not change,
+and the error is reported once, in the same cycle as before. Each forwarding match register and
+the one-hot enqueue queue has an assertion that compares it with the direct compare.
+
+The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr`` and ``make unit-csr``
+(which contains the safety unit) pass on this RTL, and ``make lint-full`` is clean. No unit test
+injects an error into the fail-safe marks. The top-level tests of the changed units
+(``make top-frer_hazard``, ``make top-frer_streams`` and ``make top-safety_inject``) were not
+run, because the top-level testbench build had not finished after an hour on the shared machine
+and was stopped.
 
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
