@@ -202,7 +202,7 @@ module tsn_frer_pipe
   );
 
   // Forwarding matches are found a cycle ahead, from the stage before each compute stage, and
-  // every copy compares on its own. A result written at the commit counts for the counters.
+  // every copy compares on its own. The counters take only results that were written.
   logic   commit_ok;
   // only the fields of the commit stage are used here
   // verilator lint_off UNUSEDSIGNAL
