@@ -194,12 +194,12 @@ neighbouring unit.
      - ``u_meter.hist2_match_q`` to ``u_meter.wb_q[40]``
    * - ``u_bufmgr``
      - ``make synth-bufmgr``
-     - 266,472
-     - 700,132
+     - 269,604
+     - 700,503
      - 960
-     - -97
-     - 24
-     - ``u_queue.enq_class_q[1]`` to ``u_queue.u_copy_next.g_macro.g_tile_row[119].g_tile_col[0].g_shape.u_macro/wen_in``
+     - +10
+     - 26
+     - ``u_queue.remaining_q[0]`` to ``u_adm.queue_code_q[2074]``
    * - ``u_stream_id``
      - ``make synth-stream_id``
      - 143,770
@@ -281,16 +281,17 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The FRER, safety, PSFP and stream identification rows were measured on this RTL. The buffer
-manager row is from the RTL before the change to its path listed below, and the unit was not
-synthesized again after it. The other rows are of units that those changes do not touch. The
+The FRER, safety, PSFP, buffer manager and stream identification rows were measured on this
+RTL. The other rows are of units that those changes do not touch. The
 gate unit, the editor and the top-level glue were not synthesized on this RTL, and the whole
 design was not timed, so the paths between units are not measured on it. The gate unit was
 stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate list
 arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
-and PSFP units took 20 minutes each, the safety unit 18 minutes and the FRER unit 59 minutes on
-a machine shared with other simulation and synthesis runs.
+and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes and the FRER
+unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
+also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -841 ps under the
+input and output budgets of 30% each, which was not worked on.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
 the change, from the netlists of the unit:
@@ -361,7 +362,7 @@ the change, from the netlists of the unit:
        later, and leaves the word out of that cycle's pick
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
      - -97
-     - not measured
+     - +163, from the one-hot queue register
      - ``tsn_bufmgr_queue`` keeps the queue of the next enqueue step one-hot in a register and
        selects the state words by it
 
@@ -408,8 +409,7 @@ misses after one change. After two changes the FRER unit misses by 108 ps from t
 select of copy B through the recovery logic and the compare of the copies into the ``failed``
 flag of stage 5 (29 levels), and by 13 ps from the counter forwarding through the latent-error
 test into the fault FIFO. Both paths start with the priority select of the youngest matching
-result, which could also be resolved one-hot a cycle ahead, but that was not tried. The buffer
-manager was not synthesized after its change, so its path is not known to meet the period. The
+result, which could also be resolved one-hot a cycle ahead, but that was not tried. The
 copy-return path into the queue counts enters the buffer manager at ``requeue_req`` and
 ``deq_req``, and its slack in the whole design was not measured.
 
