@@ -282,14 +282,14 @@ neighbouring unit.
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
 The FRER, safety, PSFP, buffer manager and stream identification rows were measured on this
-RTL. The other rows are of units that those changes do not touch. The
-gate unit, the editor and the top-level glue were not synthesized on this RTL, and the whole
-design was not timed, so the paths between units are not measured on it. The gate unit was
+RTL. The other rows are of units that those changes do not touch. The gate unit, the editor and
+the top-level glue were not synthesized on this RTL, and the whole design was not timed, so the
+paths between units are not measured on it. The gate unit was
 stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate list
 arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
-and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes and the FRER
-unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
+and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes
+and the FRER unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
 also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -841 ps under the
 input and output budgets of 30% each, which was not worked on.
 
