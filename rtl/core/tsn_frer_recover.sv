@@ -21,7 +21,6 @@ module tsn_frer_recover
   logic rogue;
   logic seen;
   logic [HistW-1:0] shifted_out;
-  logic [5:0] kept;
   logic [6:0] forward_limit;
 
   // history length clamped to 1 to 32
@@ -53,13 +52,7 @@ module tsn_frer_recover
   assign seen = state_in.history[back];
 
   // vector bits that leave the window on a forward step
-  always_comb begin
-    shifted_out = window & ~(window >> ahead);
-    kept = '0;
-    for (int i = 0; i < HistW; i++) begin
-      kept += 6'(state_in.history[i] & shifted_out[i]);
-    end
-  end
+  assign shifted_out = window & ~(window >> ahead);
 
   always_comb begin
     state_out = state_in;
@@ -105,7 +98,8 @@ module tsn_frer_recover
         end else begin
           outcome.passed = 1'b1;
           outcome.out_of_order = delta != 16'sd1;
-          outcome.lost = 6'(ahead) - kept;
+          // exactly ahead bits are shifted out, and the clear ones are counted at the commit
+          outcome.lost = shifted_out & ~state_in.history;
           state_out.history = ((state_in.history << ahead) | HistW'(1)) & window;
           state_out.recov_seq = seq;
           state_out.remaining = cfg.reset_msec;
