@@ -7,6 +7,8 @@ rtl/core/tsn_frer_pkg.sv
 rtl/common/tsn_cdc_fifo_status.sv
 rtl/common/tsn_cdc_fifo.sv
 rtl/common/tsn_clk_gate.sv
+rtl/common/tsn_counter_inc.sv
+rtl/common/tsn_counter_ram.sv
 rtl/common/tsn_crc32.sv
 rtl/common/tsn_crc32_256.sv
 rtl/common/tsn_crc32_64.sv

@@ -48,6 +48,10 @@ module tsn_stats #(
   localparam int unsigned KindLateDrop = 9;
   localparam int unsigned UsedKinds = KindLateDrop + LateKinds;
 
+  // one RAM word per port and kind; the visit interval is Words cycles
+  localparam int unsigned Words = NumPorts * Kinds;
+  localparam int unsigned AddrW = $clog2(Words);
+
   // events, registered once before the counters
   logic rx_valid_q;
   logic [PortW-1:0] rx_port_q;
@@ -93,9 +97,8 @@ module tsn_stats #(
     endcase
   endfunction
 
-  // table port: select 0, index port * 16 + kind
+  // table port: select 0, index port * 16 + kind, which is also the counter's RAM address
   logic tbl_hit;
-  logic tbl_write;
   logic [PortW-1:0] tbl_port;
   logic [KindW-1:0] tbl_kind;
 
@@ -103,152 +106,114 @@ module tsn_stats #(
   assign tbl_kind = tbl_req.index[KindW-1:0];
   assign tbl_hit = tbl_req.valid && tbl_req.table_sel == '0 && tbl_req.index[15:KindW+PortW] == '0
       && 32'(tbl_port) < NumPorts && 32'(tbl_kind) < UsedKinds;
-  assign tbl_write = tbl_hit && tbl_req.write;
 
-  // counters; a table write in the cycle of an event wins
-  logic [NumPorts-1:0][UsedKinds-1:0][CountW-1:0] count_q;
-  logic [NumPorts-1:0][UsedKinds-1:0] parity_q;
-  logic [NumPorts-1:0][UsedKinds-1:0][LenW-1:0] amount;
-  logic [NumPorts-1:0][UsedKinds-1:0] bump;
-  logic [NumPorts-1:0][UsedKinds-1:0] bad;
-  logic [CountW-1:0] wr_count;
-  logic wr_parity;
+  // events by counter
+  logic [NumPorts-1:0][Kinds-1:0] bump;
+  logic [NumPorts-1:0][Kinds-1:0][LenW-1:0] amount;
 
   always_comb begin
     bump   = '0;
     amount = '0;
     for (int port = 0; port < NumPorts; port++) begin
+      for (int kind = 0; kind < UsedKinds; kind++) begin
+        amount[port][kind] = LenW'(1);
+      end
       if (rx_valid_q && rx_port_q == PortW'(port)) begin
-        bump[port][KindFramesIn] = 1'b1;
-        amount[port][KindFramesIn] = LenW'(1);
-        bump[port][KindBytesIn] = 1'b1;
+        bump[port][KindFramesIn]  = 1'b1;
+        bump[port][KindBytesIn]   = 1'b1;
         amount[port][KindBytesIn] = rx_length_q;
         if (rx_drop_q != DropNone) begin
-          bump[port][drop_kind(rx_drop_q)]   = 1'b1;
-          amount[port][drop_kind(rx_drop_q)] = LenW'(1);
+          bump[port][drop_kind(rx_drop_q)] = 1'b1;
         end
       end
       if (tx_valid_q && tx_port_q == PortW'(port)) begin
-        bump[port][KindFramesOut] = 1'b1;
-        amount[port][KindFramesOut] = LenW'(1);
-        bump[port][KindBytesOut] = 1'b1;
+        bump[port][KindFramesOut]  = 1'b1;
+        bump[port][KindBytesOut]   = 1'b1;
         amount[port][KindBytesOut] = tx_length_q;
       end
-      bump[port][KindUnderrun]   = underrun_edge_q[port];
-      amount[port][KindUnderrun] = LenW'(1);
+      bump[port][KindUnderrun] = underrun_edge_q[port];
       for (int late = 0; late < LateKinds; late++) begin
-        bump[port][KindLateDrop+late]   = late_drop_q[late][port];
-        amount[port][KindLateDrop+late] = LenW'(1);
-      end
-      for (int kind = 0; kind < UsedKinds; kind++) begin
-        bad[port][kind] = ^{count_q[port][kind], parity_q[port][kind]};
+        bump[port][KindLateDrop+late] = late_drop_q[late][port];
       end
     end
   end
 
-  // The parity after an update is taken from the low part, which adds the amount, and the high
-  // part, which adds at most the carry. A carry flips the high part's parity when the high part
-  // ends in an even number of ones, so no parity waits for the full-width sum.
-  localparam int unsigned HighW = CountW - LenW;
+  // Every source gives at most one event per cycle to a counter, so a byte counter takes at
+  // most one longest frame per cycle of the visit interval.
+  typedef int unsigned widths_t[Words];
 
-  function automatic logic [HighW-1:0] even_bits();
-    logic [HighW-1:0] bits;
-    for (int unsigned i = 0; i < HighW; i++) begin
-      bits[i] = (i % 2) == 0;
+  function automatic widths_t inc_widths();
+    widths_t widths;
+    for (int unsigned address = 0; address < Words; address++) begin
+      if (address % Kinds >= UsedKinds) begin
+        widths[address] = 1;
+      end else if (address % Kinds == int'(KindBytesIn) || address % Kinds == int'(KindBytesOut)) begin
+        widths[address] = $clog2(Words * ((1 << LenW) - 1) + 1);
+      end else begin
+        widths[address] = $clog2(Words + 1);
+      end
     end
-    return bits;
+    return widths;
   endfunction
 
-  function automatic logic updated_parity(input logic [CountW-1:0] count,
-                                          input logic [LenW-1:0] added);
-    logic [LenW:0] low;
-    logic [HighW-1:0] high;
-    logic [HighW-1:0] first_zero;
-    logic carry_flip;
-    low = {1'b0, count[LenW-1:0]} + {1'b0, added};
-    high = count[CountW-1:LenW];
-    first_zero = ~high & (high + 1'b1);
-    carry_flip = (first_zero == '0) ? 1'(HighW % 2) : ((first_zero & even_bits()) != '0);
-    return (^low[LenW-1:0]) ^ (^high) ^ (low[LenW] & carry_flip);
-  endfunction
+  logic acc_done;
+  logic acc_error;
+  logic [CountW-1:0] acc_rdata;
+  logic fault_valid;
+  logic [AddrW-1:0] fault_addr;
 
-  // injection flips counter bit 0, and bit 1 as well for a double error
-  assign wr_count = tbl_req.wdata[CountW-1:0] ^
-      CountW'({tbl_req.wdata[InjectLsb+1], |tbl_req.wdata[InjectLsb+:2]});
-  assign wr_parity = ^tbl_req.wdata[CountW-1:0];
+  tsn_counter_ram #(
+      .Words  (Words),
+      .Lanes  (1),
+      .LaneW  ('{CountW}),
+      .IncW   (inc_widths()),
+      .AmountW(LenW)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add        (bump),
+      .amount     (amount),
+      .acc_valid  (tbl_hit),
+      .acc_write  (tbl_req.write),
+      .acc_addr   (tbl_req.index[AddrW-1:0]),
+      .acc_wdata  (tbl_req.wdata[CountW-1:0]),
+      .acc_inject (tbl_req.wdata[InjectLsb+:2]),
+      .acc_done   (acc_done),
+      .acc_error  (acc_error),
+      .acc_rdata  (acc_rdata),
+      .fault_valid(fault_valid),
+      .fault_addr (fault_addr),
+      .fault_taken(1'b1)
+  );
+
+  // a request outside the table is answered at once, a counter at its visit
+  logic miss_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q  <= '0;
-      parity_q <= '0;
+      miss_q <= 1'b0;
     end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        for (int kind = 0; kind < UsedKinds; kind++) begin
-          if (tbl_write && tbl_port == PortW'(port) && tbl_kind == KindW'(kind)) begin
-            count_q[port][kind]  <= wr_count;
-            parity_q[port][kind] <= wr_parity;
-          end else if (bump[port][kind]) begin
-            count_q[port][kind]  <= count_q[port][kind] + CountW'(amount[port][kind]);
-            parity_q[port][kind] <= updated_parity(count_q[port][kind], amount[port][kind]);
-          end
-        end
-      end
+      miss_q <= tbl_req.valid && !tbl_hit;
     end
   end
-
-  // Parity is checked on every update and every read. The lowest failing counter is found
-  // one-hot, because a priority chain over every counter takes more than a cycle.
-  logic [NumPorts*UsedKinds-1:0] update_hits;
-  logic [NumPorts*UsedKinds-1:0] update_first;
-  logic update_bad;
-  logic [15:0] update_index;
-  logic read_bad;
-
-  assign update_hits  = bump & bad;
-  assign update_first = update_hits & (~update_hits + 1'b1);
-  assign update_bad   = update_hits != '0;
 
   always_comb begin
-    update_index = '0;
-    for (int port = 0; port < NumPorts; port++) begin
-      for (int kind = 0; kind < UsedKinds; kind++) begin
-        if (update_first[port*UsedKinds+kind]) begin
-          update_index = update_index | 16'(port * Kinds + kind);
-        end
-      end
-    end
+    tbl_rsp = '0;
+    tbl_rsp.valid = miss_q || acc_done;
+    tbl_rsp.error = miss_q || acc_error;
+    tbl_rsp.rdata = 128'(acc_rdata);
   end
 
-  assign read_bad = tbl_hit && !tbl_req.write && bad[tbl_port][tbl_kind];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_rsp <= '0;
-      fault   <= '0;
-    end else begin
-      tbl_rsp <= '0;
-      if (tbl_req.valid) begin
-        tbl_rsp.valid <= 1'b1;
-        tbl_rsp.error <= !tbl_hit || read_bad;
-        if (tbl_hit && !tbl_req.write) begin
-          tbl_rsp.rdata <= 128'(count_q[tbl_port][tbl_kind]);
-        end
-      end
-      fault <= '0;
-      fault.unit <= UnitSafety;
-      fault.fault_class <= FaultUncorrectable;
-      if (read_bad) begin
-        fault.valid <= 1'b1;
-        fault.index <= 16'h0400 | 16'(tbl_req.index[KindW+PortW-1:0]);
-      end else if (update_bad) begin
-        fault.valid <= 1'b1;
-        fault.index <= 16'h0400 | update_index;
-      end
-    end
+  always_comb begin
+    fault = '0;
+    fault.valid = fault_valid;
+    fault.unit = UnitSafety;
+    fault.fault_class = FaultUncorrectable;
+    fault.index = 16'h0400 | 16'(fault_addr);
   end
 
   // assertions
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |=> tbl_rsp.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid && !tbl_hit |=> tbl_rsp.valid);
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> 32'(rx_port) < NumPorts);
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> 32'(tx_port) < NumPorts);
 

@@ -6,6 +6,8 @@ rtl/core/tsn_frer_pkg.sv
 rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_1r1w.sv
+rtl/common/tsn_counter_inc.sv
+rtl/common/tsn_counter_ram.sv
 rtl/core/tsn_csr_tmr.sv
 rtl/core/tsn_csr_regs.sv
 rtl/core/tsn_csr.sv
