@@ -23,6 +23,12 @@ module tsn_counter_inc #(
   assign base = take ? '0 : SumW'(value);
   assign sum  = base + (add ? SumW'(amount) : '0);
 
+  // The parity of the sum carries any mismatch of the held value and its parity, so that an
+  // upset between two visits stays visible. A visit checks the value it takes and starts afresh.
+  logic keep_parity;
+
+  assign keep_parity = !take && (parity ^ (^value));
+
   // a plain always block, so that the testbench backdoor may flip a stored bit as well
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -30,7 +36,7 @@ module tsn_counter_inc #(
       parity <= 1'b0;
     end else begin
       value  <= sum[IncW-1:0];
-      parity <= ^sum[IncW-1:0];
+      parity <= keep_parity ^ (^sum[IncW-1:0]);
     end
   end
 

@@ -1,0 +1,7 @@
+rtl/pkg/tsn_pkg.sv
+-y rtl/macros
+rtl/common/tsn_ram_1r1w.sv
+rtl/common/tsn_counter_inc.sv
+rtl/common/tsn_counter_ram.sv
+rtl/core/tsn_stats.sv
+dv/unit/counter/tb_counter.sv
