@@ -17,63 +17,117 @@ module tsn_egress_counters #(
 
     // writes clear a port's counters whatever the data
     // verilator lint_off UNUSEDSIGNAL
-    input  req_t tbl_req,
+    input  req_t            tbl_req,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t tbl_rsp
+    output rsp_t            tbl_rsp,
+    output tsn_pkg::fault_t fault,
+    input  logic            fault_taken
 );
 
   import tsn_pkg::*;
 
   localparam int unsigned CountW = 32;
+  localparam int unsigned AddrW = $clog2(NP);
 
-  logic [NP-1:0][CountW-1:0] frames_q;
-  logic [NP-1:0][CountW-1:0] underruns_q;
-  logic [NP-1:0][CountW-1:0] drops_q;
-  logic tbl_clear;
-  logic [PortW-1:0] tbl_port;
+  // one RAM word per port, lanes in the order of the table entry
+  localparam int unsigned Lanes = 3;
+  localparam int unsigned LaneFrames = 0;
+  localparam int unsigned LaneUnderruns = 1;
+  localparam int unsigned LaneDrops = 2;
+  localparam int unsigned LaneW[Lanes] = '{default: CountW};
+  localparam int unsigned DataW = Lanes * CountW;
+  localparam int unsigned AmountW = 2;
 
-  assign tbl_port = tbl_req.index[PortW-1:0];
-  assign tbl_clear = tbl_req.valid && tbl_req.write && (tbl_req.table_sel == 4'd0) &&
-      (tbl_req.index < 16'(NP));
+  // events by port and lane
+  logic [NP-1:0][Lanes-1:0] bump;
+  logic [NP-1:0][Lanes-1:0][AmountW-1:0] amount;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frames_q <= '0;
-      underruns_q <= '0;
-      drops_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        if (tbl_clear && (tbl_port == PortW'(p))) begin
-          frames_q[p] <= '0;
-          underruns_q[p] <= '0;
-          drops_q[p] <= '0;
-        end else begin
-          frames_q[p] <= frames_q[p] + CountW'(started[p][0]) + CountW'(started[p][1]);
-          underruns_q[p] <= underruns_q[p] + CountW'(underrun[p]);
-          if (drop_valid && (drop_port == PortW'(p))) begin
-            drops_q[p] <= drops_q[p] + CountW'(1);
-          end
-        end
-      end
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      bump[p][LaneFrames] = started[p] != '0;
+      amount[p][LaneFrames] = AmountW'(started[p][0]) + AmountW'(started[p][1]);
+      bump[p][LaneUnderruns] = underrun[p];
+      amount[p][LaneUnderruns] = AmountW'(1);
+      bump[p][LaneDrops] = drop_valid && drop_port == PortW'(p);
+      amount[p][LaneDrops] = AmountW'(1);
     end
   end
 
+  // The visit interval is NP cycles. A port starts at most two frames a cycle and has at most
+  // one underrun or drop a cycle.
+  typedef int unsigned widths_t[NP*Lanes];
+
+  function automatic widths_t inc_widths();
+    widths_t widths;
+    for (int unsigned counter = 0; counter < NP * Lanes; counter++) begin
+      if (counter % Lanes == LaneFrames) begin
+        widths[counter] = $clog2(2 * NP + 1);
+      end else begin
+        widths[counter] = $clog2(NP + 1);
+      end
+    end
+    return widths;
+  endfunction
+
+  logic tbl_hit;
+  logic acc_done;
+  logic acc_error;
+  logic [DataW-1:0] acc_rdata;
+  logic fault_valid;
+  logic [AddrW-1:0] fault_port;
+
+  assign tbl_hit = tbl_req.valid && (tbl_req.table_sel == 4'd0) && (tbl_req.index < 16'(NP));
+
+  tsn_counter_ram #(
+      .Words  (NP),
+      .Lanes  (Lanes),
+      .LaneW  (LaneW),
+      .IncW   (inc_widths()),
+      .AmountW(AmountW)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add        (bump),
+      .amount     (amount),
+      .acc_valid  (tbl_hit),
+      .acc_write  (tbl_req.write),
+      .acc_addr   (tbl_req.index[AddrW-1:0]),
+      .acc_wdata  ('0),
+      .acc_inject (2'b00),
+      .acc_done   (acc_done),
+      .acc_error  (acc_error),
+      .acc_rdata  (acc_rdata),
+      .fault_valid(fault_valid),
+      .fault_addr (fault_port),
+      .fault_taken(fault_taken)
+  );
+
+  always_comb begin
+    fault = '0;
+    fault.valid = fault_valid;
+    fault.fault_class = FaultUncorrectable;
+    fault.unit = UnitSched;
+    fault.index = 16'h0400 | 16'(fault_port);
+  end
+
+  // a request outside the table is answered at once, a port's counters at its visit
+  logic miss_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_rsp <= '0;
+      miss_q <= 1'b0;
     end else begin
-      tbl_rsp <= '0;
-      if (tbl_req.valid) begin
-        tbl_rsp.valid <= 1'b1;
-        if (tbl_req.table_sel != 4'd0 || tbl_req.index >= 16'(NP)) begin
-          tbl_rsp.error <= 1'b1;
-        end else if (!tbl_req.write) begin
-          tbl_rsp.rdata <= {32'd0, drops_q[tbl_port], underruns_q[tbl_port], frames_q[tbl_port]};
-        end
-      end
+      miss_q <= tbl_req.valid && !tbl_hit;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid |=> tbl_rsp.valid);
+  always_comb begin
+    tbl_rsp = '0;
+    tbl_rsp.valid = miss_q || acc_done;
+    tbl_rsp.error = miss_q || acc_error;
+    tbl_rsp.rdata = $bits(tbl_rsp.rdata)'(acc_rdata);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid && !tbl_hit |=> tbl_rsp.valid);
 
 endmodule

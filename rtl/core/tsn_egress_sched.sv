@@ -635,22 +635,31 @@ module tsn_egress_sched #(
 
   assign fin_port = edit_fin.context_id[ContextW-1:1];
 
+  tsn_pkg::fault_t counter_fault;
+  logic counter_fault_taken;
+
   tsn_egress_counters #(
       .Cfg  (Cfg),
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .started   (started_q),
-      .underrun  (underrun_q),
-      .drop_valid(edit_fin_valid && edit_fin.drop),
-      .drop_port (fin_port),
-      .tbl_req   (counter_req),
-      .tbl_rsp   (counter_rsp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .started    (started_q),
+      .underrun   (underrun_q),
+      .drop_valid (edit_fin_valid && edit_fin.drop),
+      .drop_port  (fin_port),
+      .tbl_req    (counter_req),
+      .tbl_rsp    (counter_rsp),
+      .fault      (counter_fault),
+      .fault_taken(counter_fault_taken)
   );
 
-  // faults: a response nobody waits for, or more beats returned than reserved
+  // faults: a response nobody waits for, or more beats returned than reserved, counter parity
+  // last
+  assign counter_fault_taken = counter_fault.valid && !(rd_rsp_valid && !rsp_ok) &&
+      !(deq_rsp_valid && !deq_head_valid) && !inflight_err;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault <= '0;
@@ -667,6 +676,8 @@ module tsn_egress_sched #(
       end else if (inflight_err) begin
         fault.valid <= 1'b1;
         fault.index <= 16'h0300;
+      end else if (counter_fault.valid) begin
+        fault <= counter_fault;
       end
     end
   end

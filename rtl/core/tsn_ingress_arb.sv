@@ -755,6 +755,9 @@ module tsn_ingress_arb #(
   end
 
   // receive counters
+  tsn_pkg::fault_t counter_fault;
+  logic counter_fault_taken;
+
   tsn_ingress_counters #(
       .Cfg  (Cfg),
       .req_t(req_t),
@@ -768,10 +771,12 @@ module tsn_ingress_arb #(
       .upd_length  (f2_desc.length),
       .reset_counts(rx_reset_counts),
       .tbl_req     (tbl_req),
-      .tbl_rsp     (tbl_rsp)
+      .tbl_rsp     (tbl_rsp),
+      .fault       (counter_fault),
+      .fault_taken (counter_fault_taken)
   );
 
-  // faults: record RAM errors first, an overlong frame waits its turn
+  // faults: record RAM errors first, an overlong frame waits its turn, counter parity last
   logic overflow_pending_q;
   logic [SourceW-1:0] overflow_src_q;
   logic rec_err;
@@ -819,6 +824,8 @@ module tsn_ingress_arb #(
         fault.fault_class <= scrub_err_double_q ? FaultUncorrectable : FaultCorrected;
         fault.unit <= UnitArb;
         fault.index <= 16'(scrub_err_source_q);
+      end else if (counter_fault.valid) begin
+        fault <= counter_fault;
       end
       if (scrub_read_q[1] && (rec_err_single || rec_err_double)) begin
         scrub_err_q <= 1'b1;
@@ -835,6 +842,9 @@ module tsn_ingress_arb #(
       end
     end
   end
+
+  assign counter_fault_taken = counter_fault.valid && !rec_err && !overflow_pending_q &&
+      !scrub_err_q;
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_src));

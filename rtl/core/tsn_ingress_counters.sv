@@ -3,37 +3,39 @@ module tsn_ingress_counters #(
     parameter type req_t = tsn_pkg::tbl_req_t,
     parameter type rsp_t = tsn_pkg::tbl_rsp_t
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                upd_valid,
-    input  logic           [          tsn_pkg::PortW-1:0]       upd_port,
-    input  tsn_pkg::drop_e                                      upd_drop,
-    input  logic           [      tsn_pkg::FrameLenW-1:0]       upd_length,
-    input  logic           [tsn_pkg::line_ports(Cfg)-1:0][31:0] reset_counts,
-    // verilator lint_off UNUSEDSIGNAL
-    // the counters are read-only, write data is ignored
-    input  req_t                                                tbl_req,
-    // verilator lint_on UNUSEDSIGNAL
-    output rsp_t                                                tbl_rsp
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 upd_valid,
+    input  logic            [          tsn_pkg::PortW-1:0]       upd_port,
+    input  tsn_pkg::drop_e                                       upd_drop,
+    input  logic            [      tsn_pkg::FrameLenW-1:0]       upd_length,
+    input  logic            [tsn_pkg::line_ports(Cfg)-1:0][31:0] reset_counts,
+    input  req_t                                                 tbl_req,
+    output rsp_t                                                 tbl_rsp,
+    output tsn_pkg::fault_t                                      fault,
+    input  logic                                                 fault_taken
 );
 
   import tsn_pkg::*;
 
   localparam int unsigned NP = num_ports(Cfg);
   localparam int unsigned NL = line_ports(Cfg);
+  localparam int unsigned AddrW = $clog2(NP);
   localparam logic [3:0] TableCounters = 4'd0;
   localparam logic [3:0] TableResets = 4'd1;
 
-  typedef struct packed {
-    logic [15:0] drop_abort;
-    logic [15:0] drop_filter;
-    logic [15:0] drop_length;
-    logic [15:0] drop_rx_error;
-    logic [31:0] bytes_ok;
-    logic [31:0] frames_ok;
-  } counters_t;
+  // one RAM word per port, lanes in the order of the table entry
+  localparam int unsigned Lanes = 6;
+  localparam int unsigned LaneFrames = 0;
+  localparam int unsigned LaneBytes = 1;
+  localparam int unsigned LaneRxError = 2;
+  localparam int unsigned LaneLength = 3;
+  localparam int unsigned LaneFilter = 4;
+  localparam int unsigned LaneAbort = 5;
+  localparam int unsigned LaneW[Lanes] = '{32, 32, 16, 16, 16, 16};
+  localparam int unsigned DataW = 128;
 
-  // update register, then one adder set per port
+  // update register
   logic upd_valid_q;
   logic [NP-1:0] upd_port_q;
   drop_e upd_drop_q;
@@ -55,45 +57,92 @@ module tsn_ingress_counters #(
     end
   end
 
-  counters_t count_q[NP];
+  // events by port and lane
+  logic [Lanes-1:0] lane_hit;
+  logic [NP-1:0][Lanes-1:0] bump;
+  logic [NP-1:0][Lanes-1:0][FrameLenW-1:0] amount;
 
-  for (genvar p = 0; p < NP; p++) begin : g_port
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q[p] <= '0;
-      end else if (upd_valid_q && upd_port_q[p]) begin
-        unique case (upd_drop_q)
-          DropNone: begin
-            count_q[p].frames_ok <= count_q[p].frames_ok + 32'd1;
-            count_q[p].bytes_ok  <= count_q[p].bytes_ok + 32'(upd_length_q);
-          end
-          DropRxError: count_q[p].drop_rx_error <= count_q[p].drop_rx_error + 16'd1;
-          DropLength: count_q[p].drop_length <= count_q[p].drop_length + 16'd1;
-          DropFilter: count_q[p].drop_filter <= count_q[p].drop_filter + 16'd1;
-          default: count_q[p].drop_abort <= count_q[p].drop_abort + 16'd1;
-        endcase
+  always_comb begin
+    lane_hit = '0;
+    unique case (upd_drop_q)
+      DropNone: begin
+        lane_hit[LaneFrames] = 1'b1;
+        lane_hit[LaneBytes]  = 1'b1;
+      end
+      DropRxError: lane_hit[LaneRxError] = 1'b1;
+      DropLength: lane_hit[LaneLength] = 1'b1;
+      DropFilter: lane_hit[LaneFilter] = 1'b1;
+      default: lane_hit[LaneAbort] = 1'b1;
+    endcase
+    for (int unsigned p = 0; p < NP; p++) begin
+      bump[p] = (upd_valid_q && upd_port_q[p]) ? lane_hit : '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        amount[p][lane] = (lane == LaneBytes) ? upd_length_q : FrameLenW'(1);
       end
     end
   end
 
-  // table reads
-  logic rd_hit;
-  counters_t rd_data;
+  // The visit interval is NP cycles, and a port takes at most one frame per cycle.
+  typedef int unsigned widths_t[NP*Lanes];
 
+  function automatic widths_t inc_widths();
+    widths_t widths;
+    for (int unsigned counter = 0; counter < NP * Lanes; counter++) begin
+      if (counter % Lanes == LaneBytes) begin
+        widths[counter] = $clog2(NP * ((1 << FrameLenW) - 1) + 1);
+      end else begin
+        widths[counter] = $clog2(NP + 1);
+      end
+    end
+    return widths;
+  endfunction
+
+  logic counters_hit;
+  logic acc_done;
+  logic acc_error;
+  logic [DataW-1:0] acc_rdata;
+  logic fault_valid;
+  logic [AddrW-1:0] fault_port;
+
+  assign counters_hit = tbl_req.valid && tbl_req.table_sel == TableCounters &&
+      32'(tbl_req.index) < NP;
+
+  tsn_counter_ram #(
+      .Words  (NP),
+      .Lanes  (Lanes),
+      .LaneW  (LaneW),
+      .IncW   (inc_widths()),
+      .AmountW(FrameLenW)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add        (bump),
+      .amount     (amount),
+      .acc_valid  (counters_hit),
+      .acc_write  (tbl_req.write),
+      .acc_addr   (tbl_req.index[AddrW-1:0]),
+      .acc_wdata  (tbl_req.wdata[DataW-1:0]),
+      .acc_inject (2'b00),
+      .acc_done   (acc_done),
+      .acc_error  (acc_error),
+      .acc_rdata  (acc_rdata),
+      .fault_valid(fault_valid),
+      .fault_addr (fault_port),
+      .fault_taken(fault_taken)
+  );
+
+  always_comb begin
+    fault = '0;
+    fault.valid = fault_valid;
+    fault.fault_class = FaultUncorrectable;
+    fault.unit = UnitArb;
+    fault.index = 16'h0100 | 16'(fault_port);
+  end
+
+  // receive reset discards, kept in the ports and answered in the next cycle
   logic resets_hit;
   logic [31:0] resets_data;
 
-  always_comb begin
-    rd_hit  = !tbl_req.write && tbl_req.table_sel == TableCounters && 32'(tbl_req.index) < NP;
-    rd_data = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (tbl_req.index == 16'(p)) begin
-        rd_data = count_q[p];
-      end
-    end
-  end
-
-  // receive reset discards, kept in the ports
   always_comb begin
     resets_hit  = !tbl_req.write && tbl_req.table_sel == TableResets && 32'(tbl_req.index) < NL;
     resets_data = '0;
@@ -104,23 +153,32 @@ module tsn_ingress_counters #(
     end
   end
 
+  logic other_valid_q;
+  logic other_error_q;
+  logic [31:0] other_rdata_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_rsp <= '0;
+      other_valid_q <= 1'b0;
+      other_error_q <= 1'b0;
+      other_rdata_q <= '0;
     end else begin
-      tbl_rsp.valid <= tbl_req.valid;
-      tbl_rsp.error <= tbl_req.valid && !rd_hit && !resets_hit;
-      if (tbl_req.valid && rd_hit) begin
-        tbl_rsp.rdata <= $bits(tbl_rsp.rdata)'(rd_data);
-      end else if (tbl_req.valid && resets_hit) begin
-        tbl_rsp.rdata <= $bits(tbl_rsp.rdata)'(resets_data);
-      end else begin
-        tbl_rsp.rdata <= '0;
-      end
+      other_valid_q <= tbl_req.valid && !counters_hit;
+      other_error_q <= !resets_hit;
+      other_rdata_q <= resets_hit ? resets_data : '0;
     end
+  end
+
+  always_comb begin
+    tbl_rsp = '0;
+    tbl_rsp.valid = other_valid_q || acc_done;
+    tbl_rsp.error = other_valid_q ? other_error_q : acc_error;
+    tbl_rsp.rdata = other_valid_q ? $bits(tbl_rsp.rdata)'(other_rdata_q) : acc_rdata;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> 32'(upd_port) < NP);
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid_q |-> $onehot(upd_port_q));
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid && !counters_hit |=>
+                   tbl_rsp.valid);
 
 endmodule

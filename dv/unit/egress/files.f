@@ -6,6 +6,8 @@ rtl/common/tsn_crc32_256.sv
 rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_1r1w.sv
+rtl/common/tsn_counter_inc.sv
+rtl/common/tsn_counter_ram.sv
 rtl/core/tsn_egress_pkg.sv
 rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_egress_edit_in.sv

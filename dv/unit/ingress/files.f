@@ -3,6 +3,8 @@ rtl/pkg/tsn_pkg.sv
 rtl/common/tsn_secded_enc.sv
 rtl/common/tsn_secded_dec.sv
 rtl/common/tsn_ram_1r1w.sv
+rtl/common/tsn_counter_inc.sv
+rtl/common/tsn_counter_ram.sv
 rtl/core/tsn_parser.sv
 rtl/core/tsn_ingress_rr.sv
 rtl/core/tsn_ingress_counters.sv
