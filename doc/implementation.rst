@@ -297,6 +297,10 @@ the change, from the netlists of the unit:
      - ``tsn_stats`` takes the new parity from the low part of the sum and the carry into the
        high part
 
+The statistics rows above, and the ``u_ingress_arb`` path into ``u_counters.count_q``, were
+measured on the earlier counters in flip-flops. These counters are now counter RAMs (Counter RAMs
+in the safety chapter), which have not been synthesized.
+
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
 and output equal. It left one internal signal of the copy list unproven, the withdrawn flag of

@@ -236,7 +236,9 @@ Table access
 
 Each unit has a table port, numbered as below. A command sends one request to the selected port
 and waits for its response. The unit answers in a cycle in which its tables are idle, so table
-traffic never stalls frames. Only one command is outstanding at a time.
+traffic never stalls frames. Only one command is outstanding at a time. A counter held in a
+counter RAM (the statistics, the receive counters and the transmit counters) is answered at the
+visit of its word, at most 212 cycles after the request (Counter RAMs in the safety chapter).
 
 .. list-table::
    :header-rows: 1

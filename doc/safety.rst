@@ -405,7 +405,9 @@ pass over its 10,752 words takes at least 10,752 × 8 = 86,016 cycles, computed 
 The isolation policy and the blocked states of policing have no scrub requests, because the
 policy is decoded and repaired in every cycle and the blocked states are voted in every cycle.
 The MAC merge configuration entries (table port 13) have no scrub owner for the same reason, and
-its counters are parity protected like the statistics.
+its counters are parity protected. The counter RAMs of the statistics, the receive counters and
+the transmit counters have no scrub requests either, because their own pipeline reads and checks
+every word once per visit interval (Counter RAMs below).
 
 Diagnostic injection
 ~~~~~~~~~~~~~~~~~~~~
@@ -443,8 +445,9 @@ error on the write that carries the injection field, and the error is found by t
      - not detected
 
 A record RAM injection is armed by the write and applied to the next record that enters the RAM.
-A watchdog injection flips the fail-safe bit of one copy for one cycle. A counter keeps one parity
-bit, so a double error in it is not detected.
+A watchdog injection flips the fail-safe bit of one copy for one cycle. A statistics injection is
+applied when the write reaches the counter's visit, and the next visit finds it. A counter keeps
+one parity bit, so a double error in it is not detected.
 
 .. list-table:: Injection, select 6, index 0
    :header-rows: 1
@@ -525,7 +528,106 @@ received (kinds 0 and 1). Each frame is counted under one kind at most.
      - drops after the ingress arbiter, listed above
 
 A read returns the count in bits 47:0. A write sets the counter to bits 47:0 of the data, so a
-write of zero clears it, and bits 127:126 inject an error as for the other tables. A write in
-the cycle of an event wins over the event. Parity is checked when a counter is read and when it
-is updated, and a parity error raises an uncorrectable fault with index 0x0400 + port × 16 +
-kind, and a read gets an error response. Kinds 13 to 15 and ports above 12 get an error response.
+write of zero clears it, and bits 127:126 inject an error as for the other tables. Kinds 13 to 15
+and ports above 12 get an error response in the next cycle. The counters are held in a counter
+RAM, described below, with one word per port and kind (address = port × 16 + kind). A parity
+error in a counter raises an uncorrectable fault with index 0x0400 + port × 16 + kind, and reads
+of the counter get an error response until it is written.
+
+Counter RAMs
+~~~~~~~~~~~~
+
+The statistics, the receive counters of the ingress arbiter (table port 7) and the transmit
+counters of the scheduler (table port 3) are kept in 1R1W RAMs through the RAM wrapper, without
+its check bits. Each counter has its own parity bit in the word, and each word has a poison bit,
+which the parity of its first counter covers. In front of the RAM every counter has an increment
+register in flip-flops with its own parity bit. The register takes the counter's events in every
+cycle, at the full rate of the source.
+
+A read-modify-write pipeline visits the words in address order, one word per cycle, and starts
+again at address 0 after the last word. The visit interval is therefore the number of words, and
+no slot is taken by table accesses, which are carried out at the visit of their word. A visit
+runs over four cycles:
+
+#. The word is read, and the increment registers of the word hand over their values and restart
+   from the events of the same cycle.
+#. The parity of each increment is checked.
+#. The parity of each counter in the word is checked, and each increment is added to its counter.
+#. The word is written back with new parity. A table access to the word is answered in the
+   following cycle.
+
+The first pass after reset writes every word from zero and does not check the words it reads, so
+the RAMs need no initialisation walk. Successive visits of one word are at least four cycles
+apart, so a visit never reads a word that an earlier visit has yet to write, and the pipeline
+needs no bypass.
+
+.. list-table:: Counter RAMs (full configuration)
+   :header-rows: 1
+   :widths: 18 22 12 48
+
+   * - Counters
+     - RAM
+     - Visit interval
+     - Increment register widths
+   * - statistics (port 12)
+     - 208 words of 50 bits, two 128 × 64 register files
+     - 208 cycles
+     - byte counters 19 bits, every other counter 8 bits, none for kinds 13 to 15
+   * - receive (port 7)
+     - 13 words of 135 bits, flip-flops
+     - 13 cycles
+     - bytes 15 bits, frames and each drop reason 4 bits
+   * - transmit (port 3)
+     - 13 words of 100 bits, flip-flops
+     - 13 cycles
+     - frames started 5 bits, underruns and drops 4 bits
+
+The RAM wrapper keeps an array of up to 4,096 bits in flip-flops, so the receive and transmit
+counters are not in macros. The widths are sized for the most that the event inputs can carry
+in every cycle of a visit interval, which is above the line rate. Each source gives at most one
+event per cycle to a counter, except the frames started on a port, which can be two. A byte
+counter takes at most one frame of 2,047 bytes per cycle (the 11-bit length). A burst of drops
+at the dequeue or release rate, such as the discard of many queued copies after a list swap,
+therefore cannot overflow an increment register. An assertion in every increment register checks
+that it never overflows.
+
+A read returns the word as it is written back at the visit, which is the RAM word plus the
+increment taken at the visit, so no event is lost or counted twice. An answer in cycle *a* holds
+exactly the events given to the unit in cycles up to *a* − 6 for the statistics and the receive
+counters, and up to *a* − 5 for the transmit counters, whose events have no input register. A
+write takes effect at the visit in the same way. The written value replaces the count and the
+increment taken at that visit, and events from the visit cycle on count on top of it. A request
+is answered between 5 cycles and the visit interval plus 4 cycles after it is issued, which is at
+most 212 cycles for the statistics.
+
+The parity of a word is checked at every visit, whether or not the word has events or a table
+access, so every word is checked once per visit interval. The parity of an increment register is
+carried through every update, so that a flipped bit stays visible until the visit checks the
+value it takes. A word with a parity error, or one whose increment has a parity error, is
+reported once as an uncorrectable fault and written back with the poison bit set and good
+parity. A poisoned word keeps counting but is not reported again, and every read of it gets an
+error response with zero data until software writes the word. A read that finds the error at its
+own visit gets the error response as well. A later upset of a poisoned word is reported again.
+
+The ingress arbiter and the scheduler send one fault per cycle and take a counter fault only in
+a cycle without one of their own. While a counter fault waits, a word found bad is written back
+with the parity of its first counter still wrong and is reported at a later visit. A table write
+to such a word waits for the visit at which its fault can be sent. The statistics have a fault
+source of their own in the safety unit and are never held.
+
+.. list-table:: Counter faults (uncorrectable)
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Counters
+     - Unit
+     - Index
+   * - statistics
+     - safety (10)
+     - 0x0400 + port × 16 + kind
+   * - receive
+     - arbiter (1)
+     - 0x0100 + port
+   * - transmit
+     - scheduler (7)
+     - 0x0400 + port

@@ -10,7 +10,11 @@ Receive counters (table port 7)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ingress arbiter counts the frames of each port as they are handed to the frame pipeline. The
-counters wrap. A write, or an index above 12, gets an error response.
+counters wrap. A write sets the counters of the port to the fields of the data, so a write of zero
+clears them. An index above 12 gets an error response. The counters of a port are one word of a
+counter RAM (Counter RAMs in the safety chapter). A parity error in the word raises an
+uncorrectable fault of the arbiter with index 0x0100 + port, and reads of the port get an error
+response until the port is written.
 
 .. list-table:: Receive counters, select 0, index = port
    :header-rows: 1
@@ -40,7 +44,8 @@ counters wrap. A write, or an index above 12, gets an error response.
    * - 31:16
      - frames in progress at the receive MAC when a receive reset was asserted
 
-The receive reset counters are kept in the port and cleared only by a core reset.
+The receive reset counters are kept in the port and cleared only by a core reset. A write of
+select 1 gets an error response.
 
 Stream identification (table port 0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -213,4 +218,7 @@ Egress (table port 3)
    * - 95:64
      - frames dropped by the editor (FCS mismatch or uncorrectable buffer word)
 
-A write of any data clears the counters of that port.
+A write of any data clears the counters of that port. The counters of a port are one word of a
+counter RAM (Counter RAMs in the safety chapter). A parity error in the word raises an
+uncorrectable fault of the scheduler with index 0x0400 + port, and reads of the port get an
+error response until the port is written.

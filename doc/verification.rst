@@ -96,6 +96,15 @@ Unit testbenches
        line latency, acknowledge and record overflow, scrub requests to the egress record RAM and
        the threshold RAM (a flipped bit reported and written back, an answer after 3 cycles, a
        record outside the FIFO not read, a threshold scrub cancelled by a table write)
+   * - ``unit-counter``
+     - counter RAMs of the statistics, the receive counters and the transmit counters
+     - every read under random events of every source equal to the testbench's count at the
+       documented age of the answer, every counter of one port at the peak rate of its source for
+       five visit intervals, 2,500 admission drops and 2,500 editor drops at one per two cycles,
+       planted upsets in counter words, increment registers and a poison bit (one fault each, an
+       error response on read until the word is written), a single and a double flip injected on
+       write, and two upsets found while the unit takes no fault, reported once each when it
+       does, with a write that waits for its report
    * - ``unit-merge``
      - MAC merge table port
      - reset values, read-back of random configurations and their outputs to the port and the

@@ -16,6 +16,15 @@ module tb_counter;
   localparam int ReadAge = 6;
   localparam int History = 64;
   localparam int IncUpsetIndex = 6 * StatsKinds + 10;
+  localparam int NL = line_ports(Cfg);
+  localparam int RxLanes = 6;
+  localparam int RxFaultBase = 'h0100;
+  localparam int TxLanes = 3;
+  localparam int TxFaultBase = 'h0400;
+  // the transmit counters take their events without an input register
+  localparam int TxReadAge = 5;
+  localparam int RxUpsetPort = 4;
+  localparam int TxUpsetPort = 7;
 
   int errors;
   int cycle;
@@ -270,6 +279,412 @@ module tb_counter;
       for (int k = 0; k < StatsUsedKinds; k++) stats_check(p * StatsKinds + k, what);
   endtask
 
+
+  // receive counters under test
+  logic upd_valid;
+  logic [PortW-1:0] upd_port;
+  drop_e upd_drop;
+  logic [FrameLenW-1:0] upd_length;
+  logic [NL-1:0][31:0] reset_counts;
+  tbl_req_t rx_req;
+  tbl_rsp_t rx_rsp;
+  fault_t rx_fault;
+  logic rx_fault_taken;
+  bit rx_fault_hold;
+
+  tsn_ingress_counters #(
+      .Cfg(Cfg)
+  ) u_rx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .upd_valid   (upd_valid),
+      .upd_port    (upd_port),
+      .upd_drop    (upd_drop),
+      .upd_length  (upd_length),
+      .reset_counts(reset_counts),
+      .tbl_req     (rx_req),
+      .tbl_rsp     (rx_rsp),
+      .fault       (rx_fault),
+      .fault_taken (rx_fault_taken)
+  );
+
+  assign rx_fault_taken = rx_fault.valid && !rx_fault_hold;
+
+  // transmit counters under test
+  logic [NP-1:0][1:0] started;
+  logic [NP-1:0] underrun;
+  logic drop_valid;
+  logic [PortW-1:0] drop_port;
+  tbl_req_t tx_req;
+  tbl_rsp_t tx_rsp;
+  fault_t tx_fault;
+  logic tx_fault_taken;
+
+  tsn_egress_counters #(
+      .Cfg(Cfg)
+  ) u_tx (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .started    (started),
+      .underrun   (underrun),
+      .drop_valid (drop_valid),
+      .drop_port  (drop_port),
+      .tbl_req    (tx_req),
+      .tbl_rsp    (tx_rsp),
+      .fault      (tx_fault),
+      .fault_taken(tx_fault_taken)
+  );
+
+  assign tx_fault_taken = tx_fault.valid;
+
+  // models of the receive and transmit counters, with their recent past
+  longint rx_model[NP][RxLanes];
+  longint rx_past[History][NP][RxLanes];
+  longint tx_model[NP][TxLanes];
+  longint tx_past[History][NP][TxLanes];
+  int rx_faults[int];
+  int tx_faults[int];
+
+  function automatic int rx_lane(input drop_e drop);
+    case (drop)
+      DropNone: return 0;
+      DropRxError: return 2;
+      DropLength: return 3;
+      DropFilter: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && rx_fault_taken) begin
+      if (rx_fault.unit != UnitArb || rx_fault.fault_class != FaultUncorrectable)
+        fail($sformatf(
+             "receive counter fault of unit %0d class %0d", rx_fault.unit, rx_fault.fault_class));
+      rx_faults[int'(rx_fault.index)]++;
+    end
+    if (rst_n && tx_fault.valid) begin
+      if (tx_fault.unit != UnitSched || tx_fault.fault_class != FaultUncorrectable)
+        fail($sformatf(
+             "transmit counter fault of unit %0d class %0d", tx_fault.unit, tx_fault.fault_class));
+      tx_faults[int'(tx_fault.index)]++;
+    end
+  end
+
+  mode_e rx_mode;
+  mode_e tx_mode;
+  drop_e peak_drop;
+
+  task automatic port_idle();
+    upd_valid = 1'b0;
+    upd_port = '0;
+    upd_drop = DropNone;
+    upd_length = '0;
+    started = '0;
+    underrun = '0;
+    drop_valid = 1'b0;
+    drop_port = '0;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      upd_valid = 1'b0;
+      case (rx_mode)
+        Random: begin
+          upd_valid  = $urandom_range(0, 3) != 0;
+          upd_port   = PortW'($urandom_range(0, NP - 1));
+          upd_drop   = drop_e'($urandom_range(0, 6));
+          upd_length = FrameLenW'($urandom_range(0, MaxLength));
+        end
+        Peak: begin
+          upd_valid  = 1'b1;
+          upd_port   = '0;
+          upd_drop   = peak_drop;
+          upd_length = FrameLenW'(MaxLength);
+        end
+        default: ;
+      endcase
+      started = '0;
+      underrun = '0;
+      drop_valid = 1'b0;
+      case (tx_mode)
+        Random: begin
+          for (int p = 0; p < NP; p++) started[p] = 2'($urandom());
+          underrun   = NP'($urandom());
+          drop_valid = $urandom_range(0, 1) != 0;
+          drop_port  = PortW'($urandom_range(0, NP - 1));
+        end
+        Peak: begin
+          started[0]  = 2'b11;
+          underrun[0] = 1'b1;
+          drop_valid  = 1'b1;
+          drop_port   = '0;
+        end
+        // editor drops of one port at one per two cycles
+        HalfRate: begin
+          drop_valid = cycle % 2 == 0;
+          drop_port  = PortW'(half_rate_port);
+        end
+        default: ;
+      endcase
+
+      if (upd_valid) begin
+        rx_model[upd_port][rx_lane(upd_drop)]++;
+        if (upd_drop == DropNone) rx_model[upd_port][1] += upd_length;
+      end
+      for (int p = 0; p < NP; p++) begin
+        tx_model[p][0] += started[p][0] + started[p][1];
+        tx_model[p][1] += underrun[p];
+      end
+      if (drop_valid) tx_model[drop_port][2]++;
+      rx_past[cycle%History] = rx_model;
+      tx_past[cycle%History] = tx_model;
+    end
+  end
+
+  // table access of the receive (0) or transmit (1) counters
+  task automatic port_access(input bit tx, input bit write, input int sel, input int index,
+                             input logic [127:0] wdata, output tbl_rsp_t rsp, output int answer);
+    tbl_req_t req;
+    int waited = 0;
+    req = '0;
+    req.valid = 1'b1;
+    req.write = write;
+    req.table_sel = 4'(sel);
+    req.index = 16'(index);
+    req.wdata = wdata;
+    @(negedge clk);
+    if (tx) tx_req = req;
+    else rx_req = req;
+    @(negedge clk);
+    rx_req = '0;
+    tx_req = '0;
+    do begin
+      rsp = tx ? tx_rsp : rx_rsp;
+      if (!rsp.valid) @(negedge clk);
+      waited++;
+    end while (!rsp.valid && waited < 1024);
+    answer = cycle;
+    if (!rsp.valid) fail($sformatf("no answer to a counter access of port %0d", index));
+  endtask
+
+  function automatic logic [127:0] rx_entry(input longint counts[RxLanes]);
+    return {
+      16'(counts[5]), 16'(counts[4]), 16'(counts[3]), 16'(counts[2]), 32'(counts[1]), 32'(counts[0])
+    };
+  endfunction
+
+  function automatic logic [127:0] tx_entry(input longint counts[TxLanes]);
+    return {32'd0, 32'(counts[2]), 32'(counts[1]), 32'(counts[0])};
+  endfunction
+
+  task automatic port_check(input bit tx, input int port, input string what);
+    tbl_rsp_t rsp;
+    int answer;
+    logic [127:0] want;
+    port_access(tx, 1'b0, 0, port, '0, rsp, answer);
+    want = tx ? tx_entry(tx_past[(answer-TxReadAge)%History][port]) :
+        rx_entry(rx_past[(answer-ReadAge)%History][port]);
+    if (rsp.error || rsp.rdata != want)
+      fail($sformatf(
+           "%s: %s counters of port %0d read %h (error %0d), model %h",
+           what,
+           tx ? "transmit" : "receive",
+           port,
+           rsp.rdata,
+           rsp.error,
+           want
+           ));
+  endtask
+
+  task automatic port_expect_error(input bit tx, input int port, input string what);
+    tbl_rsp_t rsp;
+    int answer;
+    port_access(tx, 1'b0, 0, port, '0, rsp, answer);
+    if (!rsp.error || rsp.rdata != '0)
+      fail($sformatf("%s: port %0d read %h without an error", what, port, rsp.rdata));
+  endtask
+
+  // a write sets the receive counters and clears the transmit counters
+  task automatic port_write(input bit tx, input int port, input logic [127:0] wdata);
+    tbl_rsp_t rsp;
+    int answer;
+    port_access(tx, 1'b1, 0, port, wdata, rsp, answer);
+    if (rsp.error) fail($sformatf("write of port %0d answered with an error", port));
+    step(2);
+    if (tx) begin
+      for (int lane = 0; lane < TxLanes; lane++) tx_model[port][lane] = 0;
+    end else begin
+      rx_model[port][0] = longint'(wdata[31:0]);
+      rx_model[port][1] = longint'(wdata[63:32]);
+      for (int lane = 2; lane < RxLanes; lane++)
+      rx_model[port][lane] = longint'(wdata[16*lane+32+:16]);
+    end
+  endtask
+
+  task automatic port_check_all(input string what);
+    for (int p = 0; p < NP; p++) begin
+      port_check(1'b0, p, what);
+      port_check(1'b1, p, what);
+    end
+  endtask
+
+  task automatic port_expect_faults(input int rx_index, input int tx_index, input string what);
+    step(4 * NP + 8);
+    if (rx_index >= 0 && (rx_faults.size() != 1 || !rx_faults.exists(
+            rx_index
+        ) || rx_faults[rx_index] != 1))
+      fail($sformatf(
+           "%s: %0d receive counter indexes reported, expected one of 0x%04h",
+           what,
+           rx_faults.size(),
+           rx_index
+           ));
+    if (tx_index >= 0 && (tx_faults.size() != 1 || !tx_faults.exists(
+            tx_index
+        ) || tx_faults[tx_index] != 1))
+      fail($sformatf(
+           "%s: %0d transmit counter indexes reported, expected one of 0x%04h",
+           what,
+           tx_faults.size(),
+           tx_index
+           ));
+    if (rx_index < 0 && rx_faults.size() != 0) fail($sformatf("%s: receive counter faults", what));
+    if (tx_index < 0 && tx_faults.size() != 0) fail($sformatf("%s: transmit counter faults", what));
+    rx_faults.delete();
+    tx_faults.delete();
+  endtask
+
+  task automatic test_ports();
+    tbl_rsp_t rsp;
+    int answer;
+    logic [127:0] entry;
+
+    port_check_all("after reset");
+    port_access(1'b0, 1'b0, 0, NP, '0, rsp, answer);
+    if (!rsp.error) fail("receive counters of port 13 read without an error");
+    port_access(1'b1, 1'b0, 0, NP, '0, rsp, answer);
+    if (!rsp.error) fail("transmit counters of port 13 read without an error");
+    port_access(1'b1, 1'b0, 1, 0, '0, rsp, answer);
+    if (!rsp.error) fail("transmit select 1 read without an error");
+
+    // receive reset counts of the ports, answered in the next cycle
+    for (int p = 0; p < NL; p++) reset_counts[p] = 32'($urandom());
+    for (int p = 0; p < NL; p++) begin
+      port_access(1'b0, 1'b0, 1, p, '0, rsp, answer);
+      if (rsp.error || rsp.rdata != 128'(reset_counts[p]))
+        fail($sformatf("receive reset counts of port %0d read %h", p, rsp.rdata));
+    end
+    port_access(1'b0, 1'b1, 1, 0, '0, rsp, answer);
+    if (!rsp.error) fail("a write of the receive reset counts was accepted");
+
+    // reads under continuous events
+    rx_mode = Random;
+    tx_mode = Random;
+    for (int i = 0; i < 300; i++) begin
+      port_check(1'b0, $urandom_range(0, NP - 1), "read under random events");
+      port_check(1'b1, $urandom_range(0, NP - 1), "read under random events");
+    end
+    rx_mode = Idle;
+    tx_mode = Idle;
+    step(8);
+    port_check_all("after random events");
+
+    // port 0 at its peak for five visit intervals, each receive lane in turn
+    port_write(1'b0, 0, '0);
+    port_write(1'b1, 0, '0);
+    tx_mode = Peak;
+    for (int lane = 0; lane < RxLanes; lane++) begin
+      peak_drop = lane == 0 ? DropNone : drop_e'(lane - 1);
+      if (lane == 1) continue;
+      rx_mode = Peak;
+      step(5 * NP);
+      port_check(1'b0, 0, "read at the peak rate");
+      port_check(1'b1, 0, "read at the peak rate");
+    end
+    rx_mode = Idle;
+    tx_mode = Idle;
+    step(8);
+    port_check(1'b0, 0, "after the peak rate");
+    port_check(1'b1, 0, "after the peak rate");
+
+    // editor drops at one per two cycles for 5,000 cycles
+    half_rate_port = 2;
+    port_write(1'b1, 2, '0);
+    tx_mode = HalfRate;
+    step(5000);
+    tx_mode = Idle;
+    step(8);
+    port_check(1'b1, 2, "after 2,500 drops at one per two cycles");
+    if (tx_model[2][2] != 2500) fail($sformatf("the model counted %0d drops", tx_model[2][2]));
+
+    // upsets in counter words: one report each, errors until written
+    rx_faults.delete();
+    tx_faults.delete();
+    rx_mode = Random;
+    tx_mode = Random;
+    u_rx.u_counters.u_ram.flip_stored_bit(RxUpsetPort, 100);
+    u_tx.u_counters.u_ram.flip_stored_bit(TxUpsetPort, 40);
+    port_expect_faults(RxFaultBase + RxUpsetPort, TxFaultBase + TxUpsetPort, "counter word upsets");
+    port_expect_error(1'b0, RxUpsetPort, "receive counter word upset");
+    port_expect_error(1'b1, TxUpsetPort, "transmit counter word upset");
+    rx_mode = Idle;
+    tx_mode = Idle;
+    step(8);
+    entry = {16'd6, 16'd5, 16'd4, 16'd3, 32'd2, 32'd1};
+    port_write(1'b0, RxUpsetPort, entry);
+    port_write(1'b1, TxUpsetPort, '1);
+    port_check(1'b0, RxUpsetPort, "a receive word written after an upset");
+    port_check(1'b1, TxUpsetPort, "a transmit word cleared after an upset");
+
+    // upsets in increment registers while they hold counts
+    rx_mode   = Peak;
+    peak_drop = DropNone;
+    tx_mode   = Peak;
+    step(NP / 2);
+    u_rx.u_counters.g_word[0].g_lane[1].u_inc.flip_bit(3);
+    u_tx.u_counters.g_word[0].g_lane[0].u_inc.flip_bit(0);
+    port_expect_faults(RxFaultBase, TxFaultBase, "increment register upsets");
+    port_expect_error(1'b0, 0, "receive increment register upset");
+    port_expect_error(1'b1, 0, "transmit increment register upset");
+    rx_mode = Idle;
+    tx_mode = Idle;
+    step(8);
+    port_write(1'b0, 0, '0);
+    port_write(1'b1, 0, '0);
+    port_check(1'b0, 0, "a receive word written after an increment upset");
+    port_check(1'b1, 0, "a transmit word cleared after an increment upset");
+
+    // two receive words upset while the unit takes no fault: each is reported once when the
+    // faults are taken again, and a write waits for its report
+    rx_fault_hold = 1'b1;
+    u_rx.u_counters.u_ram.flip_stored_bit(1, 5);
+    u_rx.u_counters.u_ram.flip_stored_bit(2, 70);
+    step(3 * NP);
+    fork
+      port_write(1'b0, 2, '0);
+      begin
+        step(2 * NP);
+        rx_fault_hold = 1'b0;
+      end
+    join
+    step(4 * NP);
+    if (rx_faults.size() != 2 || rx_faults[RxFaultBase+1] != 1 || rx_faults[RxFaultBase+2] != 1)
+      fail($sformatf(
+           "held faults: %0d indexes reported, %0d of port 1 and %0d of port 2",
+           rx_faults.size(),
+           rx_faults[RxFaultBase+1],
+           rx_faults[RxFaultBase+2]
+           ));
+    rx_faults.delete();
+    port_expect_error(1'b0, 1, "a held upset");
+    port_check(1'b0, 2, "a write that waited for its report");
+    port_write(1'b0, 1, '0);
+    port_expect_faults(-1, -1, "after the held upsets");
+
+    step(8);
+    port_check_all("at the end");
+  endtask
+
   task automatic test_stats();
     int index;
     tbl_rsp_t rsp;
@@ -382,6 +797,17 @@ module tb_counter;
     stats_mode = Idle;
     stats_req = '0;
     stats_idle();
+    rx_req = '0;
+    tx_req = '0;
+    rx_mode = Idle;
+    tx_mode = Idle;
+    rx_fault_hold = 1'b0;
+    reset_counts = '0;
+    port_idle();
+    foreach (rx_model[i, j]) rx_model[i][j] = 0;
+    foreach (tx_model[i, j]) tx_model[i][j] = 0;
+    foreach (rx_past[i, j, k]) rx_past[i][j][k] = 0;
+    foreach (tx_past[i, j, k]) tx_past[i][j][k] = 0;
     underrun_prev = '0;
     foreach (stats_model[i]) stats_model[i] = 0;
     foreach (stats_past[i, j]) stats_past[i][j] = 0;
@@ -389,6 +815,7 @@ module tb_counter;
     rst_n = 1'b1;
 
     test_stats();
+    test_ports();
 
     if (errors == 0) $display("PASS tb_counter");
     else $display("FAIL tb_counter: %0d errors", errors);

@@ -1528,8 +1528,12 @@ module tb_ingress;
             rsp.rdata[127:112] != 16'(model_drops[p][DropAbort]))
           fail($sformatf("counters of port %0d: %h", p, rsp.rdata));
       end
-      table_access(1'b0, 1'b1, 0, 0, '0, rsp);
-      if (!rsp.error) fail("counter write accepted");
+      // a write sets the counters of a port
+      table_access(1'b0, 1'b1, 0, 0, 128'h0006_0005_0004_0003_00000002_00000001, rsp);
+      if (rsp.error) fail("counter write refused");
+      table_access(1'b0, 1'b0, 0, 0, '0, rsp);
+      if (rsp.error || rsp.rdata != 128'h0006_0005_0004_0003_00000002_00000001)
+        fail($sformatf("counters of port 0 read %h after a write", rsp.rdata));
     endtask
   endclass
 
