@@ -14,6 +14,7 @@ new_ops=('!=' '==' '||' '&&' '<' '>' ' <= ' ' >= ' "1'b0" "1'b1" ' - 1' ' + 1' '
 # the test that covers each unit
 test_of() {
   case $(basename "$1") in
+    tsn_counter* | tsn_stats* | tsn_ingress_counters* | tsn_egress_counters*) echo unit-counter ;;
     tsn_ingress* | tsn_parser* | tsn_stream_id*) echo unit-ingress ;;
     tsn_fwd*) echo unit-fwd ;;
     tsn_host*) echo unit-host ;;
@@ -23,7 +24,7 @@ test_of() {
     tsn_psfp*) echo unit-psfp ;;
     tsn_frer*) echo unit-frer ;;
     tsn_gate* | tsn_time_cycle*) echo unit-gate ;;
-    tsn_time* | tsn_csr* | tsn_safety* | tsn_stats* | tsn_scrub*) echo unit-csr ;;
+    tsn_time* | tsn_csr* | tsn_safety* | tsn_scrub*) echo unit-csr ;;
     *) case $1 in
       rtl/common/*) echo unit-common ;;
       rtl/port/*) echo unit-mac ;;

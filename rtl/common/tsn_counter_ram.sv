@@ -4,27 +4,28 @@ module tsn_counter_ram #(
     parameter int unsigned LaneW[Lanes] = '{default: 32},
     parameter int unsigned IncW[Words*Lanes] = '{default: 8},
     parameter int unsigned AmountW = 1,
+    parameter tsn_pkg::unit_e FaultUnit = tsn_pkg::UnitSafety,
+    parameter logic [15:0] FaultBase = '0,
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1,
     localparam int unsigned DataW = lane_lsb(Lanes)
 ) (
-    input  logic                                     clk,
+    input  logic                                                clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                     rst_n,
+    input  logic                                                rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic [Words-1:0][Lanes-1:0]              add,
-    input  logic [Words-1:0][Lanes-1:0][AmountW-1:0] amount,
-    input  logic                                     acc_valid,
-    input  logic                                     acc_write,
-    input  logic [AddrW-1:0]                         acc_addr,
-    input  logic [DataW-1:0]                         acc_wdata,
-    input  logic [      1:0]                         acc_inject,
-    output logic                                     acc_done,
-    output logic                                     acc_error,
-    output logic [DataW-1:0]                         acc_rdata,
-    output logic                                     fault_valid,
-    output logic [AddrW-1:0]                         fault_addr,
-    input  logic                                     fault_taken
+    input  logic            [Words-1:0][Lanes-1:0]              add,
+    input  logic            [Words-1:0][Lanes-1:0][AmountW-1:0] amount,
+    input  logic                                                acc_valid,
+    input  logic                                                acc_write,
+    input  logic            [AddrW-1:0]                         acc_addr,
+    input  logic            [DataW-1:0]                         acc_wdata,
+    input  logic            [      1:0]                         acc_inject,
+    output logic                                                acc_done,
+    output logic                                                acc_error,
+    output logic            [DataW-1:0]                         acc_rdata,
+    output tsn_pkg::fault_t                                     fault,
+    input  logic                                                fault_taken
 );
 
   // word layout: each lane's count with its parity above it, the poison bit on top
@@ -270,7 +271,7 @@ module tsn_counter_ram #(
   logic new_poison;
   logic [StoreW-1:0] new_word;
 
-  assign report = s3_valid_q && s3_bad_q && (!fault_valid || fault_taken);
+  assign report = s3_valid_q && s3_bad_q && (!fault.valid || fault_taken);
   assign retry = s3_op_q && pend_write_q && s3_bad_q && !report;
   assign write_op = s3_op_q && pend_write_q && !retry;
   assign finish = s3_valid_q && s3_op_q && !retry;
@@ -327,17 +328,18 @@ module tsn_counter_ram #(
       acc_done <= 1'b0;
       acc_error <= 1'b0;
       acc_rdata <= '0;
-      fault_valid <= 1'b0;
-      fault_addr <= '0;
+      fault <= '0;
     end else begin
       acc_done  <= finish;
       acc_error <= finish && !pend_write_q && (s3_bad_q || s3_poison_q);
       acc_rdata <= (finish && !pend_write_q && !s3_bad_q && !s3_poison_q) ? s3_sum_q : '0;
       if (report) begin
-        fault_valid <= 1'b1;
-        fault_addr  <= s3_addr_q;
+        fault.valid <= 1'b1;
+        fault.fault_class <= tsn_pkg::FaultUncorrectable;
+        fault.unit <= FaultUnit;
+        fault.index <= FaultBase | 16'(s3_addr_q);
       end else if (fault_taken) begin
-        fault_valid <= 1'b0;
+        fault.valid <= 1'b0;
       end
     end
   end

@@ -73,17 +73,17 @@ module tsn_egress_counters #(
   logic acc_done;
   logic acc_error;
   logic [DataW-1:0] acc_rdata;
-  logic fault_valid;
-  logic [AddrW-1:0] fault_port;
 
   assign tbl_hit = tbl_req.valid && (tbl_req.table_sel == 4'd0) && (tbl_req.index < 16'(NP));
 
   tsn_counter_ram #(
-      .Words  (NP),
-      .Lanes  (Lanes),
-      .LaneW  (LaneW),
-      .IncW   (inc_widths()),
-      .AmountW(AmountW)
+      .Words    (NP),
+      .Lanes    (Lanes),
+      .LaneW    (LaneW),
+      .IncW     (inc_widths()),
+      .FaultUnit(UnitSched),
+      .FaultBase(16'h0400),
+      .AmountW  (AmountW)
   ) u_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -97,18 +97,9 @@ module tsn_egress_counters #(
       .acc_done   (acc_done),
       .acc_error  (acc_error),
       .acc_rdata  (acc_rdata),
-      .fault_valid(fault_valid),
-      .fault_addr (fault_port),
+      .fault      (fault),
       .fault_taken(fault_taken)
   );
-
-  always_comb begin
-    fault = '0;
-    fault.valid = fault_valid;
-    fault.fault_class = FaultUncorrectable;
-    fault.unit = UnitSched;
-    fault.index = 16'h0400 | 16'(fault_port);
-  end
 
   // a request outside the table is answered at once, a port's counters at its visit
   logic miss_q;

@@ -101,18 +101,18 @@ module tsn_ingress_counters #(
   logic acc_done;
   logic acc_error;
   logic [DataW-1:0] acc_rdata;
-  logic fault_valid;
-  logic [AddrW-1:0] fault_port;
 
   assign counters_hit = tbl_req.valid && tbl_req.table_sel == TableCounters &&
       32'(tbl_req.index) < NP;
 
   tsn_counter_ram #(
-      .Words  (NP),
-      .Lanes  (Lanes),
-      .LaneW  (LaneW),
-      .IncW   (inc_widths()),
-      .AmountW(FrameLenW)
+      .Words    (NP),
+      .Lanes    (Lanes),
+      .LaneW    (LaneW),
+      .IncW     (inc_widths()),
+      .FaultUnit(UnitArb),
+      .FaultBase(16'h0100),
+      .AmountW  (FrameLenW)
   ) u_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -126,18 +126,9 @@ module tsn_ingress_counters #(
       .acc_done   (acc_done),
       .acc_error  (acc_error),
       .acc_rdata  (acc_rdata),
-      .fault_valid(fault_valid),
-      .fault_addr (fault_port),
+      .fault      (fault),
       .fault_taken(fault_taken)
   );
-
-  always_comb begin
-    fault = '0;
-    fault.valid = fault_valid;
-    fault.fault_class = FaultUncorrectable;
-    fault.unit = UnitArb;
-    fault.index = 16'h0100 | 16'(fault_port);
-  end
 
   // receive reset discards, kept in the ports and answered in the next cycle
   logic resets_hit;

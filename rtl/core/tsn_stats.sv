@@ -159,15 +159,15 @@ module tsn_stats #(
   logic acc_done;
   logic acc_error;
   logic [CountW-1:0] acc_rdata;
-  logic fault_valid;
-  logic [AddrW-1:0] fault_addr;
 
   tsn_counter_ram #(
-      .Words  (Words),
-      .Lanes  (1),
-      .LaneW  ('{CountW}),
-      .IncW   (inc_widths()),
-      .AmountW(LenW)
+      .Words    (Words),
+      .Lanes    (1),
+      .LaneW    ('{CountW}),
+      .IncW     (inc_widths()),
+      .FaultUnit(UnitSafety),
+      .FaultBase(16'h0400),
+      .AmountW  (LenW)
   ) u_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -181,8 +181,7 @@ module tsn_stats #(
       .acc_done   (acc_done),
       .acc_error  (acc_error),
       .acc_rdata  (acc_rdata),
-      .fault_valid(fault_valid),
-      .fault_addr (fault_addr),
+      .fault      (fault),
       .fault_taken(1'b1)
   );
 
@@ -204,13 +203,6 @@ module tsn_stats #(
     tbl_rsp.rdata = 128'(acc_rdata);
   end
 
-  always_comb begin
-    fault = '0;
-    fault.valid = fault_valid;
-    fault.unit = UnitSafety;
-    fault.fault_class = FaultUncorrectable;
-    fault.index = 16'h0400 | 16'(fault_addr);
-  end
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid && !tbl_hit |=> tbl_rsp.valid);
