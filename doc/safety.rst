@@ -614,20 +614,3 @@ a cycle without one of their own. While a counter fault waits, a word found bad 
 with the parity of its first counter still wrong and is reported at a later visit. A table write
 to such a word waits for the visit at which its fault can be sent. The statistics have a fault
 source of their own in the safety unit and are never held.
-
-.. list-table:: Counter faults (uncorrectable)
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Counters
-     - Unit
-     - Index
-   * - statistics
-     - safety (10)
-     - 0x0400 + port × 16 + kind
-   * - receive
-     - arbiter (1)
-     - 0x0100 + port
-   * - transmit
-     - scheduler (7)
-     - 0x0400 + port
