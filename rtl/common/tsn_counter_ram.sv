@@ -1,8 +1,8 @@
 module tsn_counter_ram #(
     parameter int unsigned Words = 16,
     parameter int unsigned Lanes = 1,
-    parameter int unsigned LaneW[Lanes] = '{default: 32},
-    parameter int unsigned IncW[Words*Lanes] = '{default: 8},
+    parameter logic [Lanes-1:0][7:0] LaneW = {Lanes{8'd32}},
+    parameter logic [Words*Lanes-1:0][4:0] IncW = {(Words * Lanes) {5'd8}},
     parameter int unsigned AmountW = 1,
     parameter tsn_pkg::unit_e FaultUnit = tsn_pkg::UnitSafety,
     parameter logic [15:0] FaultBase = '0,
@@ -33,7 +33,7 @@ module tsn_counter_ram #(
     int unsigned offset;
     offset = 0;
     for (int unsigned i = 0; i < lane; i++) begin
-      offset += LaneW[i];
+      offset += int'(LaneW[i]);
     end
     return offset;
   endfunction
@@ -42,8 +42,8 @@ module tsn_counter_ram #(
     int unsigned width;
     width = 1;
     for (int unsigned i = 0; i < Words * Lanes; i++) begin
-      if (IncW[i] > width) begin
-        width = IncW[i];
+      if (int'(IncW[i]) > width) begin
+        width = int'(IncW[i]);
       end
     end
     return width;

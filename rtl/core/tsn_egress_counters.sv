@@ -34,7 +34,7 @@ module tsn_egress_counters #(
   localparam int unsigned LaneFrames = 0;
   localparam int unsigned LaneUnderruns = 1;
   localparam int unsigned LaneDrops = 2;
-  localparam int unsigned LaneW[Lanes] = '{default: CountW};
+  localparam logic [Lanes-1:0][7:0] LaneW = {Lanes{8'(CountW)}};
   localparam int unsigned DataW = Lanes * CountW;
   localparam int unsigned AmountW = 2;
 
@@ -55,15 +55,15 @@ module tsn_egress_counters #(
 
   // The visit interval is NP cycles. A port starts at most two frames a cycle and has at most
   // one underrun or drop a cycle.
-  typedef int unsigned widths_t[NP*Lanes];
+  typedef logic [NP*Lanes-1:0][4:0] widths_t;
 
   function automatic widths_t inc_widths();
     widths_t widths;
     for (int unsigned counter = 0; counter < NP * Lanes; counter++) begin
       if (counter % Lanes == LaneFrames) begin
-        widths[counter] = $clog2(2 * NP + 1);
+        widths[counter] = 5'($clog2(2 * NP + 1));
       end else begin
-        widths[counter] = $clog2(NP + 1);
+        widths[counter] = 5'($clog2(NP + 1));
       end
     end
     return widths;

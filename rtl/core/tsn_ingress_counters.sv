@@ -32,7 +32,7 @@ module tsn_ingress_counters #(
   localparam int unsigned LaneLength = 3;
   localparam int unsigned LaneFilter = 4;
   localparam int unsigned LaneAbort = 5;
-  localparam int unsigned LaneW[Lanes] = '{32, 32, 16, 16, 16, 16};
+  localparam logic [Lanes-1:0][7:0] LaneW = {8'd16, 8'd16, 8'd16, 8'd16, 8'd32, 8'd32};
   localparam int unsigned DataW = 128;
 
   // update register
@@ -83,15 +83,15 @@ module tsn_ingress_counters #(
   end
 
   // The visit interval is NP cycles, and a port takes at most one frame per cycle.
-  typedef int unsigned widths_t[NP*Lanes];
+  typedef logic [NP*Lanes-1:0][4:0] widths_t;
 
   function automatic widths_t inc_widths();
     widths_t widths;
     for (int unsigned counter = 0; counter < NP * Lanes; counter++) begin
       if (counter % Lanes == LaneBytes) begin
-        widths[counter] = $clog2(NP * ((1 << FrameLenW) - 1) + 1);
+        widths[counter] = 5'($clog2(NP * ((1 << FrameLenW) - 1) + 1));
       end else begin
-        widths[counter] = $clog2(NP + 1);
+        widths[counter] = 5'($clog2(NP + 1));
       end
     end
     return widths;

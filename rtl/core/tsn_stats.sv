@@ -140,17 +140,17 @@ module tsn_stats #(
 
   // Every source gives at most one event per cycle to a counter, so a byte counter takes at
   // most one longest frame per cycle of the visit interval.
-  typedef int unsigned widths_t[Words];
+  typedef logic [Words-1:0][4:0] widths_t;
 
   function automatic widths_t inc_widths();
     widths_t widths;
     for (int unsigned address = 0; address < Words; address++) begin
       if (address % Kinds >= UsedKinds) begin
-        widths[address] = 1;
+        widths[address] = 5'd1;
       end else if (address % Kinds == int'(KindBytesIn) || address % Kinds == int'(KindBytesOut)) begin
-        widths[address] = $clog2(Words * ((1 << LenW) - 1) + 1);
+        widths[address] = 5'($clog2(Words * ((1 << LenW) - 1) + 1));
       end else begin
-        widths[address] = $clog2(Words + 1);
+        widths[address] = 5'($clog2(Words + 1));
       end
     end
     return widths;
@@ -163,7 +163,7 @@ module tsn_stats #(
   tsn_counter_ram #(
       .Words    (Words),
       .Lanes    (1),
-      .LaneW    ('{CountW}),
+      .LaneW    (8'(CountW)),
       .IncW     (inc_widths()),
       .FaultUnit(UnitSafety),
       .FaultBase(16'h0400),

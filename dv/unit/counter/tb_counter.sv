@@ -246,6 +246,21 @@ module tb_counter;
     if (!rsp.error) fail($sformatf("%s: index %0d read without an error", what, index));
   endtask
 
+  // A word is read three cycles before its write-back, and a bit flipped in between is written
+  // over. Upsets are planted in the cycle after a write-back of the word, so that they stay.
+  task automatic wait_written(input int counters, input int word);
+    bit written;
+    do begin
+      @(negedge clk);
+      case (counters)
+        0: written = u_stats.u_counters.u_ram.we && int'(u_stats.u_counters.u_ram.waddr) == word;
+        1: written = u_rx.u_counters.u_ram.we && int'(u_rx.u_counters.u_ram.waddr) == word;
+        default: written = u_tx.u_counters.u_ram.we && int'(u_tx.u_counters.u_ram.waddr) == word;
+      endcase
+    end while (!written);
+    @(negedge clk);
+  endtask
+
   task automatic step(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -622,7 +637,9 @@ module tb_counter;
     tx_faults.delete();
     rx_mode = Random;
     tx_mode = Random;
+    wait_written(1, RxUpsetPort);
     u_rx.u_counters.u_ram.flip_stored_bit(RxUpsetPort, 100);
+    wait_written(2, TxUpsetPort);
     u_tx.u_counters.u_ram.flip_stored_bit(TxUpsetPort, 40);
     port_expect_faults(RxFaultBase + RxUpsetPort, TxFaultBase + TxUpsetPort, "counter word upsets");
     port_expect_error(1'b0, RxUpsetPort, "receive counter word upset");
@@ -657,7 +674,9 @@ module tb_counter;
     // two receive words upset while the unit takes no fault: each is reported once when the
     // faults are taken again, and a write waits for its report
     rx_fault_hold = 1'b1;
+    wait_written(1, 1);
     u_rx.u_counters.u_ram.flip_stored_bit(1, 5);
+    wait_written(1, 2);
     u_rx.u_counters.u_ram.flip_stored_bit(2, 70);
     step(3 * NP);
     fork
@@ -736,6 +755,7 @@ module tb_counter;
     stats_faults.delete();
     stats_mode = Random;
     index = 5 * StatsKinds + 1;
+    wait_written(0, index);
     u_stats.u_counters.u_ram.flip_stored_bit(index, 17);
     stats_expect_fault(index, "counter word upset");
     stats_expect_error(index, "counter word upset");
@@ -765,6 +785,7 @@ module tb_counter;
 
     // an upset in the poison bit of an idle counter is reported as well
     index = 9 * StatsKinds + 12;
+    wait_written(0, index);
     u_stats.u_counters.u_ram.flip_stored_bit(index, 49);
     stats_expect_fault(index, "poison bit upset");
     stats_expect_error(index, "poison bit upset");
