@@ -60,7 +60,7 @@ module tsn_counter_ram #(
 
   for (genvar w = 0; w < Words; w++) begin : g_word
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      localparam int unsigned Width = (IncW[w*Lanes+l] > 0) ? IncW[w*Lanes+l] : 1;
+      localparam int unsigned Width = (IncW[w*Lanes+l] > 0) ? int'(IncW[w*Lanes+l]) : 1;
       logic [Width-1:0] value;
 
       tsn_counter_inc #(
@@ -219,7 +219,7 @@ module tsn_counter_ram #(
   for (genvar l = 0; l < Lanes; l++) begin : g_sum
     localparam int unsigned Lsb = lane_lsb(l);
     localparam int unsigned StoreLsb = Lsb + l;
-    localparam int unsigned Width = LaneW[l];
+    localparam int unsigned Width = int'(LaneW[l]);
     logic [Width-1:0] count;
     logic parity;
 
@@ -282,7 +282,7 @@ module tsn_counter_ram #(
   for (genvar l = 0; l < Lanes; l++) begin : g_store
     localparam int unsigned Lsb = lane_lsb(l);
     localparam int unsigned StoreLsb = Lsb + l;
-    localparam int unsigned Width = LaneW[l];
+    localparam int unsigned Width = int'(LaneW[l]);
 
     // injection flips count bit 0, and bit 1 as well for a double error, after the parity
     if (l == 0) begin : g_first
