@@ -388,6 +388,10 @@ injects an error into the fail-safe marks. The top-level tests of the changed un
 run, because the top-level testbench build had not finished after an hour on the shared machine
 and was stopped.
 
+The statistics rows above, and the ``u_ingress_arb`` path into ``u_counters.count_q``, were
+measured on the earlier counters in flip-flops. These counters are now counter RAMs (Counter RAMs
+in the safety chapter), which have not been synthesized.
+
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
 and output equal. It left one internal signal of the copy list unproven, the withdrawn flag of
