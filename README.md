@@ -39,14 +39,15 @@ checked again on the way out.
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
 | Frame preemption (802.3br/802.1Qbu): MAC merge sublayer in both directions on every line port, verify with three voted copies, configuration and 802.3br counters on table port 13 | built; preemption and verify are off at reset, and with preemption on the cases in `dv/known_issues.txt` still fail |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
-| Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate` and `unit-sched`, no top-level test yet |
+| Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate` and `unit-sched`, the top-level tests `top-gate_too_long_*` are listed as known issues |
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
-| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber over every protected table through its owner, parity-protected statistics with drops per reason, injection into the safety unit's own storage, port faults | built |
+| Windowed watchdog with fail-safe forwarding, residence-time maxima, scrubber over every protected table through its owner, statistics with drops per reason, injection into the safety unit's own storage, port faults | built |
+| Statistics, receive and transmit counters in parity-protected counter RAMs with increment registers, a visiting read-modify-write pipeline and poisoned words | built |
 | Host port adapters (CRC appended at ingress, sideband with ingress port and time at egress), egress timestamp records on table port 11 | built |
 | Release of cells on the MAC's sent report, a flush or a drop, through a walk of the link RAM | built |
-| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | withdrawal built; the MAC merge sublayer does not raise the abandon yet |
+| Withdrawal of frames that miss their window, abandon and resend of preempted remainders | built; the abandon of a held remainder loses cells in `top-release_abandon` (listed) |
 
 ## Use
 
@@ -136,14 +137,14 @@ print `KNOWN` and do not fail the suite.
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
 | Fault handling target | not met. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage, and `make top-fault_campaign` (seed 1) handles 89.60% of its 1,000 drawn upsets. The buffer manager reports the number of the RAM (0 to 15) instead of the word, the ingress arbiter the source instead of the frame record address, and the VLAN and group tables their table select in bits 15:14 above the entry, so all 104 misses are upsets that were reported with such an index. The 10,000-upset run (`make measure-upsets`) was started once and had not finished when this table was written |
-| Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from the run that added it); active preemption is not part of the measurement, because preemption is not built |
+| Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` fails its transmit gap check and is listed |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
-| Timing | after synthesis on the final RTL (`make synth-<unit>`, slow corner, no layout, each unit alone) the copy list's release pick in the scheduler misses the core period by 178 ps after one change, the FRER pipeline by 717 ps, the fail-safe marks codeword of the safety unit by 186 ps, the PSFP meter by 173 ps and the buffer manager's enqueue into the copy link RAM write enable by 97 ps; the cell read request, the read-slot grant into the in-flight check and the statistics parity paths meet it after their changes; the gate, stream identification and editor units were not synthesized again, and the whole design (`make synth`) was not timed, so the paths between units, the copy-return path into the queue counts among them, are not measured on the final RTL |
+| Timing | after synthesis of each unit alone (`make synth-<unit>`, slow corner, no layout) FRER misses the core period by 108 ps (copy B's forwarding select into the comparator) and 13 ps (counter forwarding into the latent-error test), after two attempts, and the copy list's release pick in the scheduler by 178 ps, which was not touched again; the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps) and stream identification (+452 ps) meet it. The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
-| Gate control lists | every top-level gate test passes with cycles of a few microseconds; the transmit MAC synchronizes `gate_open` but does not block a start by it, so a permit granted just before a clock step could start a frame while the lists realign (found by reasoning, not seen in the step tests); a list RAM error of a second list read in the same cycle as the reported one, or in the cycle of a comparator disagreement, is not reported (found by reading `tsn_gate.sv`, not tested) |
-| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit still depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which it does not follow yet, so until then software must change `preempt_enable` and `verify_disable` only as "Frame preemption" describes |
-| Withdrawal | a frame whose wire time exceeds every window of its class never gets a permit and holds its queue for good, because no maximum frame size per class is enforced; the MAC merge sublayer does not raise `tx_abandon`, so the abandon path is checked only in `unit-egress`, and the recovery after an abandon relies on the resume pulse reaching the MAC before the next frame does, which the scheduler's wait of 15 core cycles ahead of its next selection covers |
+| Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
+| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit still depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which it does not follow yet, so until then software must change `preempt_enable` and `verify_disable` only as "Frame preemption" describes. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 55 to 61 ns after the open and can end up to 17 ns after the close (`top-gate_too_long_edge`, `top-gate_too_long_wrap`), and with preemption active an express frame can start 145 ns after its scheduled open, more than one fragment boundary (`top-preempt_window_open`) |
+| Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the top-level tests of that rule (`top-gate_too_long_*`) are listed as known issues with their state. The abandon of a held preemptable remainder loses cells in `top-release_abandon` (listed), so the abandon path is not yet safe to use |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
