@@ -5,7 +5,7 @@ The architecture was reviewed before design work by reviewers who had no part in
 received only the requirements and the architecture. They worked concrete cases through it
 (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed
 its budgets. A second reading of the plan against the requirements added the cases R-1 to R-6,
-and a reading of the corrected plan added R-7 to R-11. Each row below gives the failing case,
+and a reading of the corrected plan added R-7 to R-11. A reading of the later sections on counters and on frames too long for their windows added N-1 to N-6. Each row below gives the failing case,
 its severity, the fix in the design and the test that covers it. A row whose test does not exist yet says so, and the test is listed in the known
 issues of the README.
 
@@ -254,6 +254,58 @@ issues of the README.
        streams.
      - ``unit-frer`` exercises instances on two ports per stream. The top-level test with 512
        recovered streams is not in the suite yet.
+   * - N-1
+     - A preemptable class-2 window of 3 us holds the line for its first 2 us (set-and-hold). A
+       1,500-byte frame that fits when holds are not counted gets its permit, is abandoned at
+       every close and stalls the class.
+     - major
+     - For a preemptable class with active preemption the usable time is the open time with hold
+       released, less the hold lead and one fragment overhead per hold, and the scheduler picks
+       it by the verify status.
+     - ``unit-gate`` (walk results against the bench model), ``top-gate_too_long_hold`` (listed
+       as a known issue).
+   * - N-2
+     - A 10 us cycle whose last entry holds until the cycle ends: joining entry intervals gives
+       0.5 us and discards frames that fit the real 8 us window, and entries past the cycle
+       time report a window that never runs.
+     - major
+     - The walk follows the executed cycle: entries clipped at the cycle time, the last executed
+       entry extended to the end, a class never closed unbounded.
+     - ``unit-gate``, ``top-gate_too_long_hold_past`` and ``top-gate_too_long_wrap`` (listed as
+       known issues).
+   * - N-3
+     - A 1,200-byte stored frame leaves as 1,206 bytes with an inserted R-TAG. Compared by its
+       stored length it passes, but its permit never fits, so the class stalls on that port.
+     - major
+     - Each copy is compared at its queue head by its egress length from the guard band's own
+       length function, and the maximum SDU is converted to the same basis.
+     - ``unit-sched`` (verdicts against the bench model), ``top-gate_too_long_rtag`` (listed as
+       a known issue).
+   * - N-4
+     - A swap makes 2,000 queued copies too long. They are discarded at about one per two
+       cycles, and an increment register sized for the line rate overflows and loses counts.
+     - major
+     - Each increment register is as wide as the most its source can give in a visit interval,
+       and an assertion checks that none overflows.
+     - ``unit-counter`` (2,500 drops at one per two cycles on the statistics and transmit
+       counters), ``top-gate_too_long_mass`` (listed as a known issue).
+   * - N-5
+     - A long frame reaches its queue head just before a swap that lengthens its window. Judged
+       by the old list it is discarded, and with FRER the other member's copy is then
+       eliminated, so the number is lost.
+     - minor
+     - While a swap is pending only a copy too long for both lists is discarded, and from the
+       change time the new list alone decides.
+     - ``unit-sched``, ``top-gate_too_long_fits_new``.
+   * - N-6
+     - A counter word with bad parity is reported, then written back with its increment and
+       fresh parity, and later reads return a wrong count as good. A flip in an increment
+       register is never seen.
+     - minor
+     - A bad word is written back poisoned and a table read answers with an error until software
+       writes the counter. Increment registers carry parity that is checked at the visit.
+     - ``unit-counter`` (planted word, increment and poison upsets: one report each, an error on
+       read, cleared by a write).
 
 Code review of the landed units
 -------------------------------
