@@ -654,8 +654,9 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
      - major
      - The permit carries its class. A frame whose class gate the MAC sees closed at the start is
        withdrawn unstarted like one that missed its window.
-     - ``unit-mac`` (each FIFO of both ports, permit granted and gate closed before the start),
-       ``top-gate_step_permit``.
+     - ``unit-mac`` (each FIFO of both ports, permit granted and gate closed before the start).
+       ``top-gate_step_permit`` still finds a 1G frame started 42 ns after a step write and is
+       listed as a known issue.
    * - C-38
      - A shaper kept counting a frame on the wire after it was disabled or moved to another class,
        so the new class was charged the send slope (``unit-sched`` seed 2: credit 17.9 where the
