@@ -108,10 +108,10 @@ measured it.
 | Egress utilization, 10G and 1G ports mixed, a quarter of the streams on two ports, frames marked for preemption | at least 99.5% | 99.992% worst (port 0) in the 30 us CI window, no drop; the test is listed because the MAC merge configuration it writes is refused while preemption is not built | `make top-all_ports_mixed`, `make measure-all_ports_mixed` |
 | Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
-| Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 276.3 ns max, 264.6 ns mean | `make top-latency_host_load` |
+| Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
 | Gate transitions against their scheduled time | within one core cycle (1,876 ps) | -500 to +1,250 ps over 39,978 transitions; -1,000 to +1,000 ps in each top-level gate test | `make unit-gate`, `make top-gate_step_30us` and the other gate tests |
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
-| XGMII transmit gap, 399 random gaps | 12 bytes average | 11.995 bytes, 9 to 15 | `make unit-mac` |
+| XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 89.60% of the 1,000 upsets drawn by the CI version (959 used, 855 corrected, 104 missed, 41 overwritten before a read, none never read, none credited by time alone, 8 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; every miss is in the buffer manager (83), the VLAN and group tables (16) or the ingress arbiter records (5), whose records carry an index that does not name the word; the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) did not finish on the shared machine | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 27 min 22 s on 8 cores for commit 84fb16c (whole run, passed, mutants 33 killed and none surviving), the machine otherwise almost idle; on 2 cores (`taskset -c 0,1`, other builds on the other six) the previous commit 4ec2ea9 ran 82 min 14 s until the out-of-memory killer of the shared machine stopped the elaboration of the full build, without formal and mutants, and about 108 to 118 min are expected for the whole run (see the verification plan), so the two-core time is neither measured in full nor well inside the limit | `bash .ci/run` |
