@@ -129,7 +129,7 @@ module tsn_egress_overrun #(
 
   assign port   = PortW'(ctx_port(32'(judge_ctx)));
   assign flags  = flags_q[port][2];
-  assign pre_on = preempt[port][judge_class] && active[port];
+  assign pre_on = preempt[port][judge_class] && active[ctx_port(32'(judge_ctx))];
 
   always_comb begin
     for (int unsigned n = 0; n < NumKinds; n++) begin
