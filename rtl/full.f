@@ -52,7 +52,6 @@ rtl/core/tsn_egress_edit_mon.sv
 rtl/core/tsn_egress_editor.sv
 rtl/core/tsn_egress_frame_info.sv
 rtl/core/tsn_egress_select.sv
-rtl/core/tsn_egress_permit_check.sv
 rtl/core/tsn_egress_permit.sv
 rtl/core/tsn_egress_shaper.sv
 rtl/core/tsn_egress_sched_cfg.sv

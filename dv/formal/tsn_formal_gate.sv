@@ -1,38 +1,94 @@
-// Guard band of the permit unit at the formal size, against the closed-gate rule of its checker.
-// Gate states, times left, frame lengths, start events and the preemption status are free, and
-// the status may change in any cycle. The environment keeps only what the scheduler and the MAC
-// promise: a permit goes to the frame at the head when it fits, at most one permit per MAC is
-// unused, every start event uses one, a revoked permit is never used, and the head frame keeps
-// its class and length until it is permitted. The ports share no state in the permit unit, so one
-// proof takes one port and keeps the others idle.
+// The ports share no state in the permit unit, so one proof takes one port and ties the inputs of
+// the others to zero. The environment keeps only what the scheduler and the MAC promise: a permit
+// goes to the frame at the head when it fits, at most one permit per MAC is unused, every start
+// event uses one, and the head frame keeps its class and length until it is permitted.
 module tsn_formal_gate #(
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned Port = 0,
+    parameter logic [6:0] Prove = '1,
+    parameter logic [6:0] Assume = '0,
     localparam tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [NP-1:0][7:0]                gate,
-    input logic [NP-1:0][7:0]                gate_mii,
-    input logic [NP-1:0][7:0][GateLeftW-1:0] gate_left,
-    input logic [NP-1:0][7:0][GateLeftW-1:0] gate_opens,
-    input logic [NP-1:0]                     gate_hold,
-    input logic [NP-1:0][7:0]                preempt,
-    input logic [NP-1:0]                     active,
-    input logic [NP-1:0]                     pre_sending,
-    input logic [NP-1:0][7:0]                margin,
-    input logic [NP-1:0][9:0]                hold_lead,
+    input logic [7:0]                gate,
+    input logic [7:0]                gate_mii,
+    input logic [7:0][GateLeftW-1:0] gate_left,
+    input logic [7:0][GateLeftW-1:0] gate_opens,
+    input logic                      gate_hold,
+    input logic [7:0]                preempt,
+    input logic                      active,
+    input logic                      pre_sending,
+    input logic [7:0]                margin,
+    input logic [9:0]                hold_lead,
 
-    input logic [NP-1:0][1:0]                         pending,
-    input logic [NP-1:0][1:0][   tsn_pkg::ClassW-1:0] pending_class,
-    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] pending_length,
-    input logic [NP-1:0][1:0]                         pending_ready,
-    input logic [NP-1:0][1:0]                         started,
-    input logic [NP-1:0][1:0]                         granted,
-    input logic [NP-1:0][1:0]                         revoke
+    input logic [1:0]                         pending,
+    input logic [1:0][   tsn_pkg::ClassW-1:0] pending_class,
+    input logic [1:0][tsn_pkg::FrameLenW-1:0] pending_length,
+    input logic [1:0]                         pending_ready,
+    input logic [1:0]                         started,
+    input logic [1:0]                         granted,
+    input logic [1:0]                         revoke
 );
+
+  // checked port
+  logic [NP-1:0][7:0] gate_all;
+  logic [NP-1:0][7:0] gate_mii_all;
+  logic [NP-1:0][7:0][GateLeftW-1:0] gate_left_all;
+  logic [NP-1:0][7:0][GateLeftW-1:0] gate_opens_all;
+  logic [NP-1:0] gate_hold_all;
+  logic [NP-1:0][7:0] preempt_all;
+  logic [NP-1:0] active_all;
+  logic [NP-1:0] pre_sending_all;
+  logic [NP-1:0][7:0] margin_all;
+  logic [NP-1:0][9:0] hold_lead_all;
+  logic [NP-1:0][1:0] pending_all;
+  logic [NP-1:0][1:0][tsn_pkg::ClassW-1:0] class_all;
+  logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] length_all;
+  logic [NP-1:0][1:0] ready_all;
+  logic [NP-1:0][1:0] started_all;
+  logic [NP-1:0][1:0] granted_all;
+  logic [NP-1:0][1:0] revoke_all;
+
+  always_comb begin
+    gate_all = '0;
+    gate_mii_all = '0;
+    gate_left_all = '0;
+    gate_opens_all = '0;
+    gate_hold_all = '0;
+    preempt_all = '0;
+    active_all = '0;
+    pre_sending_all = '0;
+    margin_all = '0;
+    hold_lead_all = '0;
+    pending_all = '0;
+    class_all = '0;
+    length_all = '0;
+    ready_all = '0;
+    started_all = '0;
+    granted_all = '0;
+    revoke_all = '0;
+
+    gate_all[Port] = gate;
+    gate_mii_all[Port] = gate_mii;
+    gate_left_all[Port] = gate_left;
+    gate_opens_all[Port] = gate_opens;
+    gate_hold_all[Port] = gate_hold;
+    preempt_all[Port] = preempt;
+    active_all[Port] = active;
+    pre_sending_all[Port] = pre_sending;
+    margin_all[Port] = margin;
+    hold_lead_all[Port] = hold_lead;
+    pending_all[Port] = pending;
+    class_all[Port] = pending_class;
+    length_all[Port] = pending_length;
+    ready_all[Port] = pending_ready;
+    started_all[Port] = started;
+    granted_all[Port] = granted;
+    revoke_all[Port] = revoke;
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   logic [NP-1:0][7:0] opens_soon;
@@ -41,43 +97,78 @@ module tsn_formal_gate #(
   // verilator lint_on UNUSEDSIGNAL
   logic [NP-1:0][1:0] fits;
 
-  // the proof reads the permit unit on its own, at the formal size
   tsn_egress_permit #(
       .GateLeftW(GateLeftW)
   ) u_permit (
       .clk           (clk),
       .rst_n         (rst_n),
-      .gate          (gate),
-      .gate_mii      (gate_mii),
-      .gate_left     (gate_left),
-      .gate_opens    (gate_opens),
-      .gate_hold     (gate_hold),
-      .preempt       (preempt),
-      .active        (active),
-      .pre_sending   (pre_sending),
-      .margin        (margin),
-      .hold_lead     (hold_lead),
-      .pending       (pending),
-      .pending_class (pending_class),
-      .pending_length(pending_length),
-      .pending_ready (pending_ready),
-      .started       (started),
-      .granted       (granted),
-      .revoke        (revoke),
+      .gate          (gate_all),
+      .gate_mii      (gate_mii_all),
+      .gate_left     (gate_left_all),
+      .gate_opens    (gate_opens_all),
+      .gate_hold     (gate_hold_all),
+      .preempt       (preempt_all),
+      .active        (active_all),
+      .pre_sending   (pre_sending_all),
+      .margin        (margin_all),
+      .hold_lead     (hold_lead_all),
+      .pending       (pending_all),
+      .pending_class (class_all),
+      .pending_length(length_all),
+      .pending_ready (ready_all),
+      .started       (started_all),
+      .granted       (granted_all),
+      .revoke        (revoke_all),
       .fits          (fits),
       .opens_soon    (opens_soon),
       .hold          (hold),
       .pre_open      (pre_open)
   );
 
+  tsn_formal_gate_rule #(
+      .Cfg      (Cfg),
+      .GateLeftW(GateLeftW),
+      .OnlyPort (Port),
+      .Prove    (Prove),
+      .Assume   (Assume)
+  ) u_rule (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gate_left     (gate_left_all),
+      .active        (active_all),
+      .pending       (pending_all),
+      .pending_class (class_all),
+      .pending_length(length_all),
+      .pending_ready (ready_all),
+      .started       (started_all),
+      .granted       (granted_all),
+      .revoke        (revoke_all),
+      .run           (u_permit.run_q),
+      .granted_length(u_permit.granted_length_q),
+      .owed          (u_permit.owed_q),
+      .rise          (u_permit.rise_q),
+      .cut_ok        (u_permit.cut_ok_q),
+      .left_ns       (u_permit.left_ns_q),
+      .left          (u_permit.left_q),
+      .pending_last  (u_permit.pending_q),
+      .active_last   (u_permit.active_last_q),
+      .settle        (u_permit.settle_q),
+      .ahead_next    (u_permit.ahead_d),
+      .need_next     (u_permit.need_d),
+      .ahead_stage   (u_permit.ahead_q),
+      .need_stage    (u_permit.need_q),
+      .total_stage   (u_permit.total_q),
+      .window_stage  (u_permit.window_q),
+      .fits_stage    (u_permit.fits_q)
+  );
+
   // previous head and permits
-  logic [NP-1:0][1:0] pending_q;
-  logic [NP-1:0][1:0] granted_q;
-  logic [NP-1:0][1:0] owed_q;
-  logic [NP-1:0][1:0][tsn_pkg::ClassW-1:0] class_q;
-  logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] length_q;
-  logic [NP-1:0][1:0] ready_q;
-  logic [NP-1:0] active_q;
+  logic [1:0] pending_q;
+  logic [1:0] granted_q;
+  logic [1:0] owed_q;
+  logic [1:0][tsn_pkg::ClassW-1:0] class_q;
+  logic [1:0][tsn_pkg::FrameLenW-1:0] length_q;
+  logic [1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,21 +178,17 @@ module tsn_formal_gate #(
       class_q <= '0;
       length_q <= '0;
       ready_q <= '0;
-      active_q <= '0;
     end else begin
-      active_q  <= active;
       pending_q <= pending;
       granted_q <= granted;
       class_q   <= pending_class;
       length_q  <= pending_length;
       ready_q   <= pending_ready;
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned m = 0; m < 2; m++) begin
-          if (granted[p][m]) begin
-            owed_q[p][m] <= 1'b1;
-          end else if (started[p][m] || revoke[p][m]) begin
-            owed_q[p][m] <= 1'b0;
-          end
+      for (int unsigned m = 0; m < 2; m++) begin
+        if (granted[m]) begin
+          owed_q[m] <= 1'b1;
+        end else if (started[m] || revoke[m]) begin
+          owed_q[m] <= 1'b0;
         end
       end
     end
@@ -118,31 +205,25 @@ module tsn_formal_gate #(
   always_comb begin
     assume (rst_n == !init_q);
     if (rst_n) begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned m = 0; m < 2; m++) begin
-          assume (!granted[p][m] || (pending[p][m] && fits[p][m] && !owed_q[p][m]));
-          assume (!started[p][m] || owed_q[p][m]);
-          assume (!granted_q[p][m] || !pending[p][m]);
-          if (p != Port) begin
-            assume (!pending[p][m] && !granted[p][m] && !started[p][m] && !revoke[p][m]);
-          end
-          if (pending_q[p][m] && pending[p][m]) begin
-            assume (pending_class[p][m] == class_q[p][m]);
-            assume (pending_length[p][m] == length_q[p][m]);
-            assume (pending_ready[p][m] || !ready_q[p][m]);
-          end
+      for (int unsigned m = 0; m < 2; m++) begin
+        assume (!granted[m] || (pending[m] && fits[Port][m] && !owed_q[m]));
+        assume (!started[m] || owed_q[m]);
+        assume (!granted_q[m] || !pending[m]);
+        if (pending_q[m] && pending[m]) begin
+          assume (pending_class[m] == class_q[m]);
+          assume (pending_length[m] == length_q[m]);
+          assume (pending_ready[m] || !ready_q[m]);
         end
       end
     end
   end
 
-  // the harness and the unit see the same permits, head frames and status
+  // the harness and the unit see the same permits and head frames
   always_comb begin
     if (rst_n) begin
-      assert (owed_q[Port] == u_permit.owed_q[Port]);
-      assert (pending_q[Port] == u_permit.pending_q[Port]);
-      assert (class_q[Port] == u_permit.class_q[Port]);
-      assert (active_q[Port] == u_permit.active_last_q[Port]);
+      assert (owed_q == u_permit.owed_q[Port]);
+      assert (pending_q == u_permit.pending_q[Port]);
+      assert (class_q == u_permit.class_q[Port]);
     end
   end
 `endif
