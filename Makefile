@@ -202,10 +202,17 @@ coverage:
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails, unless it is
 # listed in dv/known_issues.txt. A listed task cannot fail the suite, so it is stopped after
-# FORMAL_KNOWN_TIMEOUT seconds, which leaves time for the base case of the closed-gate tasks.
-FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove gate-port0 gate-port1 gate-port2
+# FORMAL_KNOWN_TIMEOUT seconds.
+# The closed-gate proof of a line port is its rule task and eight lemma tasks. Each task assumes
+# only lemmas that the tasks before it in GATE_LEMMAS prove, so the rule task runs after them.
+GATE_LEMMAS := state part above0 above1 falls read sum fits
+GATE_PORTS := 0 1 2
+FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove \
+	$(foreach p,$(GATE_PORTS),$(addprefix gate-port$(p)_,$(GATE_LEMMAS)) gate-port$(p))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+$(foreach p,$(GATE_PORTS),$(eval formal-gate-port$(p): $(addprefix formal-gate-port$(p)_,$(GATE_LEMMAS))))
 
 formal_limit = $(if $(shell grep -E '^formal-$(1)([[:space:]]|$$)' dv/known_issues.txt),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT))
 

@@ -5,8 +5,8 @@
 module tsn_formal_gate #(
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned Port = 0,
-    parameter logic [6:0] Prove = '1,
-    parameter logic [6:0] Assume = '0,
+    parameter logic [8:0] Prove = '1,
+    parameter logic [8:0] Assume = '0,
     localparam tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (

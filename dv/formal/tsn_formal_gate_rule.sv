@@ -1,5 +1,5 @@
 // Closed-gate rule of the start permits, written from the guard band and permit timing of the
-// specification in its own time base of 25 ps, with no term taken from the permit unit.
+// specification in a time base of its own, with no term taken from the permit unit.
 module tsn_formal_gate_rule #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     parameter int unsigned GateLeftW = 16,
@@ -8,10 +8,10 @@ module tsn_formal_gate_rule #(
     parameter int unsigned RiseW = 4,
     // checked line port, or every line port when past the last
     parameter int unsigned OnlyPort = tsn_pkg::num_ports(Cfg),
-    // groups of properties a proof asserts and assumes: state, estimate, fall, read stage, sum
-    // stage, fits stage, rule
-    parameter logic [6:0] Prove = '1,
-    parameter logic [6:0] Assume = '0,
+    // groups of properties a proof asserts and assumes: state, parts of the express estimate,
+    // estimate of each MAC, fall, read stage, sum stage, fits stage, rule
+    parameter logic [8:0] Prove = '1,
+    parameter logic [8:0] Assume = '0,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
     input logic clk,
@@ -55,15 +55,18 @@ module tsn_formal_gate_rule #(
   localparam int unsigned TimeW = 27;
   localparam int unsigned WideW = TimeW + 4;
 
-  // one tick is 25 ps, so a byte time and the core cycle are whole numbers of ticks
-  localparam int unsigned TicksPerNs = 40;
-  localparam int unsigned ByteTicksFast = 32;
-  localparam int unsigned ByteTicksSlow = 320;
+  // One tick is 25 ps at 10G and 125 ps at 1G, so that a byte time and the shortest core cycle
+  // are whole numbers of ticks.
+  localparam int unsigned TickPsFast = 25;
+  localparam int unsigned TickPsSlow = 125;
+  localparam int unsigned BytePsFast = 800;
+  localparam int unsigned BytePsSlow = 8000;
+  localparam int unsigned CyclePs = 1875;
 
-  // The wire drains by the shortest core cycle (1.875 ns) and a promise ages by a cycle longer
-  // than that of 533 MHz (1.9 ns), so both errors shorten the time that is left.
-  localparam int unsigned DrainTicks = 75;
-  localparam int unsigned AgeTicks = 76;
+  // The wire drains by the shortest core cycle and a promise ages by a cycle longer than that of
+  // 533 MHz (1.9 ns at 10G, 2.0 ns at 1G), so both errors shorten the time that is left.
+  localparam int unsigned AgeTicksFast = 76;
+  localparam int unsigned AgeTicksSlow = 16;
 
   localparam int unsigned HeadBytes = 8;
   localparam int unsigned GapBytes = 12;
@@ -80,7 +83,7 @@ module tsn_formal_gate_rule #(
       ResumeBytes + HeadBytes + 255 + StageFast + ReadSlackFast;
 
   function automatic logic [TimeW-1:0] ticks(input int unsigned bytes, input int unsigned port);
-    return TimeW'(bytes) * TimeW'(port < NumXg ? ByteTicksFast : ByteTicksSlow);
+    return TimeW'(bytes) * TimeW'(port < NumXg ? BytePsFast / TickPsFast : BytePsSlow / TickPsSlow);
   endfunction
 
   function automatic logic [TimeW-1:0] max2(input logic [TimeW-1:0] a, input logic [TimeW-1:0] b);
@@ -93,8 +96,12 @@ module tsn_formal_gate_rule #(
 
   for (genvar p = 0; p < NL; p++) begin : g_port
     if (OnlyPort >= NL || p == OnlyPort) begin : g_checked
-      localparam logic [TimeW-1:0] Drain = TimeW'(DrainTicks);
-      localparam logic [TimeW-1:0] Age = TimeW'(AgeTicks);
+      localparam int unsigned TickPs = (p < NumXg) ? TickPsFast : TickPsSlow;
+      localparam logic [TimeW-1:0] Drain = TimeW'(CyclePs / TickPs);
+      localparam logic [TimeW-1:0] Age = TimeW'((p < NumXg) ? AgeTicksFast : AgeTicksSlow);
+      localparam logic [TimeW-1:0] TicksPerNs = TimeW'(1000 / TickPs);
+      // the unit counts 1/256 byte times, 8 to a tick at 10G and 4 at 1G
+      localparam int unsigned RunShift = (p < NumXg) ? 3 : 2;
       localparam int unsigned ReadSlack = (p < NumXg) ? ReadSlackFast : ReadSlackSlow;
       localparam int unsigned Stage = (p < NumXg) ? StageFast : StageSlow;
 
@@ -107,7 +114,7 @@ module tsn_formal_gate_rule #(
         end else begin
           for (int unsigned k = 0; k < 8; k++) begin
             promise_q[k] <= max2((promise_q[k] > Age) ? promise_q[k] - Age : '0,
-                                 TimeW'(gate_left[p][k]) * TimeW'(TicksPerNs));
+                                 TimeW'(gate_left[p][k]) * TicksPerNs);
           end
         end
       end
@@ -188,6 +195,9 @@ module tsn_formal_gate_rule #(
       // Latest end at the MAC of a frame permitted now. Sending every frame whole is always an
       // upper bound, so under the fragment limit the smaller of the two starts is taken.
       logic [1:0][TimeW-1:0] queued;
+      logic [1:0][TimeW-1:0] start;
+      logic [TimeW-1:0] cut_start;
+      logic [1:0][TimeW-1:0] frame_time;
       logic [1:0][TimeW-1:0] frame_end;
       logic [1:0][TimeW-1:0] promised;
       logic [1:0] rule_open;
@@ -205,18 +215,18 @@ module tsn_formal_gate_rule #(
 
         begin
           logic [TimeW-1:0] whole;
-          logic [TimeW-1:0] cut;
           whole = max2(wire_q[0], wire_q[1]) + queued[0];
-          cut = max2(wire_q[0], (queued[0] != '0) ? ticks(FragBytes, p) :
-                     min2(wire_q[1], ticks(FragBytes, p)));
-          frame_end[0] = limit ? min2(whole, cut) : whole;
-          frame_end[1] = max2(wire_q[0], wire_q[1]) + queued[1] +
+          cut_start = max2(wire_q[0], (queued[0] != '0) ? ticks(FragBytes, p) :
+                           min2(wire_q[1], ticks(FragBytes, p)));
+          start[0] = limit ? min2(whole, cut_start) : whole;
+          start[1] = max2(wire_q[0], wire_q[1]) + queued[1] +
               ((queued[1] != '0) ? ticks(ResumeBytes, p) : '0);
         end
 
         for (int unsigned m = 0; m < 2; m++) begin
-          frame_end[m] = frame_end[m] + ticks(int'(pending_length[p][m]) + HeadBytes, p) +
+          frame_time[m] = ticks(int'(pending_length[p][m]) + HeadBytes, p) +
               (pending_ready[p][m] ? '0 : ticks(ReadSlack, p));
+          frame_end[m] = start[m] + frame_time[m];
           promised[m] = promise_q[pending_class[p][m]];
           rule_open[m] = !granted[p][m] || promised[m] > Age;
           rule_end[m] = !granted[p][m] || frame_end[m] + Age <= promised[m];
@@ -232,16 +242,12 @@ module tsn_formal_gate_rule #(
 
       always_comb begin
         for (int unsigned m = 0; m < 2; m++) begin
-          if (p < NumXg) begin
-            run_covered[m] = (WideW'(wire_q[m]) << 3) <= WideW'(run[p][m]);
-          end else begin
-            run_covered[m] = (WideW'(wire_q[m]) << 2) <= WideW'(run[p][m]) * WideW'(5);
-          end
+          run_covered[m] = (WideW'(wire_q[m]) << RunShift) <= WideW'(run[p][m]);
           permit_same[m] = owed_q[m] == owed[p][m] && length_q[m] == granted_length[p][m];
         end
         limit_same = rise_q == rise[p] && cut_q == cut_ok[p];
         for (int unsigned k = 0; k < 8; k++) begin
-          left_covered[k] = TimeW'(left_ns[p][k]) * TimeW'(TicksPerNs) <= promise_q[k] + Age &&
+          left_covered[k] = TimeW'(left_ns[p][k]) * TicksPerNs <= promise_q[k] + Age &&
               ticks(int'(left[p][k]), p) <= promise_q[k] + 2 * Age;
         end
       end
@@ -249,6 +255,20 @@ module tsn_formal_gate_rule #(
       // Stages of the guard band. While no start, permit, new head or status change has come
       // since a stage took its inputs, it still covers the latest end of the waiting frame plus
       // the stage term, and its time left stays within the promise aged by the cycles since.
+      // The express estimate of the unit splits into its latest start and its narrow terms, with
+      // the other MAC's permit in the latter unless the unit applies the fragment limit.
+      logic limit_unit;
+      logic [1:0] express_part;
+
+      always_comb begin
+        limit_unit = active[p] && rise[p] == RiseW'(RiseCycles) && (cut_ok[p] || run[p][1] == '0);
+        express_part[0] = granted[p][1] || ticks(int'(ahead_next[p][0]), p) >= (limit_unit ? cut_start :
+                                                                 max2(wire_q[0], wire_q[1]));
+        express_part[1] = !pending[p][0] || granted[p][1] ||
+            ticks(int'(need_next[p][0]), p) >= frame_time[0] + ticks(Stage, p) +
+            (limit_unit ? '0 : queued[0]);
+      end
+
       logic [1:0] quiet;
       logic [1:0][TimeW-1:0] frame_end_q;
       logic [1:0] stage_above;
@@ -288,7 +308,7 @@ module tsn_formal_gate_rule #(
       end
 
 `ifdef FORMAL
-      logic [6:0][9:0] group;
+      logic [8:0][9:0] group;
 
       always_comb begin
         group = '1;
@@ -296,18 +316,19 @@ module tsn_formal_gate_rule #(
         group[0][9:2] = left_covered;
         for (int unsigned m = 0; m < 2; m++) begin
           group[0][1] = group[0][1] && run_covered[m] && permit_same[m] && stage_bounded[m];
-          group[1][m] = stage_above[m];
-          group[2][m] = end_falls[m];
-          group[3][m] = stage_read[m];
-          group[4][m] = stage_sum[m];
-          group[5][m] = stage_fits[m];
-          group[6][m] = rule_open[m] && rule_end[m];
+          group[1][m] = express_part[m];
+          group[2+m][0] = stage_above[m];
+          group[4][m] = end_falls[m];
+          group[5][m] = stage_read[m];
+          group[6][m] = stage_sum[m];
+          group[7][m] = stage_fits[m];
+          group[8][m] = rule_open[m] && rule_end[m];
         end
       end
 
       always_comb begin
         if (rst_n) begin
-          for (int unsigned g = 0; g < 7; g++) begin
+          for (int unsigned g = 0; g < 9; g++) begin
             if (Prove[g]) begin
               assert (group[g] == '1);
             end else if (Assume[g]) begin
