@@ -839,9 +839,10 @@ that the property speaks about. The unit itself is read with its concurrent asse
 because the formal front end takes only immediate assertions, and the harness properties are
 written twice: as immediate assertions for the proof and as concurrent assertions that
 ``unit-formal`` runs in Verilator under random legal stimulus. The closed-gate checker
-(``tsn_egress_permit_check``) is the exception: it is instantiated inside the permit unit, so its
-concurrent assertions run in every simulation that contains the scheduler. A task that ends in
-anything but a pass, including a timeout after 900 s, fails the target.
+(``tsn_formal_gate_rule``) is the exception: ``dv/formal/tsn_formal_gate_bind.sv`` binds it into
+the permit unit, and ``unit-sched`` lists that file, so its concurrent assertions run in the
+scheduler bench at every seed. A task that ends in anything but a pass, including a timeout after
+``FORMAL_TIMEOUT`` (600 s), fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -866,14 +867,12 @@ anything but a pass, including a timeout after 900 s, fails the target.
        recovery resets, a number in the window that has not passed is never discarded, and the
        number is recorded in the history exactly while it counts as passed
      - proved (k-induction, depth 4)
-   * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``
-     - guard band of the permit unit (``tsn_egress_permit``) at four ports, one line port per
-       task (two 10G, one 1G) with the others idle
-     - every permitted frame ends at the MAC within the open time its class was promised, with
-       the invariants listed below
-     - not finished (k-induction, depth 1): the base case passes, and the induction step of the
-       port 0 task had not ended after 40 minutes (over 4 minutes of processor time) on a machine
-       busy with other builds; ports 1 and 2 not run in this form
+   * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``, each with eight
+       lemma tasks ``formal-gate-port<n>_<lemma>``
+     - start permits of the permit unit (``tsn_egress_permit``) at four ports, one line port per
+       task family (two 10G, one 1G) with the inputs of the other ports tied to zero
+     - the closed-gate rule and its lemmas below
+     - proved (k-induction, depth 2, bitwuzla)
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
@@ -882,15 +881,38 @@ vector recovery algorithm of IEEE 802.1CB allows.
 Closed-gate rule
 ~~~~~~~~~~~~~~~~
 
-The checker takes every ``gate_left`` sample as a promise that the class stays open that long,
-converted to whole byte times as the guard band does and aged by one core cycle of 1.876 ns
-(601/256 byte times at 10G, 61/256 at 1G) every cycle. The latest end of a frame permitted in a
-cycle is its latest start *A*, counted from the start events as the guard band defines it, plus
-its preamble, its length and the read slack *R* while its start threshold is not written. The
-permit leaves the core one cycle later, so the promise is aged once more before the two are
-compared. The margin *M* is not counted and is free in the proof, so the rule holds at a margin
-of 0. The stage term *S* is what covers the aging of the sampled time over the check. The host port is not checked, because its stream has
-backpressure.
+The checker writes the rule from "Guard band" and "Permit timing" under egress scheduling in a
+time base of its own and takes no term of the unit's estimate. A tick is 25 ps at 10G and 125 ps
+at 1G, so that a byte time (800 ps and 8,000 ps) and the core cycle of 1.875 ns are whole numbers
+of ticks.
+
+Every ``gate_left`` sample is taken as a promise that the class stays open that long at the MAC
+for a permit that leaves the core in that cycle. The promise of a class is the largest of these,
+and it is aged every cycle by 1.9 ns at 10G and 2.0 ns at 1G, which is more than the 1.876 ns
+cycle of 533 MHz. A closed class has a ``gate_left`` of 0 and therefore no promise. The wire time
+left of each MAC is set at its start event to the frame's length plus 20 bytes of preamble and gap
+and falls by 1.875 ns every cycle. An express start while a preemptable frame is counted adds the
+express frame's wire time and 24 bytes to that frame, up to 16,383 bytes.
+
+The latest start of a frame permitted in a cycle is the larger wire time left of the two MACs
+plus the whole wire time of the other MAC's unused permit, and 24 bytes more for the preemptable
+MAC when there is such a permit. Under the fragment limit the express MAC takes the smaller of
+that start and the start with the preemptable frame cut at 148 bytes, because sending every frame
+whole is always an upper bound. The latest end adds the preamble, the length and the read slack
+*R* while the start threshold is not written. The margin *M* and the stage term *S* are not
+counted, and the margin is free in the proof, so the rule holds at a margin of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds
+   * - ``rule_open``
+     - a permit is sent only while the promise of its class is longer than one aging step, so the
+       gate of the class is open when the permit reaches the MAC
+   * - ``rule_end``
+     - the latest end of a permitted frame is within the promise of its class, aged once more for
+       the cycle in which the permit leaves the core
 
 Gate states, times left, frame lengths, start events, margins and preemption are free inputs.
 The harness assumes only what the scheduler and the MAC guarantee, and each assumption is also a
@@ -904,51 +926,72 @@ concurrent assertion in ``tsn_egress_sched`` or the permit unit, the third in ``
 * the head keeps its class and length while it waits, and its start threshold once written stays
   written
 
-Gate states, times left and the preemption status may change in any cycle, including between
-the computation of a permit and its issue. The checker counts an express frame that starts during
-a preemptable frame as a push of that frame's remainder whatever the status, and saturates the
-remainder at the unit's 22-bit range (16,383 bytes) in a sum one bit wider, so it checks that the
-unit's estimate never wraps and never falls by more than one cycle's drain outside a start of its
-own MAC.
+The times left and the preemption status may change in any cycle, including between the
+computation of a permit and its issue.
 
-Besides the rule itself, the checker states the invariants that let the induction close in one
-step, each as an immediate assertion for the proof and as a concurrent assertion in simulation:
+Lemmas
+~~~~~~
+
+The induction closes at depth 2 with the lemmas below, which link the unit's state to the model.
+Each lemma task proves its own group and assumes only groups that the tasks before it prove, and
+the rule task assumes them all, so the tasks together prove the rule. Each lemma is also a
+concurrent assertion in ``unit-sched``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Property
-     - Holds
-   * - ``same_run``
-     - the checker's remaining times, lengths and unused permits equal the unit's
-   * - ``run_bounded``
-     - the remaining times neither wrap nor fall faster than the drain
-   * - ``left_promised``
-     - each sampled time left of the unit, in byte times, stays within the promise aged by the
-       cycles since it was sampled
-   * - ``stage_bounded``
-     - the latest start, the narrow terms and their sum stay inside their ranges
-   * - ``stage_above``
-     - the unit's latest start and narrow terms, as computed now, cover the checker's latest end
-       plus the stage term *S*
-   * - ``end_falls``
-     - the checker's latest end of a waiting frame does not grow while no start event, permit,
-       head change or status change occurs
-   * - ``stage_read``, ``stage_sum``, ``stage_fits``
-     - each register of the three-cycle check still covers the latest end, and its time left the
-       promise, once its inputs were taken after the last such event
+   * - Task
+     - Lemmas
+     - Assumes
+   * - ``state``
+     - the unit's remaining times (1/256 byte times) cover the model's wire times, the unused
+       permits, their lengths and the fragment limit counters agree, each sampled time left stays
+       within the promise aged by the cycles since it was sampled, and the stages stay inside
+       their ranges
+     - none
+   * - ``part``
+     - the unit's express estimate, split into its latest start and its narrow terms, covers the
+       model's (the other MAC's permit goes with the narrow terms unless the unit applies the
+       fragment limit)
+     - ``state``
+   * - ``above0``, ``above1``
+     - the unit's latest start and narrow terms, as computed now for the express and the
+       preemptable MAC, cover the latest end plus *S*
+     - ``state``, and ``part`` for ``above0``
+   * - ``falls``
+     - the latest end of a waiting frame does not grow while no start event, permit, head change
+       or status change occurs
+     - ``state``
+   * - ``read``, ``sum``, ``fits``
+     - each register of the three-cycle check still covers the latest end plus *S*, and its time
+       left the promise, once its inputs were taken after the last such event
+     - every task above it
+   * - the rule task
+     - ``rule_open`` and ``rule_end``
+     - every lemma
 
-In runs by hand of the port 0 task with yices, the induction step passed in 5 minutes 15 seconds
-with ``stage_above`` and ``end_falls`` assumed in place of asserted, and each of those two alone,
-with the other properties assumed, had not ended after 20 minutes. The two comparisons of the
-unit's terms with the checker's, and of the checker's latest end across a cycle, are therefore
-what keeps the proof from closing.
+.. list-table:: Processor time of the closed-gate tasks, ``make -j2 formal-gate-port<n>``
+   :header-rows: 1
 
-A planted stage term *S* of 5 instead of 15 on the 10G ports fails a bounded run of the port 0
-task in step 5. The mutant of the fragment limit in the mutant table (``m == 0`` made ``m != 0``)
-passes a bounded run of depth 10, but fails the induction of the port 0 task with
-``preempt_active`` held, in a trace where the preemptable frame is counted as one fragment of the
-express frame ahead of it.
+   * - Port
+     - Longest task
+     - All nine tasks
+   * - 0 (10G)
+     - 18 s (``above1``)
+     - 65 s
+   * - 1 (10G)
+     - 15 s (``above1``)
+     - 59 s
+   * - 2 (1G)
+     - 19 s (``above1``)
+     - 60 s
+
+The times were taken on the shared machine under a load of about 20. With yices in place of
+bitwuzla, ``above0`` and ``falls`` had not ended after 5 minutes each, and the rule proved as one
+task with every group asserted had not ended after 2 minutes.
+
+A planted stage term *S* of 5 instead of 15 on the 10G ports fails ``rule_end`` in a bounded run
+of the port 0 rule task with no lemma assumed, in step 5. FRAG_MUTANT
 
 The other MAC's permitted frame whose start has not been reported is counted in the latest start,
 so the case of a 982-byte express frame permitted one cycle ahead of a 1,424-byte preemptable
@@ -1342,9 +1385,11 @@ top-level build, the unit benches, the elaboration checks and lint have not been
 cores since commit ``4ec2ea9``, whose figures are used for them: the top-level build took 516 s
 with two jobs, the unit builds 1,089 s of wall-clock time with two jobs each, ``elab-layout``
 542 s, and ``elab-full`` is taken as ten minutes, of which it had run eight before the
-out-of-memory killer stopped it. The three closed-gate formal tasks are listed as known issues
-and run two solvers each until their base case ends (228 s for port 0 on the loaded machine) and
-one solver until their limit. For this version the CPU time of the tests is reduced by that of the
+out-of-memory killer stopped it. The formal row still counts the three closed-gate tasks as
+known issues that run two solvers each until their base case ends (228 s for port 0 on the loaded
+machine) and one solver until their limit. They now pass as 27 tasks in about 3 minutes of
+processor time in all (see "Formal proofs"), so that row is higher than the tasks need. For this
+version the CPU time of the tests is reduced by that of the
 shortened tests in proportion to the simulated time they saved.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
