@@ -991,7 +991,10 @@ bitwuzla, ``above0`` and ``falls`` had not ended after 5 minutes each, and the r
 task with every group asserted had not ended after 2 minutes.
 
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails ``rule_end`` in a bounded run
-of the port 0 rule task with no lemma assumed, in step 5. FRAG_MUTANT
+of the port 0 rule task with no lemma assumed, in step 5. The mutant of the fragment limit in the
+mutant table (``m == 0`` made ``m != 0``) fails the induction of ``formal-gate-port0_part``. A
+bounded run of its rule task with no lemma assumed had passed 7 steps when it was stopped, which
+is fewer than the 8 cycles of active preemption that the fragment limit needs.
 
 The other MAC's permitted frame whose start has not been reported is counted in the latest start,
 so the case of a 982-byte express frame permitted one cycle ahead of a 1,424-byte preemptable

@@ -18,7 +18,7 @@ module tsn_formal_gate_rule #(
     input logic rst_n,
 
     // inputs of the permit unit
-    input logic [NP-1:0][7:0][GateLeftW-1:0]          gate_left,
+    input logic [NP-1:0][7:0][         GateLeftW-1:0] gate_left,
     input logic [NP-1:0]                              active,
     input logic [NP-1:0][1:0]                         pending,
     input logic [NP-1:0][1:0][   tsn_pkg::ClassW-1:0] pending_class,
@@ -29,23 +29,23 @@ module tsn_formal_gate_rule #(
     input logic [NP-1:0][1:0]                         revoke,
 
     // state of the permit unit, read only by the invariants that close the induction
-    input logic [NP-1:0][1:0][              RunW-1:0] run,
-    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] granted_length,
-    input logic [NP-1:0][1:0]                         owed,
-    input logic [NP-1:0][             RiseW-1:0]      rise,
-    input logic [NP-1:0]                              cut_ok,
-    input logic [NP-1:0][7:0][         GateLeftW-1:0] left_ns,
-    input logic [NP-1:0][7:0][            StageW-1:0] left,
-    input logic [NP-1:0][1:0]                         pending_last,
-    input logic [NP-1:0]                              active_last,
-    input logic [NP-1:0][1:0][                   1:0] settle,
-    input logic [NP-1:0][1:0][            StageW-1:0] ahead_next,
-    input logic [NP-1:0][1:0][            StageW-1:0] need_next,
-    input logic [NP-1:0][1:0][            StageW-1:0] ahead_stage,
-    input logic [NP-1:0][1:0][            StageW-1:0] need_stage,
-    input logic [NP-1:0][1:0][            StageW-1:0] total_stage,
-    input logic [NP-1:0][1:0][            StageW-1:0] window_stage,
-    input logic [NP-1:0][1:0]                         fits_stage
+    input logic [NP-1:0][      1:0][              RunW-1:0] run,
+    input logic [NP-1:0][      1:0][tsn_pkg::FrameLenW-1:0] granted_length,
+    input logic [NP-1:0][      1:0]                         owed,
+    input logic [NP-1:0][RiseW-1:0]                         rise,
+    input logic [NP-1:0]                                    cut_ok,
+    input logic [NP-1:0][      7:0][         GateLeftW-1:0] left_ns,
+    input logic [NP-1:0][      7:0][            StageW-1:0] left,
+    input logic [NP-1:0][      1:0]                         pending_last,
+    input logic [NP-1:0]                                    active_last,
+    input logic [NP-1:0][      1:0][                   1:0] settle,
+    input logic [NP-1:0][      1:0][            StageW-1:0] ahead_next,
+    input logic [NP-1:0][      1:0][            StageW-1:0] need_next,
+    input logic [NP-1:0][      1:0][            StageW-1:0] ahead_stage,
+    input logic [NP-1:0][      1:0][            StageW-1:0] need_stage,
+    input logic [NP-1:0][      1:0][            StageW-1:0] total_stage,
+    input logic [NP-1:0][      1:0][            StageW-1:0] window_stage,
+    input logic [NP-1:0][      1:0]                         fits_stage
 );
 
   import tsn_pkg::*;
@@ -153,8 +153,13 @@ module tsn_formal_gate_rule #(
 
         // an express start pushes the preemptable frame back by its own wire time and one resume
         if (started[p][0] && wire_q[1] != '0) begin
-          wire_d[1] = min2(wire_d[1] + ticks(int'(length_q[0]) + HeadBytes + GapBytes +
-                                                 ResumeBytes, p), ticks(RemainMaxBytes, p));
+          wire_d[1] = min2(
+            wire_d[1] + ticks(
+              int'(length_q[0]) + HeadBytes + GapBytes + ResumeBytes, p
+            ),
+            ticks(
+              RemainMaxBytes, p)
+          );
         end
       end
 
@@ -216,8 +221,13 @@ module tsn_formal_gate_rule #(
         begin
           logic [TimeW-1:0] whole;
           whole = max2(wire_q[0], wire_q[1]) + queued[0];
-          cut_start = max2(wire_q[0], (queued[0] != '0) ? ticks(FragBytes, p) :
-                           min2(wire_q[1], ticks(FragBytes, p)));
+          cut_start = max2(
+            wire_q[0],
+            (queued[0] != '0) ? ticks(
+              FragBytes, p
+            ) : min2(
+              wire_q[1], ticks(FragBytes, p))
+          );
           start[0] = limit ? min2(whole, cut_start) : whole;
           start[1] = max2(wire_q[0], wire_q[1]) + queued[1] +
               ((queued[1] != '0) ? ticks(ResumeBytes, p) : '0);
@@ -252,9 +262,6 @@ module tsn_formal_gate_rule #(
         end
       end
 
-      // Stages of the guard band. While no start, permit, new head or status change has come
-      // since a stage took its inputs, it still covers the latest end of the waiting frame plus
-      // the stage term, and its time left stays within the promise aged by the cycles since.
       // The express estimate of the unit splits into its latest start and its narrow terms, with
       // the other MAC's permit in the latter unless the unit applies the fragment limit.
       logic limit_unit;
@@ -262,13 +269,15 @@ module tsn_formal_gate_rule #(
 
       always_comb begin
         limit_unit = active[p] && rise[p] == RiseW'(RiseCycles) && (cut_ok[p] || run[p][1] == '0);
-        express_part[0] = granted[p][1] || ticks(int'(ahead_next[p][0]), p) >= (limit_unit ? cut_start :
-                                                                 max2(wire_q[0], wire_q[1]));
-        express_part[1] = !pending[p][0] || granted[p][1] ||
-            ticks(int'(need_next[p][0]), p) >= frame_time[0] + ticks(Stage, p) +
-            (limit_unit ? '0 : queued[0]);
+        express_part[0] = granted[p][1] || ticks(int'(ahead_next[p][0]), p) >=
+            (limit_unit ? cut_start : max2(wire_q[0], wire_q[1]));
+        express_part[1] = !pending[p][0] || granted[p][1] || ticks(int'(need_next[p][0]), p) >=
+            frame_time[0] + ticks(Stage, p) + (limit_unit ? '0 : queued[0]);
       end
 
+      // Stages of the guard band. While no start, permit, new head or status change has come
+      // since a stage took its inputs, it still covers the latest end of the waiting frame plus
+      // the stage term, and its time left stays within the promise aged by the cycles since.
       logic [1:0] quiet;
       logic [1:0][TimeW-1:0] frame_end_q;
       logic [1:0] stage_above;
@@ -315,14 +324,14 @@ module tsn_formal_gate_rule #(
         group[0][0] = limit_same;
         group[0][9:2] = left_covered;
         for (int unsigned m = 0; m < 2; m++) begin
-          group[0][1] = group[0][1] && run_covered[m] && permit_same[m] && stage_bounded[m];
-          group[1][m] = express_part[m];
+          group[0][1]   = group[0][1] && run_covered[m] && permit_same[m] && stage_bounded[m];
+          group[1][m]   = express_part[m];
           group[2+m][0] = stage_above[m];
-          group[4][m] = end_falls[m];
-          group[5][m] = stage_read[m];
-          group[6][m] = stage_sum[m];
-          group[7][m] = stage_fits[m];
-          group[8][m] = rule_open[m] && rule_end[m];
+          group[4][m]   = end_falls[m];
+          group[5][m]   = stage_read[m];
+          group[6][m]   = stage_sum[m];
+          group[7][m]   = stage_fits[m];
+          group[8][m]   = rule_open[m] && rule_end[m];
         end
       end
 
