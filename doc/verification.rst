@@ -970,25 +970,26 @@ concurrent assertion in ``unit-sched``.
      - ``rule_open`` and ``rule_end``
      - every lemma
 
-.. list-table:: Processor time of the closed-gate tasks, ``make -j2 formal-gate-port<n>``
+.. list-table:: Processor time of the closed-gate tasks as SymbiYosys reports it, ``make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2``
    :header-rows: 1
 
    * - Port
      - Longest task
      - All nine tasks
    * - 0 (10G)
-     - 18 s (``above1``)
-     - 65 s
+     - 13 s (``above1``)
+     - 52 s
    * - 1 (10G)
-     - 15 s (``above1``)
-     - 59 s
+     - 12 s (``above1``)
+     - 52 s
    * - 2 (1G)
-     - 19 s (``above1``)
-     - 60 s
+     - 16 s (``above1``)
+     - 41 s
 
-The times were taken on the shared machine under a load of about 20. With yices in place of
-bitwuzla, ``above0`` and ``falls`` had not ended after 5 minutes each, and the rule proved as one
-task with every group asserted had not ended after 2 minutes.
+The whole run took 171 s of wall-clock time and 171 s of processor time on the shared machine
+under a load of about 20. With yices in place of bitwuzla, ``falls`` and the estimate lemma of
+both MACs in one group had not ended after 3 minutes each when they were stopped, and with
+bitwuzla a single task with every group asserted had not ended after 2 minutes.
 
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails ``rule_end`` in a bounded run
 of the port 0 rule task with no lemma assumed, in step 5. The mutant of the fragment limit in the
@@ -1390,8 +1391,8 @@ with two jobs, the unit builds 1,089 s of wall-clock time with two jobs each, ``
 542 s, and ``elab-full`` is taken as ten minutes, of which it had run eight before the
 out-of-memory killer stopped it. The formal row still counts the three closed-gate tasks as
 known issues that run two solvers each until their base case ends (228 s for port 0 on the loaded
-machine) and one solver until their limit. They now pass as 27 tasks in about 3 minutes of
-processor time in all (see "Formal proofs"), so that row is higher than the tasks need. For this
+machine) and one solver until their limit. They now pass as 27 tasks in 171 s of processor
+time in all (see "Formal proofs"), so that row is higher than the tasks need. For this
 version the CPU time of the tests is reduced by that of the
 shortened tests in proportion to the simulated time they saved.
 

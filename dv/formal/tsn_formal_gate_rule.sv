@@ -355,6 +355,7 @@ module tsn_formal_gate_rule #(
         assert property (@(posedge clk) disable iff (!rst_n) run_covered[m]);
         assert property (@(posedge clk) disable iff (!rst_n) permit_same[m]);
         assert property (@(posedge clk) disable iff (!rst_n) stage_bounded[m]);
+        assert property (@(posedge clk) disable iff (!rst_n) express_part[m]);
         assert property (@(posedge clk) disable iff (!rst_n) stage_above[m]);
         assert property (@(posedge clk) disable iff (!rst_n) end_falls[m]);
         assert property (@(posedge clk) disable iff (!rst_n) stage_read[m]);
