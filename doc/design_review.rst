@@ -621,8 +621,9 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        after preemption has been active for 8 cycles. The MAC side of the rule (no preemptable
        start for 32 core cycles after preemption stops) is not built, so the software rule of
        the MAC merge configuration still applies.
-     - ``formal-gate-port0`` to ``formal-gate-port2`` do not finish their induction step and are
-       listed as known issues.
+     - ``formal-gate-port0`` to ``formal-gate-port2`` prove the rule for every permit with
+       ``preempt_active`` free in every cycle. They take the fragment limit as a promise of the
+       MAC, so the MAC side is not covered.
    * - C-34
      - The MAC merge counter check of ``unit-mac`` declared its event vector with an initializer
        inside an ``always`` block, which runs once, so the check saw one random value in every
