@@ -89,7 +89,8 @@ Unit testbenches
        which every started frame must end before its close, and two shapers against a model of the
        credit-based shaper in real arithmetic (rate, high and low credit, freeze while closed),
        and the gate state of the preemptable class in transmission sent to each line port one
-       cycle after random gate states, and open while no preemptable frame is in transmission
+       cycle after random gate states, and open while no preemptable frame is in transmission,
+       all under the properties of the closed-gate checker bound into the permit unit
    * - ``unit-csr``
      - CSR, time unit, fault aggregation
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command
