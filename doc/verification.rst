@@ -901,7 +901,8 @@ MAC when there is such a permit. Under the fragment limit the express MAC takes 
 that start and the start with the preemptable frame cut at 148 bytes, because sending every frame
 whole is always an upper bound. The latest end adds the preamble, the length and the read slack
 *R* while the start threshold is not written. The margin *M* and the stage term *S* are not
-counted, and the margin is free in the proof, so the rule holds at a margin of 0.
+counted, and the margin is free in the proof, so the rule holds at a margin of 0. The host port is
+not checked, because its stream has backpressure.
 
 .. list-table::
    :header-rows: 1
