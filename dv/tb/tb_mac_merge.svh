@@ -2,6 +2,7 @@
   // this mPacket, with x15 to x0 inverted (IEEE Std 802.3, MAC Merge sublayer clause). Those
   // terms are the last two bytes on the wire, hence the mask on bytes 2 and 3.
   localparam bit [31:0] MCrcMask = 32'hFFFF_0000;
+  localparam int MergeCutBytes = 1536;
 
   function automatic bit [31:0] crc32_step(bit [31:0] crc, byte unsigned value);
     crc ^= 32'(value);
@@ -119,6 +120,7 @@
     bit [31:0] crc;
     int pieces;
     tb_frame first;
+    bit cut_sent;  // the frame in assembly already ended on the stream at the cut
 
     int next_frame_count = -1;
 
@@ -164,13 +166,14 @@
       if (violations <= 10) $display("[%0t] MAC merge port %0d: %s", $realtime, port, what);
     endfunction
 
-    function void forward(tb_frame f, bytes_t data, bit err);
+    function void forward(tb_frame f, bytes_t data, bit err, bit cut = 0);
       tb_frame out = new();
       out.data = data;
       out.port = port;
       out.start_lane = f.start_lane;
       out.gap_before = f.gap_before;
       out.err = err;
+      out.cut = cut;
       out.wire_len = data.size();
       out.t_start = f.t_start;
       out.t_first = f.t_first;
@@ -191,26 +194,38 @@
       if (inner != null) inner.put(out);
     endfunction
 
-    function void drop_assembly(tb_frame f, string why);
-      if (!assembling) return;
-      assembly_errors++;
-      if (transmit) violation(why);
-      if (!transmit && pass_errors) forward(f, assembled, 1);
+    function void clear_assembly();
       assembling = 0;
       assembled.delete();
       pieces = 0;
       first = null;
+      cut_sent = 0;
+    endfunction
+
+    function void drop_assembly(tb_frame f, string why);
+      if (!assembling) return;
+      assembly_errors++;
+      if (transmit) violation(why);
+      if (!transmit && pass_errors && !cut_sent) forward(f, assembled, 1);
+      clear_assembly();
     endfunction
 
     function void link_loss();
       if (assembling) begin
         assembly_errors++;
-        assembling = 0;
-        assembled.delete();
-        pieces = 0;
-        first = null;
+        clear_assembly();
       end
       next_frame_count = -1;
+    endfunction
+
+    // The receiver ends a frame on the stream once its bytes reach the cut, so the core drops it
+    // as an oversize cut and the rest of its mPackets only run the fragment rules.
+    function void cut_check(tb_frame f, const ref bytes_t frame_bytes);
+      bytes_t head;
+      if (transmit || cut_sent || frame_bytes.size() < MergeCutBytes) return;
+      for (int i = 0; i < MergeCutBytes; i++) head.push_back(frame_bytes[i]);
+      forward(f, head, 0, 1);
+      cut_sent = 1;
     endfunction
 
     function int frame_class(const ref bytes_t data);
@@ -238,10 +253,7 @@
         for (int i = 1; i < n; i++) whole.push_back(data[i]);
         pieces++;
         forward(f, whole, 1);
-        assembling = 0;
-        assembled.delete();
-        pieces = 0;
-        first = null;
+        clear_assembly();
         return;
       end
       if (f.sfd == Sfd || f.err || f.no_end || f.cut) begin
@@ -328,14 +340,14 @@
         if (n >= 5 && fcs_ok_bytes(whole)) begin
           if (transmit && n - 1 < 64)
             violation($sformatf("final mPacket of %0d bytes", n - 1));
-          reassembled++;
           preempted++;
           completed++;
-          assembling = 0;
-          forward(f, whole, 0);
-          assembled.delete();
-          first = null;
-          pieces = 0;
+          if (!transmit && whole.size() >= MergeCutBytes) cut_check(f, whole);
+          else begin
+            reassembled++;
+            forward(f, whole, 0);
+          end
+          clear_assembly();
           return;
         end
         running = n >= 5 ? crc32_of(data, 1, n - 4, crc) : crc;
@@ -345,6 +357,7 @@
           for (int i = 1; i < n - 4; i++) assembled.push_back(data[i]);
           crc = running;
           expected = (expected + 1) % 4;
+          cut_check(f, assembled);
           return;
         end
         if (n == 5 && check_word(data, 1) == ~(~crc ^ MCrcMask)) begin
@@ -352,10 +365,7 @@
           if (keep_packets) packet_errored_final[$] = 1;
           if (transmit) begin
             assembly_errors++;
-            assembling = 0;
-            assembled.delete();
-            pieces = 0;
-            first = null;
+            clear_assembly();
             return;
           end
         end

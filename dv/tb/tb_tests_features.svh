@@ -1,9 +1,11 @@
 `include "tb_tests_faults.svh"
 `include "tb_tests_closed_gate.svh"
+`include "tb_tests_preempt_rx.svh"
 
 task automatic run_feature_test(string name);
   bit handled = 1'b0;
   run_preempt_test(name, handled);
+  if (!handled) run_preempt_rx_test(name, handled);
   if (!handled) run_gate_test(name, handled);
   if (!handled) run_closed_gate_test(name, handled);
   if (!handled) run_release_test(name, handled);
