@@ -169,6 +169,14 @@ on the full build.
        close: at least one abandon, every abandoned attempt followed by a new SMD-S, no mPacket
        in a closed window, every frame delivered once with its own bytes, the transmit counters
        against the line, free cells and copies back to capacity
+   * - ``top-release_abandon_gig``
+     - the 1G form of the abandon on port 9 with preemption active: class 6 open for 12 us of a
+       24 us cycle, three 1,100-byte class-6 frames and 64-byte express frames every 1.5 us for
+       the first two cycles. At least one abandon, every errored final fragment in the closed
+       part of the cycle within 2 us of the close and followed by an SMD-S after the next open,
+       no class-6 mPacket in a closed window, the three frames completed once and in the order
+       of their serial numbers, fragments sent, abandons and holds against the line, free cells
+       and copies back to capacity (read in the buffer status entry)
    * - ``top-rx_reset_count``
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
@@ -704,7 +712,8 @@ fragments with their times, and can keep the time and frame class of every mPack
 checks. A continuation that ends with an error closes the frame in assembly, which goes on to the
 scoreboard whole with its error mark. A frame received with a start code that is neither the SFD
 nor a MAC merge code is discarded by the port as an undefined SMD, so the scoreboard leaves it out
-of the model. The encoder (``mm_encoder``) cuts frames into mPackets at given
+of the model. A frame whose bytes reach 1,536 in assembly goes on with its first 1,536 bytes as
+an oversize cut and is not counted as reassembled. The encoder (``mm_encoder``) cuts frames into mPackets at given
 offsets for the receive drivers, and the drivers send any SMD code in place of the SFD
 (``line_opts_t.smd``).
 
@@ -794,6 +803,23 @@ Tests
        its SMD-S, between frames preempted five times, on a 10G and a 1G port, then a verify: the
        MAC merge counters against the decoder, the receive counters against the model and one
        respond (MM-1 to MM-6, MM-10)
+   * - ``top-preempt_rx_errors``
+     - with preemption active on 10G port 4 and 1G port 9, a continuation with a wrong fragment
+       count, continuations without their SMD-S, an SMD-S while a frame is in assembly, a
+       continuation with a bad mCRC and a frame of 1,600 to 1,700 bytes in three good mPackets,
+       each alone and each with express frames before, between and after its mPackets, and a
+       good frame in two mPackets after every case: the four receive counters of table port 13
+       read after each case against the counts of the case, the receive counters of the port
+       against the model, every express frame and every later frame delivered, none of the
+       damaged or cut frames forwarded, free cells and copies back to capacity
+   * - ``top-preempt_counters``
+     - preemption active on 10G port 0 and 1G port 8, each with a list whose first entry sets and
+       holds (800 ns of 4 us, 4 us of 20 us): long preemptable and sparse express frames out of
+       both ports, good mPackets of two to six pieces and the five receive cases of
+       ``top-preempt_rx_errors`` into them. Assembly errors, SMD errors, reassembled frames and
+       fragments received against the receive decoder, fragments sent and abandons against the
+       transmit decoder, and holds, read in the released part of a cycle, against one rising
+       edge per cycle from the change time of the list
    * - ``top-frer_streams``
      - 512 recovered streams, each received on two ports, and a quarter of them recovered on a
        second egress port, on 640 instances spread over the table (stream 0 wraps from instance

@@ -369,7 +369,7 @@ function automatic int merge_abandon_faults(int port, int tclass, longint cycle,
     int next = -1;
     if (!d.packet_errored_final[i]) continue;
     t = gate_ptp_at(d.packet_start[i]);
-    close = merge_close_before(port, tclass, t + 4, cycle);
+    close = gate_model(port, t + 4)[tclass] ? -1 : merge_close_before(port, tclass, t + 4, cycle);
     open = merge_open_after(port, tclass, t, cycle);
     for (int j = i + 1; j < d.packet_start.size(); j++)
       if (d.packet_first[j]) begin
@@ -400,8 +400,7 @@ function automatic int merge_order_faults(int port, int tclass);
     longint serial;
     if (f.err || release_class_of(f) != tclass) continue;
     serial = frame_serial(f.data);
-    if (serial < 0) continue;
-    if (serial < last) begin
+    if (serial < 0 || serial < last) begin
       faults++;
       $display("order: port %0d class %0d frame %0d after frame %0d at %0.1f us", port, tclass,
                serial, last, f.t_start / 1.0e6);
