@@ -36,12 +36,13 @@ function automatic merge_rx_counts_t merge_rx_of_decoder(mm_decoder d);
   return r;
 endfunction
 
-function automatic merge_rx_counts_t merge_rx_delta(merge_rx_counts_t newer, merge_rx_counts_t older);
+function automatic merge_rx_counts_t merge_rx_delta(merge_rx_counts_t read_after,
+                                                    merge_rx_counts_t read_before);
   merge_rx_counts_t r;
-  r.assembly_errors = newer.assembly_errors - older.assembly_errors;
-  r.smd_errors = newer.smd_errors - older.smd_errors;
-  r.reassembled = newer.reassembled - older.reassembled;
-  r.fragments_received = newer.fragments_received - older.fragments_received;
+  r.assembly_errors = read_after.assembly_errors - read_before.assembly_errors;
+  r.smd_errors = read_after.smd_errors - read_before.smd_errors;
+  r.reassembled = read_after.reassembled - read_before.reassembled;
+  r.fragments_received = read_after.fragments_received - read_before.fragments_received;
   return r;
 endfunction
 
@@ -58,7 +59,8 @@ endfunction
 task automatic merge_send_parts(int src, int dst, mm_packet parts[$], bit amid);
   foreach (parts[k]) begin
     send_mpacket(src, parts[k]);
-    if (amid && k + 1 < parts.size()) send_frame(src, express_frame(src, dst, random_between(64, 200)));
+    if (amid && k + 1 < parts.size())
+      send_frame(src, express_frame(src, dst, random_between(64, 200)));
   end
 endtask
 
@@ -161,8 +163,8 @@ task automatic merge_check_capacity();
     if (cells == Cfg.num_cells && copies == Cfg.num_copies) return;
     wait_ns(500);
   end
-  sb.fail($sformatf("buffer status after the drain: %0d free cells, %0d free copies; capacity %0d, %0d",
-                    cells, copies, Cfg.num_cells, Cfg.num_copies));
+  sb.fail($sformatf({"buffer status after the drain: %0d free cells, %0d free copies; ",
+                     "capacity %0d, %0d"}, cells, copies, Cfg.num_cells, Cfg.num_copies));
 endtask
 
 // Every receive error case alone and amid express frames, on a 10G and a 1G port with
@@ -171,8 +173,8 @@ task automatic test_preempt_rx_errors();
   int sources[2] = '{4, NumXg + 1};
   int sinks[2] = '{5, NumXg + 2};
   merge_rx_counts_t want[2];
-  merge_rx_counts_t older[2];
-  merge_rx_counts_t newer[2];
+  merge_rx_counts_t read_before[2];
+  merge_rx_counts_t read_after[2];
   merge_rx_counts_t decoder_before[2];
   int cases = 0;
   max_cycles = core_cycles + 600_000;
@@ -186,7 +188,7 @@ task automatic test_preempt_rx_errors();
       rx_error_e kind = rx_error_e'(k);
       foreach (sources[i]) begin
         bit ok;
-        merge_read_rx(sources[i], older[i], ok);
+        merge_read_rx(sources[i], read_before[i], ok);
         decoder_before[i] = merge_rx_of_decoder(mm_rx[sources[i]]);
       end
       fork
@@ -199,8 +201,8 @@ task automatic test_preempt_rx_errors();
         bit ok;
         merge_rx_counts_t seen;
         merge_rx_counts_t decoded;
-        merge_read_rx(sources[i], newer[i], ok);
-        seen = merge_rx_delta(newer[i], older[i]);
+        merge_read_rx(sources[i], read_after[i], ok);
+        seen = merge_rx_delta(read_after[i], read_before[i]);
         decoded = merge_rx_delta(merge_rx_of_decoder(mm_rx[sources[i]]), decoder_before[i]);
         if (ok && seen != want[i])
           sb.fail($sformatf("port %0d, %s%s at %0.1f us: counted %s; expected %s", sources[i],
@@ -219,7 +221,8 @@ task automatic test_preempt_rx_errors();
   merge_check_capacity();
   merge_protocol_checks();
   final_checks();
-  core_finish($sformatf(", %0d cases on each port; 10G port %0d: %0d assembly errors, %0d SMD errors, %0d reassembled; 1G port %0d: %0d, %0d, %0d",
+  core_finish($sformatf({", %0d cases on each port; 10G port %0d: %0d assembly errors, ",
+                         "%0d SMD errors, %0d reassembled; 1G port %0d: %0d, %0d, %0d"},
                         cases, sources[0], mm_rx[sources[0]].assembly_errors,
                         mm_rx[sources[0]].smd_errors, mm_rx[sources[0]].reassembled, sources[1],
                         mm_rx[sources[1]].assembly_errors, mm_rx[sources[1]].smd_errors,
@@ -340,7 +343,8 @@ task automatic test_preempt_counters();
   regs_check_counters();
   merge_check_capacity();
   merge_protocol_checks();
-  gate_finish($sformatf("10G port %0d: %0d preempted, %0d fragments sent, %0d received; 1G port %0d: %0d, %0d, %0d",
+  gate_finish($sformatf({"10G port %0d: %0d preempted, %0d fragments sent, %0d received; ",
+                         "1G port %0d: %0d, %0d, %0d"},
                         ports[0], mm_tx[ports[0]].preempted, mm_tx[ports[0]].fragments,
                         mm_rx[ports[0]].fragments_received, ports[1], mm_tx[ports[1]].preempted,
                         mm_tx[ports[1]].fragments, mm_rx[ports[1]].fragments_received));
@@ -383,7 +387,7 @@ function automatic int merge_abandon_faults(int port, int tclass, longint cycle,
     end
     if (next < 0 || open < 0 || gate_ptp_at(d.packet_start[next]) < open - 4) begin
       faults++;
-      $display("abandon: port %0d errored final fragment at PTP %0d ns, next SMD-S %0s, open at %0d",
+      $display("abandon: port %0d errored final fragment at PTP %0d ns, next SMD-S %0s, open %0d",
                port, t, next < 0 ? "none" : $sformatf("at %0d", gate_ptp_at(d.packet_start[next])),
                open);
     end
@@ -451,17 +455,19 @@ task automatic test_release_abandon_gig();
   abandons = mm_tx[egress].errored_finals;
   violations = merge_gate_violations(egress);
   faults = merge_abandon_faults(egress, 6, cycle, 2_000);
-  if (abandons == 0) sb.fail("no remainder abandoned at a gate close on the 1G port, the case is void");
+  if (abandons == 0)
+    sb.fail("no remainder abandoned at a gate close on the 1G port, the case is void");
   if (violations != 0)
     sb.fail($sformatf("%0d class-6 mPackets on the MII while the gate of the class was closed",
                       violations));
   if (faults != 0)
-    sb.fail($sformatf("%0d errored final fragments away from their close or not followed by a resend in a later window",
-                      faults));
+    sb.fail($sformatf({"%0d errored final fragments away from their close or without a resend ",
+                       "in a later window"}, faults));
   if (mm_tx[egress].completed != frames)
     sb.fail($sformatf("port %0d completed %0d preemptable frames, %0d sent", egress,
                       mm_tx[egress].completed, frames));
-  if (merge_order_faults(egress, 6) != 0) sb.fail($sformatf("class-6 frames of port %0d reordered", egress));
+  if (merge_order_faults(egress, 6) != 0)
+    sb.fail($sformatf("class-6 frames of port %0d reordered", egress));
   merge_check_resent(egress);
   merge_check_sent(egress);
   regs_merge_counters(egress, c, ok);
