@@ -440,9 +440,8 @@ package tsn_tb_pkg;
     int data_outside;  // data bytes outside frames
     longint min_gap = 1 << 30;
     longint max_gap;
-    // deficit idle check over runs of back-to-back frames
-    longint run_gap_sum;
-    int run_frames;
+    // deficit idle count, the bytes by which the gaps so far fall short of 12
+    longint deficit;
     int dic_violations;
     int lane_violations;
     longint unsigned busy_bytes;  // frame, preamble, start and gap of back-to-back frames
@@ -476,18 +475,14 @@ package tsn_tb_pkg;
     function void note_gap(longint gap);
       if (gap < min_gap) min_gap = gap;
       if (gap > max_gap) max_gap = gap;
-      if (gap <= 15) begin
-        run_gap_sum += gap;
-        run_frames++;
-        if (run_gap_sum > 12 * run_frames + 3 || run_gap_sum < 12 * run_frames - 3) begin
-          dic_violations++;
-          $display("port %0d: gap %0d makes %0d idle bytes over %0d gaps", port, gap, run_gap_sum,
-                   run_frames);
-        end
-      end else begin
-        run_gap_sum = 0;
-        run_frames = 0;
+      // A gap may be short of 12 bytes by as much as keeps the deficit within 3 bytes, and a
+      // longer one pays the deficit back but leaves no credit. A transmitter that starts late
+      // because its next frame or mPacket is not ready only pays back sooner.
+      if (deficit + 12 - gap > 3) begin
+        dic_violations++;
+        $display("port %0d: gap %0d with a deficit of %0d idle bytes", port, gap, deficit);
       end
+      deficit = deficit + 12 - gap > 0 ? deficit + 12 - gap : 0;
     endfunction
 
     task run();
@@ -615,8 +610,7 @@ package tsn_tb_pkg;
       data_outside = 0;
       lane_violations = 0;
       dic_violations = 0;
-      run_gap_sum = 0;
-      run_frames = 0;
+      deficit = 0;
       min_gap = 1 << 30;
       max_gap = 0;
       have_end = 0;

@@ -13,6 +13,8 @@ module tsn_mm_tx #(
     // hold and the gate of the preemptable frame in transmission
     input logic hold = 1'b0,
     input logic pre_open = 1'b1,
+    // the express FIFO of the transmit MAC holds a start permit
+    input logic express_permit = 1'b0,
     // from the receive side of the port
     input logic verify_received = 1'b0,
     input logic respond_received = 1'b0,
@@ -60,6 +62,11 @@ module tsn_mm_tx #(
   // room for verifies that arrive back to back while a frame of the longest length is sent
   localparam int unsigned RespondW = 5;
   localparam int unsigned VerifyLastBytes = 4;
+  // no preemptable start for 32 core cycles (60.0 ns) after preemption stops, rounded up to
+  // whole port cycles
+  localparam int unsigned StopNs = 61;
+  localparam int unsigned StopCycles = (CyclesPerMs * StopNs + 999_999) / 1_000_000;
+  localparam int unsigned StopW = $clog2(StopCycles + 1);
   localparam logic [7:0] CodeSfd = 8'hD5;
   localparam logic [7:0] CodeVerify = 8'h07;
   localparam logic [7:0] CodeRespond = 8'h19;
@@ -73,6 +80,7 @@ module tsn_mm_tx #(
     logic sof;
     logic eof;
     logic err;
+    logic merge;
   } word_t;
 
   typedef enum logic [2:0] {
@@ -105,14 +113,30 @@ module tsn_mm_tx #(
       .mismatch        (verify_mismatch)
   );
 
+  logic active_d;
+  logic [StopW-1:0] stop_count_q;
+
+  assign active_d = preempt_enable && link_up &&
+      (verify_state == tsn_pkg::MmVerifySucceeded || verify_state == tsn_pkg::MmVerifyDisabled);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
       tmr_mismatch <= 1'b0;
     end else begin
-      active <= preempt_enable && link_up &&
-          (verify_state == tsn_pkg::MmVerifySucceeded || verify_state == tsn_pkg::MmVerifyDisabled);
+      active <= active_d;
       tmr_mismatch <= verify_mismatch;
+    end
+  end
+
+  // quiet time after preemption stops; a link loss flushes the port and needs none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_count_q <= '0;
+    end else if (active && !active_d && link_up) begin
+      stop_count_q <= StopW'(StopCycles);
+    end else if (stop_count_q != '0) begin
+      stop_count_q <= stop_count_q - 1'b1;
     end
   end
 
@@ -216,7 +240,9 @@ module tsn_mm_tx #(
   assign cut_offset = gap_positive ? gap[3:0] : 4'd0;
   assign peek_bytes = !in_valid[1] ? 4'd0 : in_eof[1] ? {1'b0, in_last[1]} + 4'd1 : 4'(WordBytes);
   assign ahead_bytes = {count_q, 3'd0} - AheadW'(byte_index) + AheadW'(peek_bytes);
-  assign request = active && (in_valid[0] || hold);
+  // A frame that started with SMD-S is still cut for express and hold after preemption stops,
+  // because the permits of express frames behind it count it only to its next boundary.
+  assign request = in_valid[0] || hold;
   assign cut = request && eof_count_q == '0 && in_chunk &&
       ahead_bytes >= AheadW'(cut_offset) + AheadW'(MinFinal);
 
@@ -227,8 +253,13 @@ module tsn_mm_tx #(
 
   assign lookahead_ready = count_q >= CountW'(StartWords) || eof_count_q != '0 ||
       (in_valid[1] && in_eof[1]);
+  logic merged;
+
+  // A frame taken while preemption was active has been reported started under it, so it still
+  // leaves with SMD-S if preemption stops before its first byte.
+  assign merged = (active || head.merge) && link_up;
   assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
-      (!active || (!hold && lookahead_ready));
+      (!merged || (!hold && lookahead_ready));
   assign resume_ready = remainder_q && !hold && pre_open && link_up;
   assign abandon_d = remainder_q && !pre_open && link_up && !abandon;
 
@@ -257,9 +288,15 @@ module tsn_mm_tx #(
     end
   end
 
+  // While preemption is not active, a preemptable frame is not taken during the quiet time, and
+  // not while an express frame holds its permit, so that the express frame starts first.
+  logic pre_start_blocked;
+
+  assign pre_start_blocked = !active && (stop_count_q != '0 || express_permit || in_valid[0]);
+
   // the transmit MAC takes no word from both lanes in one cycle
   assign in_ready[1] = count_q != CountW'(AheadDepth) && !abandon && (!in_eof[1] || eof_ok) &&
-      !(in_valid[0] && in_ready[0]);
+      !(in_sof[1] && pre_start_blocked) && !(in_valid[0] && in_ready[0]);
   assign push = in_valid[1] && in_ready[1];
 
   // stage control
@@ -312,7 +349,7 @@ module tsn_mm_tx #(
             verify_op_d = '0;
             state_d = StVerify;
           end
-        end else if (start_ready && !active) begin
+        end else if (start_ready && !merged) begin
           // a whole frame already taken from the MAC goes ahead of express, because the SFD
           // events of the transmit MAC are matched to frames in the order they were taken
           op_valid = 1'b1;
@@ -583,7 +620,8 @@ module tsn_mm_tx #(
           last: in_last[1],
           sof: in_sof[1],
           eof: in_eof[1],
-          err: in_err[1]
+          err: in_err[1],
+          merge: active
       };
     end
   end

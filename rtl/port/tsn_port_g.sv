@@ -278,6 +278,7 @@ module tsn_port_g (
   logic                                                line_preempt;
   logic                                                hold_tx;
   logic                                                pre_open_tx;
+  logic                                                express_permit_tx;
   logic                                                abandon;
   logic [                  2:0]                        verify_state_tx;
   logic                                                active_tx;
@@ -319,6 +320,7 @@ module tsn_port_g (
       .merge_active   (active_tx),
       .hold_tx        (hold_tx),
       .pre_open_tx    (pre_open_tx),
+      .express_permit (express_permit_tx),
       .tx_abandon     (abandon),
       .out_valid      (frame_valid),
       .out_ready      (frame_ready),
@@ -366,6 +368,7 @@ module tsn_port_g (
       .link_up         (link_up_tx),
       .hold            (hold_tx),
       .pre_open        (pre_open_tx),
+      .express_permit  (express_permit_tx),
       .verify_received (verify_received_tx),
       .respond_received(respond_received_tx),
       .in_valid        (frame_valid),

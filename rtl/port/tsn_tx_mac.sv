@@ -31,6 +31,7 @@ module tsn_tx_mac #(
     input  logic                                                                 merge_active,
     output logic                                                                 hold_tx,
     output logic                                                                 pre_open_tx,
+    output logic                                                                 express_permit,
     // the MAC merge abandons the held remainder of the preemptable frame
     input  logic                                                                 tx_abandon,
     output logic                [                    1:0]                        out_valid,
@@ -288,6 +289,10 @@ module tsn_tx_mac #(
         .rst_dst_n(rst_tx_n),
         .pulse_dst(permit_tx)
     );
+
+    if (f == 0) begin : g_express
+      assign express_permit = tokens_q != '0;
+    end
 
     always_ff @(posedge clk_tx or negedge rst_tx_n) begin
       if (!rst_tx_n) begin

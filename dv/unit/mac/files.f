@@ -24,5 +24,6 @@ rtl/port/tsn_gmii_tx.sv
 rtl/port/tsn_port_xg.sv
 rtl/port/tsn_port_g.sv
 +incdir+dv/tb
++incdir+dv/unit/mac
 dv/unit/mac/tb_mac_pkg.sv
 dv/unit/mac/tb_mac.sv

@@ -2398,6 +2398,8 @@ module tb_mac;
     wait_tx_idle(port);
   endtask
 
+  `include "tb_mac_stop.svh"
+
   // ---------------------------------------------------------------- main
   initial begin
     time t0;
@@ -2685,6 +2687,22 @@ module tb_mac;
     join
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
     $display("hold and abandon done at %0t", $time);
+
+    // rules of the transmit MAC merge after preemption stops
+    fork
+      begin
+        tx_stop_in_frame(PortXg);
+        tx_stop_quiet(PortXg);
+        tx_stop_express_first(PortXg);
+      end
+      begin
+        tx_stop_in_frame(PortG);
+        tx_stop_quiet(PortG);
+        tx_stop_express_first(PortG);
+      end
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the stops");
+    $display("stops of preemption done at %0t", $time);
 
     // gate closed at the MAC between the permit and the start, on both FIFOs
     fork
