@@ -856,6 +856,111 @@ acknowledges the class. Each event is also written, with the PTP time, into a 64
 FIFO that the island reads. Events that find the FIFO full are counted, and a sticky overflow flag
 is set.
 
+A corrected or uncorrectable event of a protected store names the word or entry that erred in
+its index. The indexes of every store that holds configuration, table, buffer or FRER state are
+listed below. The unit chapters describe the stores, and the other events of each unit are given
+there.
+
+.. list-table:: Fault indexes of protected storage
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Unit
+     - Storage
+     - Index
+   * - 0
+     - configuration registers
+     - byte offset of the register
+   * - 1
+     - ingress arbiter frame records
+     - record address (source × 2 + parity)
+   * - 1
+     - receive counters
+     - 0x0100 + port
+   * - 2
+     - stream identification hash ways, both copies
+     - set × 4 + way
+   * - 2
+     - stream identification overflow CAM
+     - 1,024 + entry
+   * - 3
+     - stream map, wildcard row
+     - stream handle, 0x0400
+   * - 3
+     - filter configuration, filter counters
+     - 0x1000 + filter, 0x2000 + filter
+   * - 3
+     - blocked states
+     - 0x4000 + filter
+   * - 3
+     - meter configuration, meter state
+     - 0x5000 + meter, 0x5100 + meter
+   * - 3
+     - isolation policy
+     - 0x7000
+   * - 4
+     - FDB
+     - set × 4 + way
+   * - 4
+     - VLAN table
+     - 0x4000 + VID
+   * - 4
+     - multicast group table
+     - 0x8000 + group
+   * - 5
+     - cell banks, link RAM, release counts, frame records
+     - cell (the frame record of a frame is at its first cell)
+   * - 5
+     - free cell FIFO, free copy FIFO
+     - FIFO position (RAM address)
+   * - 5
+     - copy descriptors (head cell and next copy)
+     - copy
+   * - 5
+     - queue state (head, tail, copy count), queue cell counts
+     - queue (port × 8 + class)
+   * - 5
+     - port cell counts
+     - port
+   * - 6
+     - FRER recovery state, configuration and counters
+     - 0x4000 + RAM bits (state 0x400, configuration 0x800, counters 0x1000) + instance
+   * - 6
+     - FRER replication lists, stream entries and sequence generation
+     - 0x8000 + RAM bits (replication 0x400, stream 0x800, sequence 0x1000) + stream handle
+   * - 7
+     - transmit counters
+     - 0x0400 + port
+   * - 8
+     - editor input RAM
+     - 0x0400
+   * - 9
+     - transmit timestamp records
+     - record address
+   * - 10
+     - fault-record FIFO
+     - record address
+   * - 10
+     - fail-safe marks
+     - 0x0100 + word
+   * - 10
+     - residence thresholds
+     - 0x0200 + queue
+   * - 10
+     - statistics counters
+     - 0x0400 + port × 16 + kind
+   * - 12
+     - gate list RAMs
+     - list number
+   * - 13
+     - host timestamp records
+     - record address
+
+A FRER event sets the bit of every RAM of the instance or stream that erred in the same read. The
+buffer manager sends one event per cycle. When several of its RAMs err together, it sends the
+uncorrectable errors first, each RAM in turn, and a second error of one RAM and class that arrives
+before the first has been sent is merged into it under the first index.
+
 Resets of one domain
 --------------------
 
@@ -880,9 +985,10 @@ Resets of one domain
        AXI4-Stream and AXI4-Lite hold their ready signals low; after the reset a hardware walk
        writes every table entry invalid and every word of every buffer RAM (cell data, links,
        release counts, free FIFOs, frame and copy descriptors) with valid check bits, which takes
-       16,384 core cycles in the full configuration; no frame and no table access is accepted
-       until the walk is done (``init_done``), and frames received meanwhile wait in the receive
-       FIFOs; registers return to their reset values
+       16,384 core cycles in the full configuration, and the counter RAMs are written from zero
+       by the first pass of their own visit pipeline within that time; no frame and no table
+       access is accepted until the walk is done (``init_done``), and frames received meanwhile
+       wait in the receive FIFOs; registers return to their reset values
 
 On a core reset the receive MAC of each port holds the reset from the synchronous clear of its
 cell crossing until that clear ends on the receive side. The clear ends at the fourth receive

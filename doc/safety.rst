@@ -556,8 +556,10 @@ runs over four cycles:
 #. The word is written back with new parity. A table access to the word is answered in the
    following cycle.
 
-The first pass after reset writes every word from zero and does not check the words it reads, so
-the RAMs need no initialisation walk. Successive visits of one word are at least four cycles
+The first pass after reset reads no word and writes every word from zero, so no word is read
+before it has been written and the RAMs need no other initialisation walk. The pass ends within
+208 cycles of the reset, long before ``init_done``, and events of that pass are counted from
+zero. Successive visits of one word are at least four cycles
 apart, so a visit never reads a word that an earlier visit has yet to write, and the pipeline
 needs no bypass.
 

@@ -50,6 +50,12 @@ endfunction
 // erred in the same read, so the other RAM bits of its unit are spare.
 function automatic int upset_index(string path, int given, output int spare);
   spare = 0;
+  if (path_has(path, ".u_counters.u_ram")) begin
+    if (path_has(path, ".u_ingress_arb.")) return 'h0100 + given;
+    return 'h0400 + given;
+  end
+  if (path_has(path, ".u_fwd.u_vlan_ram")) return 'h4000 + given;
+  if (path_has(path, ".u_fwd.u_group_ram")) return 'h8000 + given;
   if (path_has(path, ".u_gate.g_ram[")) return path_number(path, ".u_gate.g_ram[");
   if (path_has(path, ".u_stream_id.g_way[")) return given * 4 + path_number(path, ".g_way[");
   if (path_has(path, ".u_fdb.g_way[")) return given * 4 + path_number(path, ".g_way[");

@@ -80,7 +80,8 @@ module tsn_counter_ram #(
     end
   end
 
-  // visit pointer; the first pass after reset writes every word from zero
+  // Visit pointer. The first pass after reset writes every word from zero and reads none, so
+  // no word is read before it has been written.
   logic [AddrW-1:0] ptr_q;
   logic init_q;
 
@@ -314,7 +315,7 @@ module tsn_counter_ram #(
       .waddr     (s3_addr_q),
       .wdata     (new_word),
       .inject    (2'b00),
-      .re        (1'b1),
+      .re        (!init_q),
       .raddr     (ptr_q),
       .rd_valid  (ram_rd_valid),
       .rdata     (ram_rdata),
@@ -351,6 +352,6 @@ module tsn_counter_ram #(
 
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !pend_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> 32'(acc_addr) < Words);
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> ram_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && !s2_init_q |-> ram_rd_valid);
 
 endmodule

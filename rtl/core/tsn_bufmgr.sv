@@ -86,6 +86,7 @@ module tsn_bufmgr #(
 
   logic [NumRams-1:0] err_single;
   logic [NumRams-1:0] err_double;
+  logic [NumRams-1:0][15:0] err_index;
   logic [CellIdW:0] owned_cells;
 
   // post-reset walk
@@ -177,7 +178,8 @@ module tsn_bufmgr #(
       .free_cells        (free_cells),
       .owned_cells       (owned_cells),
       .err_single        (err_single[NumCellRams-1:0]),
-      .err_double        (err_double[NumCellRams-1:0])
+      .err_double        (err_double[NumCellRams-1:0]),
+      .err_index         (err_index[NumCellRams-1:0])
   );
 
   // admission
@@ -244,7 +246,8 @@ module tsn_bufmgr #(
       .scrub_queue    (QueueW'(scrub_req.index)),
       .scrub_cancel   (adm_scrub_cancel),
       .err_single     (err_single[AdmRamBase+:2]),
-      .err_double     (err_double[AdmRamBase+:2])
+      .err_double     (err_double[AdmRamBase+:2]),
+      .err_index      (err_index[AdmRamBase+:2])
   );
 
   // The reason is not on the drop descriptor, so an admission drop is told from a frame dropped
@@ -315,7 +318,8 @@ module tsn_bufmgr #(
       .scrub_done     (scrub_done[ScrubQueueBase+:4]),
       .scrub_cancel   (scrub_cancel[ScrubQueueBase+:4]),
       .err_single     (err_single[QueueRamBase+:NumQueueRams]),
-      .err_double     (err_double[QueueRamBase+:NumQueueRams])
+      .err_double     (err_double[QueueRamBase+:NumQueueRams]),
+      .err_index      (err_index[QueueRamBase+:NumQueueRams])
   );
 
   // the enqueue stage releases the cells of the frame it holds
@@ -352,36 +356,76 @@ module tsn_bufmgr #(
       .empty        (drop_empty)
   );
 
-  // faults: sticky per RAM and class, uncorrectable first, one a cycle
+  // Faults. Each RAM's error is registered with its word and kept per class until it leaves,
+  // uncorrectable first, one a cycle. A second error of the same RAM and class that arrives
+  // while the first waits is merged into it and keeps the first word.
+  logic [NumRams-1:0] err_single_q;
+  logic [NumRams-1:0] err_double_q;
+  logic [NumRams-1:0][15:0] err_index_q;
   logic [NumRams-1:0] pend_single_q;
   logic [NumRams-1:0] pend_double_q;
+  logic [NumRams-1:0][15:0] pend_single_index_q;
+  logic [NumRams-1:0][15:0] pend_double_index_q;
   logic [NumRams-1:0] pick_single;
   logic [NumRams-1:0] pick_double;
   logic [NumRams-1:0] all_single;
   logic [NumRams-1:0] all_double;
+  logic [NumRams-1:0][15:0] single_index;
+  logic [NumRams-1:0][15:0] double_index;
+  logic [15:0] pick_index;
 
-  assign all_single  = pend_single_q | err_single;
-  assign all_double  = pend_double_q | err_double;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_single_q <= '0;
+      err_double_q <= '0;
+    end else begin
+      err_single_q <= err_single;
+      err_double_q <= err_double;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NumRams; i++) begin
+      if (err_single[i] || err_double[i]) begin
+        err_index_q[i] <= err_index[i];
+      end
+    end
+  end
+
+  assign all_single  = pend_single_q | err_single_q;
+  assign all_double  = pend_double_q | err_double_q;
   assign pick_double = all_double & (~all_double + 1'b1);
   assign pick_single = (all_double != '0) ? '0 : all_single & (~all_single + 1'b1);
+
+  always_comb begin
+    pick_index = '0;
+    for (int unsigned i = 0; i < NumRams; i++) begin
+      single_index[i] = pend_single_q[i] ? pend_single_index_q[i] : err_index_q[i];
+      double_index[i] = pend_double_q[i] ? pend_double_index_q[i] : err_index_q[i];
+      if (pick_double[i]) begin
+        pick_index = double_index[i];
+      end else if (pick_single[i]) begin
+        pick_index = single_index[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_single_q <= '0;
       pend_double_q <= '0;
+      pend_single_index_q <= '0;
+      pend_double_index_q <= '0;
       fault <= '0;
     end else begin
       pend_single_q <= all_single & ~pick_single;
       pend_double_q <= all_double & ~pick_double;
+      pend_single_index_q <= single_index;
+      pend_double_index_q <= double_index;
       fault.valid <= (all_double | all_single) != '0;
       fault.fault_class <= (all_double != '0) ? FaultUncorrectable : FaultCorrected;
       fault.unit <= UnitBufmgr;
-      fault.index <= '0;
-      for (int unsigned i = 0; i < NumRams; i++) begin
-        if (pick_double[i] || pick_single[i]) begin
-          fault.index <= 16'(i);
-        end
-      end
+      fault.index <= pick_index;
     end
   end
 

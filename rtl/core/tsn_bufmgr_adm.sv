@@ -4,60 +4,61 @@ module tsn_bufmgr_adm #(
     localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
 ) (
-    input  logic                                           clk,
+    input  logic                                                 clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                           rst_n,
+    input  logic                                                 rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                           walk,
+    input  logic                                                 walk,
     // verilator lint_off UNUSEDSIGNAL
     // only the admission limits of the configuration are used here
-    input  tsn_pkg::csr_cfg_t                              csr_cfg,
+    input  tsn_pkg::csr_cfg_t                                    csr_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // admission stage
-    input  logic                                           adm_valid,
-    output logic                                           adm_ready,
-    input  tsn_pkg::frame_desc_t                           adm_desc,
-    output logic                                           adm_out_valid,
-    input  logic                                           adm_out_ready,
-    output tsn_pkg::frame_desc_t                           adm_out_desc,
-    input  logic                 [     tsn_pkg::CellIdW:0] owned_cells,
-    input  logic                 [     tsn_pkg::CopyIdW:0] free_copies,
+    input  logic                                                 adm_valid,
+    output logic                                                 adm_ready,
+    input  tsn_pkg::frame_desc_t                                 adm_desc,
+    output logic                                                 adm_out_valid,
+    input  logic                                                 adm_out_ready,
+    output tsn_pkg::frame_desc_t                                 adm_out_desc,
+    input  logic                 [     tsn_pkg::CellIdW:0]       owned_cells,
+    input  logic                 [     tsn_pkg::CopyIdW:0]       free_copies,
     // dropped frames toward the free FIFO
-    output logic                                           drop_valid,
-    input  logic                                           drop_ready,
-    output tsn_pkg::frame_desc_t                           drop_desc,
+    output logic                                                 drop_valid,
+    input  logic                                                 drop_ready,
+    output tsn_pkg::frame_desc_t                                 drop_desc,
     // admitted masks in frame order, for the enqueue stage
-    output logic                                           admitted_valid,
-    output logic                 [  tsn_pkg::MaxPorts-1:0] admitted_mask,
-    output logic                 [   tsn_pkg::CellIdW-1:0] admitted_head,
-    input  logic                                           admitted_pop,
+    output logic                                                 admitted_valid,
+    output logic                 [  tsn_pkg::MaxPorts-1:0]       admitted_mask,
+    output logic                 [   tsn_pkg::CellIdW-1:0]       admitted_head,
+    input  logic                                                 admitted_pop,
     // reservations and cell counts coming back
-    input  logic                                           copy_done_valid,
+    input  logic                                                 copy_done_valid,
     // verilator lint_off UNUSEDSIGNAL
     // the copy number goes to the copy pool, not here
-    input  tsn_pkg::copy_done_t                            copy_done,
+    input  tsn_pkg::copy_done_t                                  copy_done,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                           ret_valid,
-    output logic                                           ret_ready,
-    input  logic                 [    tsn_pkg::QueueW-1:0] ret_queue,
-    input  logic                 [                    3:0] ret_cells,
-    input  logic                                           link_done,
-    input  logic                                           enq_drop,
-    input  logic                                           enq_drop_frer,
+    input  logic                                                 ret_valid,
+    output logic                                                 ret_ready,
+    input  logic                 [    tsn_pkg::QueueW-1:0]       ret_queue,
+    input  logic                 [                    3:0]       ret_cells,
+    input  logic                                                 link_done,
+    input  logic                                                 enq_drop,
+    input  logic                                                 enq_drop_frer,
     // table reads
-    input  logic                 [                   15:0] tbl_index,
-    output logic                 [tsn_pkg::CellCountW-1:0] tbl_queue_cells,
-    output logic                 [tsn_pkg::CellCountW-1:0] tbl_port_cells,
-    output logic                 [                   31:0] tbl_drop_count,
-    output logic                 [     tsn_pkg::CopyIdW:0] reserved,
+    input  logic                 [                   15:0]       tbl_index,
+    output logic                 [tsn_pkg::CellCountW-1:0]       tbl_queue_cells,
+    output logic                 [tsn_pkg::CellCountW-1:0]       tbl_port_cells,
+    output logic                 [                   31:0]       tbl_drop_count,
+    output logic                 [     tsn_pkg::CopyIdW:0]       reserved,
     // scrub of the cell count of one queue, and of one port below the port count
-    input  logic                                           scrub_valid,
-    input  logic                 [    tsn_pkg::QueueW-1:0] scrub_queue,
-    output logic                                           scrub_cancel,
-    // errors: queue cell counts, port cell counts
-    output logic                 [                    1:0] err_single,
-    output logic                 [                    1:0] err_double
+    input  logic                                                 scrub_valid,
+    input  logic                 [    tsn_pkg::QueueW-1:0]       scrub_queue,
+    output logic                                                 scrub_cancel,
+    // errors: queue cell counts, port cell counts, each with its queue or port
+    output logic                 [                    1:0]       err_single,
+    output logic                 [                    1:0]       err_double,
+    output logic                 [                    1:0][15:0] err_index
 );
 
   import tsn_pkg::*;
@@ -586,6 +587,44 @@ module tsn_bufmgr_adm #(
       (scrub_port_valid && scrub_port_single);
   assign err_double[1] = |(port_double & (commit | read_used | port_back)) ||
       (scrub_port_valid && scrub_port_double);
+
+  // the lowest port that erred names the count, the datapath before the scrub
+  logic [NumPorts-1:0] commit_err;
+  logic [NumPorts-1:0] read_err;
+  logic [NumPorts-1:0] port_err;
+  logic [QueueW-1:0] queue_err_queue;
+  logic [PortW-1:0] port_err_port;
+
+  assign commit_err = (queue_single | queue_double) & commit;
+  assign read_err   = (read_single | read_double) & read_used;
+  assign port_err   = (port_single | port_double) & (commit | read_used | port_back);
+
+  always_comb begin
+    queue_err_queue = scrub_queue;
+    if (back_valid && (back_single || back_double)) begin
+      queue_err_queue = back_queue;
+    end
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (read_err[p]) begin
+        queue_err_queue = QueueW'(p * NumClasses + int'(s1_q.tclass));
+      end
+    end
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (commit_err[p]) begin
+        queue_err_queue = QueueW'(p * NumClasses + int'(s3_q.tclass));
+      end
+    end
+
+    port_err_port = scrub_port;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (port_err[p]) begin
+        port_err_port = PortW'(p);
+      end
+    end
+  end
+
+  assign err_index[0] = 16'(queue_err_queue);
+  assign err_index[1] = 16'(port_err_port);
 
   // checks
   logic unused;

@@ -2,50 +2,51 @@ module tsn_bufmgr_cells #(
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NumCellRams = 7
 ) (
-    input  logic                                          clk,
+    input  logic                                                clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                          rst_n,
+    input  logic                                                rst_n,
     // verilator lint_on SYNCASYNCNET
     // post-reset walk
-    input  logic                                          walk,
-    input  logic                                          walk_we,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] walk_cell,
+    input  logic                                                walk,
+    input  logic                                                walk_we,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       walk_cell,
     // cell writes
-    output logic                                          alloc_valid,
-    output logic                  [ tsn_pkg::CellIdW-1:0] alloc_cell,
-    input  logic                                          cell_wr_valid,
-    output logic                                          cell_wr_ready,
-    input  logic                  [tsn_pkg::CellBits-1:0] cell_wr_data,
-    input  logic                                          cell_wr_link_valid,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] cell_wr_link_prev,
+    output logic                                                alloc_valid,
+    output logic                  [ tsn_pkg::CellIdW-1:0]       alloc_cell,
+    input  logic                                                cell_wr_valid,
+    output logic                                                cell_wr_ready,
+    input  logic                  [tsn_pkg::CellBits-1:0]       cell_wr_data,
+    input  logic                                                cell_wr_link_valid,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       cell_wr_link_prev,
     // cell reads
-    input  logic                                          rd_valid,
-    output logic                                          rd_ready,
-    input  tsn_pkg::cell_rd_req_t                         rd_req,
-    output logic                                          rd_rsp_valid,
-    output tsn_pkg::cell_rd_rsp_t                         rd_rsp,
+    input  logic                                                rd_valid,
+    output logic                                                rd_ready,
+    input  tsn_pkg::cell_rd_req_t                               rd_req,
+    output logic                                                rd_rsp_valid,
+    output tsn_pkg::cell_rd_rsp_t                               rd_rsp,
     // release requests and the copies they return
-    input  logic                                          release_valid,
-    output logic                                          release_ready,
-    input  tsn_pkg::release_req_t                         release_req,
-    output logic                                          done_valid,
-    output tsn_pkg::copy_done_t                           done,
+    input  logic                                                release_valid,
+    output logic                                                release_ready,
+    input  tsn_pkg::release_req_t                               release_req,
+    output logic                                                done_valid,
+    output tsn_pkg::copy_done_t                                 done,
     // cells of dropped frames
-    input  logic                                          drop_push_valid,
-    output logic                                          drop_push_ready,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] drop_push_cell,
+    input  logic                                                drop_push_valid,
+    output logic                                                drop_push_ready,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       drop_push_cell,
     // scrub of one row: banks, link, release count, free FIFO
-    input  logic                  [                  3:0] scrub_valid,
-    output logic                  [                  3:0] scrub_ready,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] scrub_index,
-    output logic                  [                  3:0] scrub_done,
-    output logic                  [                  3:0] scrub_cancel,
-    // counts and RAM errors (banks 0 to 3, link, release count, free FIFO)
-    output logic                  [   tsn_pkg::CellIdW:0] free_cells,
-    output logic                  [   tsn_pkg::CellIdW:0] owned_cells,
-    output logic                  [      NumCellRams-1:0] err_single,
-    output logic                  [      NumCellRams-1:0] err_double
+    input  logic                  [                  3:0]       scrub_valid,
+    output logic                  [                  3:0]       scrub_ready,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       scrub_index,
+    output logic                  [                  3:0]       scrub_done,
+    output logic                  [                  3:0]       scrub_cancel,
+    // counts and RAM errors (banks 0 to 3, link, release count, free FIFO) with their words
+    output logic                  [   tsn_pkg::CellIdW:0]       free_cells,
+    output logic                  [   tsn_pkg::CellIdW:0]       owned_cells,
+    output logic                  [      NumCellRams-1:0]       err_single,
+    output logic                  [      NumCellRams-1:0]       err_double,
+    output logic                  [      NumCellRams-1:0][15:0] err_index
 );
 
   import tsn_pkg::*;
@@ -94,6 +95,7 @@ module tsn_bufmgr_cells #(
   assign walk_addr = walk_cell[AddrW-1:0];
 
   logic [AddrW-1:0] scrub_row;
+  logic [AddrW-1:0] free_err_addr;
 
   assign scrub_row = scrub_index[AddrW-1:0];
 
@@ -117,7 +119,8 @@ module tsn_bufmgr_cells #(
       .scrub_done  (scrub_done[ScrubFree]),
       .scrub_cancel(scrub_cancel[ScrubFree]),
       .err_single  (err_single[RamFree]),
-      .err_double  (err_double[RamFree])
+      .err_double  (err_double[RamFree]),
+      .err_addr    (free_err_addr)
   );
 
   assign alloc_valid = pool_valid && !walk;
@@ -309,6 +312,16 @@ module tsn_bufmgr_cells #(
       .err_double(link_double)
   );
 
+  logic [AddrW-1:0] link_raddr_q;
+  logic [AddrW-1:0] link_err_addr;
+
+  always_ff @(posedge clk) begin
+    if (rd_slot || release_link_re || link_scrub_re) begin
+      link_raddr_q <= link_raddr;
+    end
+    link_err_addr <= link_raddr_q;
+  end
+
   tsn_bufmgr_scrub #(
       .AddrW(AddrW),
       .Width(AddrW)
@@ -364,6 +377,7 @@ module tsn_bufmgr_cells #(
   logic [AddrW-1:0] release_free_cell;
   logic count_single;
   logic count_double;
+  logic [AddrW-1:0] count_err_addr;
 
   tsn_bufmgr_release #(
       .Cfg(Cfg)
@@ -392,7 +406,8 @@ module tsn_bufmgr_cells #(
       .scrub_done   (scrub_done[ScrubCount]),
       .scrub_cancel (scrub_cancel[ScrubCount]),
       .err_single   (count_single),
-      .err_double   (count_double)
+      .err_double   (count_double),
+      .err_addr     (count_err_addr)
   );
 
   // free FIFO push: a freed cell has the port, dropped cells take the rest
@@ -421,6 +436,15 @@ module tsn_bufmgr_cells #(
   assign err_single[RamCount] = count_single;
   assign err_double[RamCount] = count_double;
 
+  always_comb begin
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      err_index[k] = 16'(bank_err_addr[k]);
+    end
+    err_index[RamLink]  = 16'(link_err_addr);
+    err_index[RamCount] = 16'(count_err_addr);
+    err_index[RamFree]  = 16'(free_err_addr);
+  end
+
   // owned cells
   logic [CountW-1:0] owned_q;
 
@@ -437,7 +461,7 @@ module tsn_bufmgr_cells #(
 
   // checks
   logic unused;
-  assign unused = ^{bank_rd_valid, link_rd_valid, bank_err_addr, cell_wr_link_prev,
+  assign unused = ^{bank_rd_valid, link_rd_valid, cell_wr_link_prev,
                     drop_push_cell, walk_cell, rd_req.copy_count, release_link_check,
                     scrub_index};
 

@@ -27,7 +27,8 @@ module tsn_bufmgr_pool #(
     output logic              scrub_done,
     output logic              scrub_cancel,
     output logic              err_single,
-    output logic              err_double
+    output logic              err_double,
+    output logic [ AddrW-1:0] err_addr
 );
 
   localparam int unsigned PrefetchW = $clog2(Prefetch + 1);
@@ -98,6 +99,16 @@ module tsn_bufmgr_pool #(
   end
 
   assign arrive = read_valid && fill_q[1];
+
+  // word of the read that the error flags belong to
+  logic [AddrW-1:0] raddr_q;
+
+  always_ff @(posedge clk) begin
+    if (fill_read || scrub_re) begin
+      raddr_q <= fill_read ? read_addr : scrub_raddr;
+    end
+    err_addr <= raddr_q;
+  end
 
   // scrub
   tsn_bufmgr_scrub #(

@@ -3,60 +3,62 @@ module tsn_bufmgr_queue #(
     localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg)
 ) (
-    input  logic                                          clk,
+    input  logic                                                clk,
     // verilator lint_off SYNCASYNCNET
     // rst_n also disables the assertions, which lint counts as a synchronous use
-    input  logic                                          rst_n,
+    input  logic                                                rst_n,
     // verilator lint_on SYNCASYNCNET
     // post-reset walk
-    input  logic                                          walk,
-    input  logic                                          walk_cell_we,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] walk_cell,
-    input  logic                                          walk_copy_we,
-    input  logic                  [ tsn_pkg::CopyIdW-1:0] walk_copy,
+    input  logic                                                walk,
+    input  logic                                                walk_cell_we,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       walk_cell,
+    input  logic                                                walk_copy_we,
+    input  logic                  [ tsn_pkg::CopyIdW-1:0]       walk_copy,
     // enqueue stage
-    input  logic                                          enq_valid,
-    output logic                                          enq_ready,
-    input  tsn_pkg::frame_desc_t                          enq_desc,
-    input  logic                                          admitted_valid,
-    input  logic                  [tsn_pkg::MaxPorts-1:0] admitted_mask,
-    input  logic                  [ tsn_pkg::CellIdW-1:0] admitted_head,
-    output logic                                          admitted_pop,
-    output logic                                          ret_valid,
-    input  logic                                          ret_ready,
-    output logic                  [  tsn_pkg::QueueW-1:0] ret_queue,
-    output logic                  [                  3:0] ret_cells,
-    output logic                                          link_done,
-    output logic                                          drop_valid,
-    input  logic                                          drop_ready,
-    output logic                                          enq_drop,
+    input  logic                                                enq_valid,
+    output logic                                                enq_ready,
+    input  tsn_pkg::frame_desc_t                                enq_desc,
+    input  logic                                                admitted_valid,
+    input  logic                  [tsn_pkg::MaxPorts-1:0]       admitted_mask,
+    input  logic                  [ tsn_pkg::CellIdW-1:0]       admitted_head,
+    output logic                                                admitted_pop,
+    output logic                                                ret_valid,
+    input  logic                                                ret_ready,
+    output logic                  [  tsn_pkg::QueueW-1:0]       ret_queue,
+    output logic                  [                  3:0]       ret_cells,
+    output logic                                                link_done,
+    output logic                                                drop_valid,
+    input  logic                                                drop_ready,
+    output logic                                                enq_drop,
     // dequeue
-    output logic                  [        NumQueues-1:0] queue_nonempty,
-    input  logic                                          deq_valid,
-    output logic                                          deq_ready,
-    input  tsn_pkg::deq_req_t                             deq_req,
-    output logic                                          deq_rsp_valid,
-    output tsn_pkg::deq_rsp_t                             deq_rsp,
-    input  logic                                          copy_done_valid,
-    input  tsn_pkg::copy_done_t                           copy_done,
-    input  logic                                          requeue_valid,
-    output logic                                          requeue_ready,
-    input  tsn_pkg::release_req_t                         requeue_req,
-    output logic                  [   tsn_pkg::CopyIdW:0] free_copies,
+    output logic                  [        NumQueues-1:0]       queue_nonempty,
+    input  logic                                                deq_valid,
+    output logic                                                deq_ready,
+    input  tsn_pkg::deq_req_t                                   deq_req,
+    output logic                                                deq_rsp_valid,
+    output tsn_pkg::deq_rsp_t                                   deq_rsp,
+    input  logic                                                copy_done_valid,
+    input  tsn_pkg::copy_done_t                                 copy_done,
+    input  logic                                                requeue_valid,
+    output logic                                                requeue_ready,
+    input  tsn_pkg::release_req_t                               requeue_req,
+    output logic                  [   tsn_pkg::CopyIdW:0]       free_copies,
     // table reads
-    input  logic                  [                 15:0] tbl_index,
-    output logic                  [ tsn_pkg::CopyIdW-1:0] tbl_head,
-    output logic                  [ tsn_pkg::CopyIdW-1:0] tbl_tail,
-    output logic                  [   tsn_pkg::CopyIdW:0] tbl_count,
+    input  logic                  [                 15:0]       tbl_index,
+    output logic                  [ tsn_pkg::CopyIdW-1:0]       tbl_head,
+    output logic                  [ tsn_pkg::CopyIdW-1:0]       tbl_tail,
+    output logic                  [   tsn_pkg::CopyIdW:0]       tbl_count,
     // scrub: frame record, copy descriptor, free copy FIFO, queue state
-    input  logic                  [                  3:0] scrub_valid,
-    output logic                  [                  3:0] scrub_ready,
-    input  logic                  [                 15:0] scrub_index,
-    output logic                  [                  3:0] scrub_done,
-    output logic                  [                  3:0] scrub_cancel,
-    // errors: frame record, copy head, copy next, free copy FIFO, queue head, tail, count
-    output logic                  [                  6:0] err_single,
-    output logic                  [                  6:0] err_double
+    input  logic                  [                  3:0]       scrub_valid,
+    output logic                  [                  3:0]       scrub_ready,
+    input  logic                  [                 15:0]       scrub_index,
+    output logic                  [                  3:0]       scrub_done,
+    output logic                  [                  3:0]       scrub_cancel,
+    // errors: frame record, copy head, copy next, free copy FIFO, queue head, tail, count;
+    // the index is the word or the queue
+    output logic                  [                  6:0]       err_single,
+    output logic                  [                  6:0]       err_double,
+    output logic                  [                  6:0][15:0] err_index
 );
 
   import tsn_pkg::*;
@@ -101,6 +103,7 @@ module tsn_bufmgr_queue #(
   logic done_valid_q;
   logic [CopyW-1:0] done_copy_q;
   logic [CountW-1:0] pool_free;
+  logic [CopyW-1:0] pool_err_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +137,8 @@ module tsn_bufmgr_queue #(
       .scrub_done  (scrub_done[ScrubFree]),
       .scrub_cancel(scrub_cancel[ScrubFree]),
       .err_single  (err_single[ErrCopyFree]),
-      .err_double  (err_double[ErrCopyFree])
+      .err_double  (err_double[ErrCopyFree]),
+      .err_addr    (pool_err_addr)
   );
 
   assign free_copies = (CopyIdW + 1)'(pool_free);
@@ -314,6 +318,16 @@ module tsn_bufmgr_queue #(
   );
 
   assign err_double[ErrRec] = rec_double;
+
+  logic [CellW-1:0] rec_raddr_q;
+  logic [CellW-1:0] rec_err_addr;
+
+  always_ff @(posedge clk) begin
+    if (rec_re || rec_scrub_re) begin
+      rec_raddr_q <= rec_re ? rec_raddr : rec_scrub_raddr;
+    end
+    rec_err_addr <= rec_raddr_q;
+  end
 
   tsn_bufmgr_scrub #(
       .AddrW(CellW),
@@ -580,6 +594,17 @@ module tsn_bufmgr_queue #(
   assign err_single[ErrCopyNext] = copy_next_single;
   assign err_double[ErrCopyNext] = copy_next_double;
 
+  // both copy RAMs read the same word
+  logic [CopyW-1:0] copy_raddr_q;
+  logic [CopyW-1:0] copy_err_addr;
+
+  always_ff @(posedge clk) begin
+    if (deq_fire || copy_scrub_re) begin
+      copy_raddr_q <= deq_fire ? deq_head : copy_scrub_raddr;
+    end
+    copy_err_addr <= copy_raddr_q;
+  end
+
   always_ff @(posedge clk) begin
     d1_queue_q <= deq_queue;
     d1_copy_q  <= deq_head;
@@ -794,6 +819,42 @@ module tsn_bufmgr_queue #(
       (requeue_fire && rq_single[1]) || (state_scrub && scrub_single[2]);
   assign err_double[ErrCount] = (enq_link && state_double[1]) || (deq_fire && state_double[3]) ||
       (requeue_fire && rq_double[1]) || (state_scrub && scrub_double[2]);
+
+  // the queue of the read that erred, the datapath before the scrub
+  logic [QueueW-1:0] tail_err_queue;
+  logic [QueueW-1:0] head_err_queue;
+  logic [QueueW-1:0] count_err_queue;
+
+  always_comb begin
+    tail_err_queue = scrub_queue;
+    if (enq_link && (state_single[0] || state_double[0])) begin
+      tail_err_queue = step_queue;
+    end
+
+    head_err_queue = scrub_queue;
+    if (deq_fire && (state_single[2] || state_double[2])) begin
+      head_err_queue = deq_queue;
+    end else if (requeue_fire && (rq_single[0] || rq_double[0])) begin
+      head_err_queue = rq_queue;
+    end
+
+    count_err_queue = scrub_queue;
+    if (enq_link && (state_single[1] || state_double[1])) begin
+      count_err_queue = step_queue;
+    end else if (deq_fire && (state_single[3] || state_double[3])) begin
+      count_err_queue = deq_queue;
+    end else if (requeue_fire && (rq_single[1] || rq_double[1])) begin
+      count_err_queue = rq_queue;
+    end
+  end
+
+  assign err_index[ErrRec] = 16'(rec_err_addr);
+  assign err_index[ErrCopyHead] = 16'(copy_err_addr);
+  assign err_index[ErrCopyNext] = 16'(copy_err_addr);
+  assign err_index[ErrCopyFree] = 16'(pool_err_addr);
+  assign err_index[ErrHead] = 16'(head_err_queue);
+  assign err_index[ErrTail] = 16'(tail_err_queue);
+  assign err_index[ErrCount] = 16'(count_err_queue);
 
   // table reads
   logic [2:0] tbl_single;

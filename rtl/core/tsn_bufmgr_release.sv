@@ -35,7 +35,8 @@ module tsn_bufmgr_release #(
     output logic                              scrub_done,
     output logic                              scrub_cancel,
     output logic                              err_single,
-    output logic                              err_double
+    output logic                              err_double,
+    output logic                  [AddrW-1:0] err_addr
 );
 
   import tsn_pkg::*;
@@ -160,6 +161,16 @@ module tsn_bufmgr_release #(
       .err_single(err_single),
       .err_double(err_double)
   );
+
+  // word of the read that the error flags belong to
+  logic [AddrW-1:0] count_raddr_q;
+
+  always_ff @(posedge clk) begin
+    if (issue || scrub_re) begin
+      count_raddr_q <= issue ? issue_step.cell_id : scrub_raddr;
+    end
+    err_addr <= count_raddr_q;
+  end
 
   // The count of a step issued in the slot where the previous step wrote the same cell was read
   // before that write, so it is taken from the previous step instead. Two copies of a one-cell

@@ -468,7 +468,7 @@ module tsn_ingress_arb #(
   logic scrub_cancel;
   logic scrub_err_q;
   logic scrub_err_double_q;
-  logic [SourceW-1:0] scrub_err_source_q;
+  logic [RecAddrW-1:0] scrub_err_addr_q;
 
   assign scrub_rsp.ready = init_done && !rec_walk_q && !rec_re && !scrub_busy_q;
   assign scrub_read = scrub_req.valid && scrub_rsp.ready && scrub_req.table_sel == 4'd0 &&
@@ -630,6 +630,7 @@ module tsn_ingress_arb #(
   logic [CountW-1:0] f1_cells_q;
   logic [FrameLenW-1:0] f1_length_q;
   logic f1_err_q;
+  logic [RecAddrW-1:0] f1_rec_addr_q;
 
   assign fin_valid = (write_fire && head.eof) || abort_fire;
   assign rec_re = write_fire && head.eof;
@@ -643,6 +644,7 @@ module tsn_ingress_arb #(
       f1_cells_q <= '0;
       f1_length_q <= '0;
       f1_err_q <= 1'b0;
+      f1_rec_addr_q <= '0;
     end else begin
       f1_valid_q <= fin_valid;
       f1_abort_q <= abort_fire;
@@ -650,6 +652,7 @@ module tsn_ingress_arb #(
       f1_cells_q <= abort_fire ? written_q[head.src] : write_index + CountW'(1);
       f1_length_q <= (abort_fire && head.is_cell) ? head.prev_length : head.length;
       f1_err_q <= head.err;
+      f1_rec_addr_q <= rec_raddr;
     end
   end
 
@@ -678,15 +681,18 @@ module tsn_ingress_arb #(
 
   logic f2_valid_q;
   logic f2_abort_q;
+  logic [RecAddrW-1:0] f2_rec_addr_q;
   frame_desc_t f2_desc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
       f2_abort_q <= 1'b0;
+      f2_rec_addr_q <= '0;
     end else begin
       f2_valid_q <= f1_valid_q;
       f2_abort_q <= f1_abort_q;
+      f2_rec_addr_q <= f1_rec_addr_q;
     end
   end
 
@@ -785,16 +791,16 @@ module tsn_ingress_arb #(
 
   // a scrub read has no frame behind it, so its error is held until the frame errors leave a slot
   logic [1:0] scrub_read_q;
-  logic [SourceW-1:0] scrub_read_source_q;
+  logic [RecAddrW-1:0] scrub_read_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_read_q <= '0;
-      scrub_read_source_q <= '0;
+      scrub_read_addr_q <= '0;
     end else begin
       scrub_read_q <= {scrub_read_q[0], scrub_read};
       if (scrub_read) begin
-        scrub_read_source_q <= SourceW'(scrub_req.index[RecAddrW-1:1]);
+        scrub_read_addr_q <= scrub_req.index[RecAddrW-1:0];
       end
     end
   end
@@ -806,14 +812,14 @@ module tsn_ingress_arb #(
       overflow_src_q <= '0;
       scrub_err_q <= 1'b0;
       scrub_err_double_q <= 1'b0;
-      scrub_err_source_q <= '0;
+      scrub_err_addr_q <= '0;
     end else begin
       fault <= '0;
       if (rec_err) begin
         fault.valid <= 1'b1;
         fault.fault_class <= rec_err_double ? FaultUncorrectable : FaultCorrected;
         fault.unit <= UnitArb;
-        fault.index <= 16'(f2_desc_q.source);
+        fault.index <= 16'(f2_rec_addr_q);
       end else if (overflow_pending_q) begin
         fault.valid <= 1'b1;
         fault.fault_class <= FaultUncorrectable;
@@ -823,14 +829,14 @@ module tsn_ingress_arb #(
         fault.valid <= 1'b1;
         fault.fault_class <= scrub_err_double_q ? FaultUncorrectable : FaultCorrected;
         fault.unit <= UnitArb;
-        fault.index <= 16'(scrub_err_source_q);
+        fault.index <= 16'(scrub_err_addr_q);
       end else if (counter_fault.valid) begin
         fault <= counter_fault;
       end
       if (scrub_read_q[1] && (rec_err_single || rec_err_double)) begin
         scrub_err_q <= 1'b1;
         scrub_err_double_q <= rec_err_double;
-        scrub_err_source_q <= scrub_read_source_q;
+        scrub_err_addr_q <= scrub_read_addr_q;
       end else if (!rec_err && !overflow_pending_q) begin
         scrub_err_q <= 1'b0;
       end

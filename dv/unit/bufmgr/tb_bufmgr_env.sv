@@ -974,7 +974,7 @@ module tb_bufmgr_env #(
           fault.unit == UnitBufmgr) begin
         faults_seen++;
       end else begin
-        fail($sformatf("fault class %0d from RAM %0d", fault.fault_class, fault.index));
+        fail($sformatf("fault class %0d with index %0d", fault.fault_class, fault.index));
       end
     end
   endtask
@@ -1574,7 +1574,9 @@ module tb_bufmgr_env #(
       5: u_dut.u_cells.u_release.u_count.flip_stored_bit(c, 1);
       default: u_dut.u_queue.count_code_q[0][0] = ~u_dut.u_queue.count_code_q[0][0];
     endcase
-    expect_fault_index = ram;
+    // the record names the word: the cell for the bank and the release count, the queue for
+    // the queue count
+    expect_fault_index = (ram == 0 || ram == 5) ? c : 0;
     expect_fault_class = double_error ? FaultUncorrectable : FaultCorrected;
     expect_uncorrectable = double_error;
     faults_seen = 0;
@@ -1587,7 +1589,7 @@ module tb_bufmgr_env #(
     expect_uncorrectable = 1'b0;
   endtask
 
-  // scrub port: tables by table_sel and the fault index of their RAM
+  // scrub port: tables by table_sel, each fault naming the word scrubbed
   localparam int NumScrubTables = 8;
   localparam int ScrubQueueState = 7;
 
@@ -1705,19 +1707,6 @@ module tb_bufmgr_env #(
     endcase
   endtask
 
-  function automatic int scrub_fault_index(input int t);
-    case (t)
-      0: return 2;
-      1: return 4;
-      2: return 5;
-      3: return 6;
-      4: return 7;
-      5: return 9;
-      6: return 10;
-      default: return 11;
-    endcase
-  endfunction
-
   // An idle switch: a single error is reported once and written back corrected, a double
   // error is reported once and left in place, and neither answer is cancelled.
   task automatic scrub_correct_case();
@@ -1731,7 +1720,7 @@ module tb_bufmgr_env #(
         #2;
         scrub_flip(t, index, 1);
         if (e == 2) scrub_flip(t, index, 2);
-        expect_fault_index = scrub_fault_index(t);
+        expect_fault_index = index;
         expect_fault_class = (e == 2) ? FaultUncorrectable : FaultCorrected;
         faults_seen = 0;
         scrub_request(t, index, cancelled);

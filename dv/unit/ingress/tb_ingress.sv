@@ -1484,8 +1484,8 @@ module tb_ingress;
       end
       if (arb_fault_seen.size() != 0) fail("clean record pass reported a fault");
       // a single error is written back and reported, a double error is only reported
-      arb_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, 2)] = 1'b1;
-      arb_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, 3)] = 1'b1;
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultCorrected, 5)] = 1'b1;
+      arb_fault_allowed[$sformatf("%0d:%0d", FaultUncorrectable, 7)] = 1'b1;
       u_arb.u_record.flip_stored_bit(5, 3);
       u_arb.u_record.flip_stored_bit(7, 3);
       u_arb.u_record.flip_stored_bit(7, 4);
@@ -1498,8 +1498,8 @@ module tb_ingress;
       if (!stored_ok(raw, RecordW)) fail("record 5 not written back");
       u_arb.u_record.read_stored_word(7, raw);
       if (stored_ok(raw, RecordW)) fail("record 7 with a double error rewritten");
-      if (!arb_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, 2)) ||
-          !arb_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, 3)))
+      if (!arb_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, 5)) ||
+          !arb_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, 7)))
         fail("record errors not reported");
       // a frame that writes the record between read and write-back cancels it
       e = null;
