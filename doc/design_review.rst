@@ -313,7 +313,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C-34 to C-43 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index.
 
 .. list-table::
    :header-rows: 1
@@ -703,6 +703,18 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        specification does not give, so the fault campaign cannot match those records to their
        upsets.
      - major
-     - Not fixed.
-     - ``top-fault_campaign`` (upsets matched by unit and index, listed as a known issue at
-       89.60% of 1,000 upsets).
+     - The buffer manager registers each RAM error with the address of the read and reports the
+       cell, copy, FIFO position, queue or port, and the ingress arbiter reports the frame record
+       address. The VLAN and group table indexes (0x4000 + VID, 0x8000 + group) are now given in
+       the table of fault indexes (Safety interface), together with those of the counter RAMs.
+     - ``unit-bufmgr`` and ``unit-ingress`` (index of each planted error), ``top-fault_campaign``
+       (upsets matched by unit and index, FIGURE_CAMPAIGN).
+   * - C-44
+     - The counter RAMs of the statistics, the receive counters and the transmit counters read
+       every word in the first visit pass after reset before writing it, so 234 reads in
+       ``top-fault_campaign`` returned words not written since reset. The values were discarded,
+       but a read before the first write breaks the rule of the post-reset walk.
+     - minor
+     - The first pass reads no word and writes every word from zero.
+     - ``top-fault_campaign`` (reads of unwritten words counted in every RAM, FIGURE_UNWRITTEN),
+       ``unit-counter``.

@@ -519,61 +519,11 @@ took. An upset without such a record is missed, even when a record of its unit w
 is in bound. Every credit is checked again from the record's side, and the number of upsets
 credited with a record of another unit or index (credited by time alone) must be zero.
 
-.. list-table:: Expected record index per storage
-   :header-rows: 1
-   :widths: 45 30 25
-
-   * - Storage
-     - Index
-     - Given in
-   * - configuration registers
-     - byte offset
-     - Registers, Protection
-   * - stream identification ways, both copies
-     - set × 4 + way
-     - Tables, Stream identification
-   * - FDB ways
-     - set × 4 + way (the table entry)
-     - Tables, Forwarding
-   * - VLAN table, multicast group table
-     - VID, group (the table entry)
-     - Tables, Forwarding
-   * - stream map, wildcard row
-     - stream handle, 1,024
-     - Per-stream filtering and policing, Faults
-   * - filter configuration, filter counters
-     - 0x1000 + filter, 0x2000 + filter
-     - Per-stream filtering and policing, Faults
-   * - meter configuration, meter state
-     - 0x5000 + meter, 0x5100 + meter
-     - Per-stream filtering and policing, Faults
-   * - blocked states, isolation policy
-     - 0x4000 + filter, 0x7000
-     - Per-stream filtering and policing, Faults
-   * - FRER state, configuration and counter RAMs
-     - 0x4000 + RAM bit (0x400, 0x800, 0x1000) + instance
-     - Frame replication and elimination, Faults
-   * - FRER replication, stream and sequence RAMs
-     - 0x8000 + RAM bit (0x400, 0x800, 0x1000) + stream handle
-     - Frame replication and elimination, Faults
-   * - gate list RAMs
-     - list number
-     - Gate control lists, Protection
-   * - transmit and host timestamp records, fault-record FIFO
-     - record address
-     - Registers, Timestamps and Safety unit; Host port
-   * - residence thresholds
-     - 0x0200 + queue
-     - Safety monitors, Residence time
-   * - editor input RAM
-     - 0x0400
-     - Safety monitors, Scrub owners
-   * - ingress arbiter frame records, buffer manager RAMs
-     - RAM address
-     - Registers, Safety unit (``index`` of the record)
-
-A FRER record may also carry the bit of another RAM of the same read. The last row has no index of
-its own in the unit chapters, so the field meaning of the record applies.
+The index expected for each storage is the one in the table of fault indexes of protected
+storage (Safety interface). The checker gives the word address of a RAM, the byte offset of a
+register or the filter of a blocked state. The test takes the list or way from the instance path
+and maps both with that table. A FRER record may also carry the bit of another RAM of the same
+read.
 
 The misses are printed once every record is credited. Each miss gives the instance, word, bit,
 expected index, the cycle of the next use and the records and lines seen around it, with the upset
