@@ -211,8 +211,14 @@ on the port in two more cases:
 
 The hold lead is set per port in bytes (table select 2, 160 after reset). It must cover the
 longest non-preemptable remainder of the MAC merge with its overhead, which grows with
-``add_frag_size``, and the three core cycles from the sampled time to the output. The first case
-ends when the express window opens.
+``add_frag_size``, and the three core cycles from the sampled time to the output.
+
+The first case does not end when the express window opens. An express frame waiting at the open
+gets its permit a few core cycles after its gate opens, and its permit needs about 40 ns more to
+reach the MAC merge sublayer. Released at the open, hold would let the preemptable frame resume
+for at least one more fragment ahead of the express frame. Hold therefore stays asserted for 16
+core cycles after the lead ends while the express MAC has a frame waiting for its permit, and
+from the permit until the start event of that frame.
 
 ``pre_open`` is the state of the gate of the class of the last preemptable frame started on the
 port, taken from ``gate_open`` and registered, so it reaches the port one core cycle after the

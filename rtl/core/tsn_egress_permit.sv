@@ -85,6 +85,11 @@ module tsn_egress_permit #(
 
   localparam int unsigned SelectLeadNs = 1024;
 
+  // cycles that hold outlasts an express window's lead while its frame waits for the permit,
+  // longer than the permit takes after the gate opens
+  localparam int unsigned LingerCycles = 16;
+  localparam int unsigned LingerW = 5;
+
   function automatic logic [ByteW-1:0] to_bytes(input logic [GateLeftW-1:0] ns,
                                                 input int unsigned port);
     if (port < NumXg || port >= NL) begin
@@ -341,31 +346,46 @@ module tsn_egress_permit #(
   // transmission when its remainder would not end before it; the gate states are delayed to
   // match the times
   logic [NP-1:0] hold_d;
+  logic [NP-1:0] express_soon;
+  logic [NP-1:0][LingerW-1:0] linger_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
-      logic express_soon;
       logic close_soon;
       logic [ByteW-1:0] remain;
-      express_soon = 1'b0;
+      express_soon[p] = 1'b0;
       for (int unsigned k = 0; k < 8; k++) begin
         if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p]))) begin
-          express_soon = 1'b1;
+          express_soon[p] = 1'b1;
         end
       end
       remain = ByteW'(run_q[p][1] >> FracW);
       close_soon = (run_q[p][1] != '0) &&
           (left_q[p][sending_class_q[p]] <= ByteW'(hold_lead[p])) &&
           (remain > left_q[p][sending_class_q[p]]);
-      hold_d[p] = gate_hold[p] || (active[p] && (express_soon || close_soon));
+
+      // The express frame waiting at the open gets its permit several cycles after its gate
+      // opens and reaches the MAC merge later still. Hold therefore stays on until that frame
+      // has started, because a release at the open lets the preemptable frame resume for at
+      // least one more fragment ahead of it.
+      hold_d[p] = gate_hold[p] || (active[p] && (express_soon[p] || close_soon ||
+          (linger_q[p] != '0 && pending[p][0]) || owed_q[p][0]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= '0;
+      linger_q <= '0;
     end else begin
       hold <= hold_d;
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (express_soon[p]) begin
+          linger_q[p] <= LingerW'(LingerCycles);
+        end else if (linger_q[p] != '0) begin
+          linger_q[p] <= linger_q[p] - LingerW'(1);
+        end
+      end
     end
   end
 
@@ -380,6 +400,7 @@ module tsn_egress_permit #(
       end
     end
   end
+
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
