@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
 FORMAL_TIMEOUT ?= 600
-FORMAL_KNOWN_TIMEOUT ?= 300
+FORMAL_KNOWN_TIMEOUT ?= 60
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -202,7 +202,8 @@ coverage:
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails, unless it is
 # listed in dv/known_issues.txt. A listed task cannot fail the suite, so it is stopped after
-# FORMAL_KNOWN_TIMEOUT seconds, which leaves time for the base case of the closed-gate tasks.
+# FORMAL_KNOWN_TIMEOUT seconds, which leaves time for the base case of the closed-gate tasks (about
+# a second each).
 FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove gate-port0 gate-port1 gate-port2
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))

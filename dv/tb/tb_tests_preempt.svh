@@ -202,8 +202,10 @@ task automatic test_preempt_latency();
   for (int i = 0; i < 2; i++) begin
     // A preemption point needs a minimum fragment sent and 64 bytes left, so the express frame
     // can wait for up to a minimum fragment plus a final remainder, with preamble, gap and mCRC.
-    real gap_ns = i == 0 ? 1_500.0 : 15_000.0;
-    express_latency(express_src[i], egress[i], 10, gap_ns, idle_ns[i]);
+    // Idle, a 64-byte frame clears a port of either speed well within 1.5 us. Under load at 1G,
+    // the six express frames all fall inside the 98 us of the eight long frames.
+    real gap_ns = i == 0 ? 1_500.0 : 8_000.0;
+    express_latency(express_src[i], egress[i], 10, 1_500.0, idle_ns[i]);
     bound_ns[i] = idle_ns[i] + real'(64 + 64 + 8 + 12 + 4) * byte_ns(egress[i]);
     stream_frames(long_src[i], egress[i], i == 0 ? 60 : 8, 1522, 1522, 0, 0, 0);
     wait_ns(2_000);
