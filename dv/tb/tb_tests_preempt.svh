@@ -568,7 +568,8 @@ task automatic test_preempt_reassembly();
   learn_stations(1, (1 << 6) | (1 << (NumXg + 3)));
   drain(5_000);
 
-  // every damage twice, between good frames, on a 10G and a 1G port
+  // Every damage twice, between good frames, on a 10G and a 1G port. The good frame before every
+  // third damage comes in six pieces, so the fragment count wraps, and the others in two.
   foreach (sources[i]) begin
     automatic int n = i;
     senders++;
@@ -576,7 +577,7 @@ task automatic test_preempt_reassembly();
       begin
         for (int round = 0; round < 2; round++)
           for (int d = 0; d <= int'(CaseAbandoned); d++) begin
-            send_damaged(sources[n], sinks[n], CaseGood, 6);
+            send_damaged(sources[n], sinks[n], CaseGood, d % 3 == 0 ? 6 : 2);
             send_damaged(sources[n], sinks[n], damage_e'(d), 3);
           end
         send_damaged(sources[n], sinks[n], CaseGood, 2);
