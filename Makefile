@@ -72,8 +72,11 @@ $(addprefix lint-,$(CONFIGS)): lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module tsn_switch_top
 	slang -q -Werror -f rtl/$*.f --top tsn_switch_top
 
-# elaboration checks
-elab: $(addprefix elab-,$(CONFIGS))
+# Elaboration checks. make elab runs the three builds one after another in one job, because the
+# full and layout builds each take over 5 GB and two at once exhaust a small CI machine.
+elab:
+	status=0; for config in $(CONFIGS); do $(MAKE) --no-print-directory elab-$$config || status=1; \
+		done; exit $$status
 
 $(addprefix elab-,$(CONFIGS)): elab-%:
 	mkdir -p $(BUILD)/elab
@@ -134,10 +137,8 @@ TOP_ARGS_fault_campaign := +upsets=1000
 # of its tests on a machine without other load (480 s by default in run_test.sh), so that one hung
 # test delays CI by minutes only.
 top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
-top-preempt_latency: \
+top-preempt_latency top-gate_step_permit: \
 	export TEST_TIMEOUT := 900
-
-top-gate_step_permit: export TEST_TIMEOUT := 1200
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
