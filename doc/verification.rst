@@ -1096,8 +1096,9 @@ CI runs ``.ci/run``, which installs the missing tools and then runs:
    make mutants
 
 The top-level build runs alone first, with one compile job per core. The second make starts its
-jobs in the order of its goals and their prerequisites. The elaboration checks of the full and the
-layout build each keep one core busy for about ten minutes, so they start first. ``make test``
+jobs in the order of its goals and their prerequisites. ``make elab`` is one job that checks the
+three builds one after another and keeps one core busy for about ten minutes, so it starts first.
+``make test``
 then starts the upset campaign, ``unit-gate``, the first 16 tests of ``TOP_TESTS``, the other unit
 benches and the rest of ``TOP_TESTS``, which lists the top-level tests by their simulated time,
 longest first. The formal tasks and lint come last.
@@ -1119,123 +1120,164 @@ Run time
 --------
 
 CI is stopped after 120 minutes and must also finish on a machine with two cores, where the CPU
-time of the suite sets its run time. Simulation of the top-level testbench runs at about 2 us of
-simulated time per second of CPU time on an otherwise idle core, and the table walk after every
-core reset takes about 31 us, so a top-level test is kept to the simulated time that its checks
-need. The throughput tests, the upset campaign and the timestamp sweep run at full length only in
-the ``measure-*`` targets.
+time of the suite sets its run time. The top-level testbench simulates about 1.1 us per second of
+CPU time (12,004 us in 11,072 s over the 87 top-level runs of the 8-core run below), and every
+top-level test spends about 30 us on its reset, the table walk and its configuration before its
+own traffic starts, so a test is kept to the simulated time that its checks need. The throughput
+tests, the upset campaign and the timestamp sweep run at full length only in the ``measure-*``
+targets.
 
 Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of processor time
 (``TEST_TIMEOUT``) or at four times that limit in wall-clock time. A run stopped at either limit
 fails, also when the test is listed in ``dv/known_issues.txt``, because the listed reason is then
 not what ended it. The limit is 480 s by default and 900 s for ``top-fault_campaign``,
-``top-safety_scrub_pass``, ``top-preempt_reassembly``, ``top-preempt_timestamp`` and
-``top-preempt_latency``, at least twice the CPU time of each test on
-a machine without other load. ``top-preempt_latency`` reached the default limit on the loaded
-machine without ending, so its own CPU time is not known. It is a limit on processor time because a loaded machine stretches the
-wall-clock time of passing tests far more than their CPU time (``top-frer_admission`` took
-1,840 s of wall-clock time for 580 s of CPU time in the run below). One hung test therefore costs
-at most 900 s of one core, which adds at most 15 minutes to a two-core run. A formal task is
-stopped after ``FORMAL_TIMEOUT`` (600 s), or after ``FORMAL_KNOWN_TIMEOUT`` (300 s) while it is
-listed in ``dv/known_issues.txt``, since it cannot fail the suite then. The result line of every
-test gives its wall-clock time, CPU time and simulated time.
+``top-safety_scrub_pass``, ``top-gate_step_permit``, ``top-preempt_latency``,
+``top-preempt_reassembly`` and ``top-preempt_timestamp``, which is at least 1.7 times the CPU time
+of each test in the 8-core run below. It is a limit on processor time because a loaded machine
+stretches the wall-clock time of passing tests far more than their CPU time. One hung test therefore
+costs at most 900 s of one core. A formal task is stopped after ``FORMAL_TIMEOUT`` (600 s), or after
+``FORMAL_KNOWN_TIMEOUT`` (60 s) while it is listed in ``dv/known_issues.txt``, since it cannot fail
+the suite then. The base case of each closed-gate task passes in about a second and their induction
+step has not finished in 40 minutes, so the earlier limit of 300 s spent 720 s more CPU time per run
+on steps that do not end. The result line of every test gives its wall-clock time, CPU time and
+simulated time.
 
 Measured run time
 ~~~~~~~~~~~~~~~~~
 
-The whole ``.ci/run`` passed in 27 min 22 s on the 8-core machine for commit ``84fb16c``, from a
-clean clone with an empty HOME and a cold object cache, with the machine otherwise almost idle.
-It has not been run in full on two cores.
+Two runs of ``.ci/run`` on a clean clone with an empty HOME and a cold object cache give the
+figures of this section.
 
-The table below lists the largest items of ``make build/top/obj/Vtb_top`` and then ``make -k
-test`` at commit ``5dc04c3`` (seed 1) on the 8-core machine, which other builds and simulations
-kept at a load average of 25 to 40 for the whole run. Under that load a test used about 2.1 times
-the CPU time of the same simulated time in the two-core run at commit ``4ec2ea9`` (1,881 s against
-910 s for ``top-frer_streams``, ``top-rx_reset_count``, ``top-frer_admission`` and
-``top-safety_scrub_pass`` together), so the CPU column is about twice what a test takes on a less
-loaded machine. The build times are wall-clock times under the same load. ccache was not
-installed on the machine, so every build compiled every file.
+The 8-core run at commit ``6c921b3`` ran eight jobs at a time with the machine otherwise almost
+idle. It ran the build, elaboration, tests and formal tasks in 37 min 16 s and stopped on a lint
+warning of the formal build. Lint, the unit test runs that had not finished and the mutants
+(11 min 50 s) then ran in the same clone at commit ``1483d31``, which fixed the warning, and their
+figures are counted with the run. Every core was busy for most of the run, so the CPU times are
+those of a fully loaded machine, where the eight simulations share one 8 MB cache.
 
-.. list-table:: Largest items of ``make test``, 8 cores under load, commit ``5dc04c3``, seed 1
+The two-core run at commit ``c67fda5`` (``taskset -c 6,7 bash .ci/run``) shared the machine with
+other builds and simulations on the other six cores, at a load average of 25 to 38, with all 23 GB
+of memory in use at times. Its top-level build took 901 s. The elaboration checks of the full and
+the layout build then started together, reached the ``check`` pass within three minutes and were
+both stopped by the out-of-memory killer 17 minutes later, which ended the run with status 2 after
+2,095 s. No test of that run started, so the two-core time of the whole suite is not measured.
+
+.. list-table:: Parts of ``.ci/run``, measured
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 46 18 18 18
 
-   * - Part (make target)
+   * - Part
      - Wall clock
      - CPU
+     - Run
+   * - top-level build, 8 jobs (Verilator conversion 85 s, C++ 168 s)
+     - 265 s
+     - not measured
+     - 8 cores
+   * - top-level build, 2 jobs (conversion 93 s, C++ 792 s)
+     - 901 s
+     - not measured
+     - 2 cores, loaded
+   * - unit bench builds other than ``unit-mac``, 2 jobs each
+     - 1,017 s in all (``unit-gate`` 283 s)
+     - not measured
+     - 8 cores
+   * - 87 top-level test runs
+     - 11,147 s in all
+     - 11,072 s in all
+     - 8 cores
+   * - 19 unit test runs (``unit-mac`` and ``unit-sched`` at three seeds)
+     - 729 s in all
+     - 731 s in all
+     - 8 cores
+   * - ``elab-full``, ``elab-layout``, ``elab-formal`` (peak memory 5.6, 5.1 and 3.5 GB)
+     - 232 s, 217 s, 137 s
+     - 256 s, 238 s, 145 s
+     - 8 cores
+   * - formal tasks that pass (``pool-prove4``, ``pool-bmc16``, ``recover-prove``)
+     - 19 s, 28 s, 3 s
+     - not measured
+     - 8 cores
+   * - formal tasks that are listed (``gate-port0`` to ``gate-port2``), to their limit
+     - 300 s each
+     - about 300 s each
+     - 8 cores
+   * - mutants, 4 at once (40 rows)
+     - 710 s (2,783 s of mutant time)
+     - not measured
+     - 8 cores
+
+Of the 2,783 s of mutant time, 834 s are test runs and 1,949 s the copy, Verilation and build of
+the unit bench. Most of a mutant build is compiled again although ccache is shared with the clean
+build, because Verilator inlines the mutated module into the root class of the bench, whose
+header every generated file takes in through the precompiled header.
+
+The largest top-level tests of the 8-core run, by CPU time:
+
+.. list-table:: Largest top-level tests, 8-core run at ``6c921b3``, seed 1
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Test
+     - CPU
      - Simulated
-   * - top-level build, 8 jobs (Verilator 70 s of conversion, C++ 767 s)
-     - 848 s
-     - not measured
-     -
-   * - ``unit-gate`` build, 2 jobs
-     - 1,650 s
-     - not measured
-     -
-   * - the other 13 unit benches, builds
-     - 14 s to 180 s, 1,240 s in all
-     - not measured
-     -
-   * - ``top-fault_campaign`` (1,000 upsets)
-     - 1,982 s
-     - 706 s
-     - 561 us
-   * - ``top-frer_admission``
-     - 1,840 s
-     - 580 s
-     - 457 us
+   * - ``top-fault_campaign`` (listed, 1,000 upsets)
+     - 518 s
+     - 559 us
+   * - ``top-preempt_latency``
+     - 497 s
+     - 563 us
    * - ``top-safety_scrub_pass``
-     - 644 s
-     - 535 s
+     - 461 s
      - 479 us
-   * - ``top-preempt_reassembly``
-     - 1,751 s
-     - 494 s
-     - 403 us
-   * - ``top-preempt_latency`` (stopped at its limit of 480 s)
-     - 609 s
-     - 478 s
-     -
-   * - ``top-frer_streams``
-     - 1,672 s
-     - 428 s
-     - 326 us
-   * - ``top-release_abandon`` (listed)
-     - 542 s
-     - 420 s
-     - 365 us
-   * - ``top-preempt_timestamp``
-     - 1,611 s
-     - 371 s
-     - 289 us
-   * - ``top-reset_pulses`` (failed)
-     - 1,596 s
-     - 356 s
-     - 269 us
-   * - ``top-rx_reset_count``
+   * - ``top-gate_step_permit`` (listed)
      - 375 s
-     - 338 s
-     - 286 us
-   * - ``top-phase_sweep``, ``top-psfp_shared_meter``, ``top-psfp_meters``, ``top-bad_frames``
-     - 351 s to 451 s
-     - 242 s to 287 s
-     - 198 us to 242 us
-   * - ``unit-gate``, run
-     - 266 s
-     - 240 s
-     -
-   * - the other 62 top-level tests
-     - 42 s to 806 s
-     - 33 s to 223 s, 7,971 s in all
-     - 33 us to 194 us
-   * - the other 13 unit benches, runs
-     - 0 s to 171 s
-     - 192 s in all (``unit-mac`` 143 s)
-     -
-   * - all 90 tests of ``make test``
-     - 94 min (8 jobs)
-     - 236.8 min
-     -
+     - 414 us
+   * - ``top-preempt_reassembly``
+     - 363 s
+     - 403 us
+   * - ``top-frer_streams``
+     - 314 s
+     - 327 us
+   * - ``top-release_abandon`` (listed)
+     - 312 s
+     - 345 us
+   * - ``top-preempt_timestamp``
+     - 267 s
+     - 289 us
+   * - ``top-reset_pulses``
+     - 245 s
+     - 276 us
+   * - 11 tests from ``top-psfp_shared_meter`` to ``top-random_init_walk``
+     - 159 s to 220 s, 2,160 s in all
+     - 153 us to 243 us
+   * - the other 67 top-level tests
+     - 29 s to 148 s, 5,560 s in all
+     - 33 us to 155 us
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+Each elaboration check reads its build with ``read_slang``, which elaborates the hierarchy into one
+flat module, lowers the processes, checks that the clock gate model holds the only latch and runs
+``opt_clean`` and ``check``. In the 8-core run ``check`` took 36% to 43% of each run and
+``opt_clean`` 20% to 23%, and the front end with its process lowering most of the rest. The formal
+build has 202,595 cells after ``opt_clean``. The cost of ``check`` is in its search for loops, which
+copies the whole port of a cell for every pair of bits it follows, so its time grows with the
+product of the port widths. Two kinds of cell dominate: 43 multiplexers of more than 1,024 bits (up
+to 10,268 bits, in the gate list units) and 681 asynchronous read ports whose addresses are 32 bits
+wide because their index is an ``int``, some of them 1,117 bits wide (the stage registers of the
+FRER pipeline). ``syn/elab.tcl`` therefore drops the address bits of each read port above its depth,
+as synthesis does, and splits every multiplexer of 256 bits or more into one cell per bit before
+``check``. Neither step adds or removes a driver, a load or a path between two wires, so the check
+still finds latches, loops and undriven and multiply driven nets in every build. With the formal
+build saved after ``opt_clean`` and both runs made side by side on the loaded machine, ``check``
+took 69 s of CPU time before and 49 s after, and the two steps 5 s. ``read_slang`` with
+``--best-effort-hierarchy`` was not faster on the formal build and was not kept.
+
+The full and the layout build each take over 5 GB while they are checked (5.6 GB and 5.1 GB in the
+8-core run), and two at once stopped the two-core run, so ``make elab`` runs the three builds one
+after another as one job. On two cores the other core runs tests meanwhile.
 
 Shortened tests
 ~~~~~~~~~~~~~~~
@@ -1255,11 +1297,20 @@ least 576 ns on the wire, and keeps 600 ns after a 1G copy. The receive and tran
 send their frames after the release at 1G with at most 263 and 363 bytes, because a frame of up to
 1,522 bytes there only adds wire time.
 
-The figures before are those of the run above. The figures after come from the same seed, with
-the nine tests run together on the same machine under a similar load, and every one of them
-passed with the same frame counts and results where it prints them. The loads differed over the
-evening, so CPU times within a tenth of each other are within their noise, while the simulated
-times are exact.
+``top-preempt_latency`` sends its ten idle express frames 1.5 us to 3 us apart on both ports. A
+64-byte frame clears an idle port of either speed well within that, so the wait of 15 us to 30 us
+between the idle 1G frames only added wire-idle time. Under load at 1G the express frames are 8 us
+to 16 us apart, so all six fall inside the 98 us of the eight long frames, where before the last
+ones could arrive after the long frames had ended. ``top-preempt_reassembly`` sends its good frame
+in six pieces before every third damage, so the fragment count still wraps on both ports in
+each round, and in two pieces before the others, which leaves every damage case and its count
+unchanged.
+
+The figures before are those of the 8-core run at commit ``5dc04c3``, at a load average of 25 to
+40. The figures after come from the same seed, with the nine tests run together on the same
+machine under a similar load, and every one of them passed with the same frame counts and
+results where it prints them. The loads differed over the evening, so CPU times within a tenth of
+each other are within their noise, while the simulated times are exact.
 
 .. list-table:: Shortened tests, seed 1 (CPU time on the loaded 8-core machine)
    :header-rows: 1
@@ -1321,12 +1372,15 @@ Build flags
 
 With ``-O2`` for the evaluation code the build of ``unit-gate`` took about five times as long and
 its run used 13% less CPU time, and with ``-O0`` the build of ``unit-egress`` used 40% less CPU
-time and its run eight times as much, so neither level pays on the suite. The top-level build at
-``5dc04c3`` is 222 C++ files of 187 MB. The flattened module ``tb_top``, design and testbench
-together, makes up 115 MB of evaluation code and 35 MB of code that runs once, the 10G port
-wrapper 21 MB and the test class 6 MB. The tests spend their CPU time in the evaluation code of
-the design, so it stays at ``-O1``, and the test class is too small for a lower level to shorten
-the build noticeably. No other level or split was measured.
+time and its run eight times as much. Applied to the top-level build, 13% of the 11,072 s of
+top-level tests is about 1,400 s, while its C++ compile took 792 s with two jobs at ``-O1`` in the
+two-core run, so about 1,600 s of CPU time, and five times that would cost about 6,000 s more.
+Neither level therefore pays on the suite, and the evaluation code stays at ``-O1``. The
+top-level build at ``5dc04c3`` is 222 C++ files of 187 MB. The flattened module ``tb_top``, design
+and testbench together, makes up 115 MB of evaluation code and 35 MB of code that runs once, the
+10G port wrapper 21 MB and the test class 6 MB. The tests spend their CPU time in the evaluation
+code of the design, and the test class is too small for a lower level to shorten the build
+noticeably. No level was measured on the top-level build itself.
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
@@ -1336,51 +1390,61 @@ whole top-level build unless ccache finds the unchanged files.
 Expected run time on two cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The expected run time on two cores is the serial part plus half of the CPU time of the jobs that
-run two at a time, with the CPU times of the tests divided by the load factor of 2.1 above. The
-top-level build, the unit benches, the elaboration checks and lint have not been timed on two
-cores since commit ``4ec2ea9``, whose figures are used for them: the top-level build took 516 s
-with two jobs, the unit builds 1,089 s of wall-clock time with two jobs each, ``elab-layout``
-542 s, and ``elab-full`` is taken as ten minutes, of which it had run eight before the
-out-of-memory killer stopped it. The three closed-gate formal tasks are listed as known issues
-and run two solvers each until their base case ends (228 s for port 0 on the loaded machine) and
-one solver until their limit. For this version the CPU time of the tests is reduced by that of the
-shortened tests in proportion to the simulated time they saved.
+The whole suite has not run on two cores. Its expected run time is the serial part plus half of
+the CPU time of the jobs that run two at a time, with the CPU times of the 8-core run at
+``6c921b3``, whose sharing of the cache makes them an upper bound for an idle two-core machine.
+The serial build is taken from the two-core run (901 s on the loaded machine) and from the 8-core
+run (85 s of conversion and 168 s of C++ with eight jobs). The CPU time of the unit bench builds
+is not known and is taken as one to two times their 1,017 s of wall-clock time with two jobs each.
+For this version the tests save the CPU time of ``top-preempt_latency`` and
+``top-preempt_reassembly`` in proportion to the simulated time they lost, the listed formal tasks
+stop after 60 s, and each elaboration check saves about 20 s, as the check of the formal build
+did.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
    :widths: 52 24 24
 
    * - Part
-     - Commit ``5dc04c3``
+     - Commit ``c67fda5``
      - This version
    * - install and top-level build, serial
-     - 9 min
-     - 9 min
-   * - tests of ``make test``, CPU
-     - 114 min
-     - 109 min
+     - 12 min to 15 min
+     - 12 min to 15 min
+   * - top-level tests, CPU
+     - 185 min
+     - 179 min
+   * - unit test runs, CPU
+     - 12 min
+     - 12 min
    * - unit bench builds, CPU
-     - 18 min
-     - 18 min
+     - 17 min to 34 min
+     - 17 min to 34 min
    * - elaboration checks, CPU
-     - 20 min
-     - 20 min
+     - 11 min
+     - 10 min
    * - formal tasks, CPU
-     - 42 min
-     - 27 min
+     - 16 min
+     - 4 min
    * - lint, CPU
-     - 3 min
-     - 3 min
-   * - the five rows above, two at a time
-     - 99 min
-     - 89 min
-   * - mutants (estimate, not timed on two cores)
-     - 10 min to 20 min
-     - 10 min to 20 min
+     - 4 min
+     - 4 min
+   * - the six rows above, two at a time
+     - 123 min to 131 min
+     - 113 min to 122 min
+   * - mutants, 2,783 s of mutant time, two at a time
+     - 23 min
+     - 23 min
    * - total
-     - about 118 min to 128 min
-     - about 108 min to 118 min
+     - about 158 min to 169 min
+     - about 148 min to 160 min
+
+Both are well over the limit of 120 minutes. The largest parts that no change here reduces are the
+reset, table walk and configuration at the start of every top-level test (about 30 us of simulated
+time, or some 2,600 s of CPU time over the 87 runs), the builds of the unit benches and the mutant
+builds (1,949 s). The two extra seeds of the five reset tests, which the reset cases would need
+the way ``unit-mac`` runs at three seeds, cost about 720 s of CPU time per seed at the CPU times of
+the 8-core run, and are not added to CI for that reason.
 
 Throughput measurement
 ----------------------
