@@ -133,9 +133,9 @@ TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# A test that reaches its limit of processor time fails. Each limit is at least twice the CPU time
-# of its tests on a machine without other load (480 s by default in run_test.sh), so that one hung
-# test delays CI by minutes only.
+# A test that reaches its limit of processor time fails. Each limit is at least 1.7 times the CPU
+# time of its tests with every core of the machine busy (480 s by default in run_test.sh), so that
+# one hung test delays CI by minutes only.
 top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
 top-preempt_latency top-gate_step_permit: \
 	export TEST_TIMEOUT := 900

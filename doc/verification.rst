@@ -1297,15 +1297,6 @@ least 576 ns on the wire, and keeps 600 ns after a 1G copy. The receive and tran
 send their frames after the release at 1G with at most 263 and 363 bytes, because a frame of up to
 1,522 bytes there only adds wire time.
 
-``top-preempt_latency`` sends its ten idle express frames 1.5 us to 3 us apart on both ports. A
-64-byte frame clears an idle port of either speed well within that, so the wait of 15 us to 30 us
-between the idle 1G frames only added wire-idle time. Under load at 1G the express frames are 8 us
-to 16 us apart, so all six fall inside the 98 us of the eight long frames, where before the last
-ones could arrive after the long frames had ended. ``top-preempt_reassembly`` sends its good frame
-in six pieces before every third damage, so the fragment count still wraps on both ports in
-each round, and in two pieces before the others, which leaves every damage case and its count
-unchanged.
-
 The figures before are those of the 8-core run at commit ``5dc04c3``, at a load average of 25 to
 40. The figures after come from the same seed, with the nine tests run together on the same
 machine under a similar load, and every one of them passed with the same frame counts and
@@ -1367,6 +1358,16 @@ each other are within their noise, while the simulated times are exact.
      - 167 s
      - 160 s
 
+``top-preempt_latency`` sends its ten idle express frames 1.5 us to 3 us apart on both ports. A
+64-byte frame clears an idle port of either speed well within that, so the wait of 15 us to 30 us
+between the idle 1G frames only added wire-idle time. Under load at 1G the express frames are 8 us
+to 16 us apart, so all six fall inside the 98 us of the eight long frames, where before the last
+ones could arrive after the long frames had ended. ``top-preempt_reassembly`` sends its good frame
+in six pieces before every third damage, so the fragment count still wraps on both ports in
+each round, and in two pieces before the others, which leaves every damage case and its count
+unchanged.
+
+@NEWTABLE@
 Build flags
 ~~~~~~~~~~~
 
