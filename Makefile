@@ -137,7 +137,7 @@ TOP_ARGS_fault_campaign := +upsets=1000
 # time of its tests with every core of the machine busy (480 s by default in run_test.sh), so that
 # one hung test delays CI by minutes only.
 top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
-top-preempt_latency top-gate_step_permit: \
+top-preempt_latency top-gate_step_permit top-frer_streams top-release_abandon: \
 	export TEST_TIMEOUT := 900
 
 top-%: $(TOP_BIN)

@@ -1132,8 +1132,9 @@ Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of
 fails, also when the test is listed in ``dv/known_issues.txt``, because the listed reason is then
 not what ended it. The limit is 480 s by default and 900 s for ``top-fault_campaign``,
 ``top-safety_scrub_pass``, ``top-gate_step_permit``, ``top-preempt_latency``,
-``top-preempt_reassembly`` and ``top-preempt_timestamp``, which is at least 1.7 times the CPU time
-of each test in the 8-core run below. It is a limit on processor time because a loaded machine
+``top-preempt_reassembly``, ``top-preempt_timestamp``, ``top-frer_streams`` and
+``top-release_abandon``, which is at least 1.7 times the CPU time of each test in the 8-core run
+below. It is a limit on processor time because a loaded machine
 stretches the wall-clock time of passing tests far more than their CPU time. One hung test therefore
 costs at most 900 s of one core. A formal task is stopped after ``FORMAL_TIMEOUT`` (600 s), or after
 ``FORMAL_KNOWN_TIMEOUT`` (60 s) while it is listed in ``dv/known_issues.txt``, since it cannot fail
