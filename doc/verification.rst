@@ -1382,12 +1382,17 @@ top-level build at ``5dc04c3`` is 222 C++ files of 187 MB. The flattened module 
 and testbench together, makes up 115 MB of evaluation code and 35 MB of code that runs once, the
 10G port wrapper 21 MB and the test class 6 MB. The tests spend their CPU time in the evaluation
 code of the design, and the test class is too small for a lower level to shorten the build
-noticeably. No level was measured on the top-level build itself.
+noticeably. No level was measured on the top-level build itself. A profile of
+``top-reset_core`` (``perf``, 25 s of its run) spread the time over the evaluation functions of
+the design, with 8% in the evaluation of triggers and 7% in the sampling for concurrent
+assertions, and showed no single function of the testbench or the model worth a change.
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
 and Verilator rewrites every generated file on each run, so a change to a test recompiles the
-whole top-level build unless ccache finds the unchanged files.
+whole top-level build unless ccache finds the unchanged files. After a change to two test tasks of
+``dv/tb/tb_tests_preempt.svh`` it found them, and the rebuild took 496 s on the loaded machine,
+384 s of Verilator's conversion and 57 s of C++ with three jobs.
 
 Expected run time on two cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
