@@ -1273,7 +1273,10 @@ as synthesis does, and splits every multiplexer of 256 bits or more into one cel
 ``check``. Neither step adds or removes a driver, a load or a path between two wires, so the check
 still finds latches, loops and undriven and multiply driven nets in every build. With the formal
 build saved after ``opt_clean`` and both runs made side by side on the loaded machine, ``check``
-took 69 s of CPU time before and 49 s after, and the two steps 5 s. ``read_slang`` with
+took 69 s of CPU time before and 49 s after, and the two steps 5 s. The whole ``elab-formal``
+passed with them in 162 s of CPU time, against 181 s without them in an earlier run on the same
+loaded machine, and its peak memory grew from 3.5 GB to 4.1 GB. The full and the layout build were
+not run with the two steps. ``read_slang`` with
 ``--best-effort-hierarchy`` was not faster on the formal build and was not kept.
 
 The full and the layout build each take over 5 GB while they are checked (5.6 GB and 5.1 GB in the
