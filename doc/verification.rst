@@ -1268,16 +1268,17 @@ copies the whole port of a cell for every pair of bits it follows, so its time g
 product of the port widths. Two kinds of cell dominate: 43 multiplexers of more than 1,024 bits (up
 to 10,268 bits, in the gate list units) and 681 asynchronous read ports whose addresses are 32 bits
 wide because their index is an ``int``, some of them 1,117 bits wide (the stage registers of the
-FRER pipeline). ``syn/elab.tcl`` therefore drops the address bits of each read port above its depth,
-as synthesis does, and splits every multiplexer of 256 bits or more into one cell per bit before
-``check``. Neither step adds or removes a driver, a load or a path between two wires, so the check
-still finds latches, loops and undriven and multiply driven nets in every build. With the formal
-build saved after ``opt_clean`` and both runs made side by side on the loaded machine, ``check``
-took 69 s of CPU time before and 49 s after, and the two steps 5 s. The whole ``elab-formal``
-passed with them in 162 s of CPU time, against 181 s without them in an earlier run on the same
-loaded machine, and its peak memory grew from 3.5 GB to 4.1 GB. The full and the layout build were
-not run with the two steps. ``read_slang`` with
-``--best-effort-hierarchy`` was not faster on the formal build and was not kept.
+FRER pipeline). Dropping the address bits of each read port above its depth, as synthesis does
+(``wreduce`` on the read ports), and splitting every multiplexer of 256 bits or more into one cell
+per bit (``simplemap``) before ``check`` adds or removes no driver, load or path between two wires.
+With the formal build saved after ``opt_clean`` and both runs made side by side on the loaded
+machine, ``check`` took 69 s of CPU time without the two steps and 49 s with them, and the steps 5
+s. The whole ``elab-formal`` passed with them in 162 s of CPU time, against 181 s without them in an
+earlier run on the same loaded machine, but its peak memory grew from 3.5 GB to 4.1 GB, and
+``elab-full`` passed with them in 313 s at a peak of 7.1 GB, against 256 s and 5.6 GB in the 8-core
+run. The steps save at most a few percent of the CPU time of the suite and make the full build too
+large for a machine with 8 GB, so ``syn/elab.tcl`` does not use them. ``read_slang`` with
+``--best-effort-hierarchy`` was not faster on the formal build either.
 
 The full and the layout build each take over 5 GB while they are checked (5.6 GB and 5.1 GB in the
 8-core run), and two at once stopped the two-core run, so ``make elab`` runs the three builds one
@@ -1371,7 +1372,31 @@ in six pieces before every third damage, so the fragment count still wraps on bo
 each round, and in two pieces before the others, which leaves every damage case and its count
 unchanged.
 
-@NEWTABLE@
+.. list-table:: Tests shortened in this version, seed 1
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test
+     - Simulated before
+     - Simulated after
+     - CPU before
+     - CPU after
+   * - ``top-preempt_latency``
+     - 563 us
+     - 301 us
+     - 497 s
+     - 450 s
+   * - ``top-preempt_reassembly``
+     - 403 us
+     - 307 us
+     - 363 s
+     - 463 s
+
+The figures before are those of the 8-core run at ``6c921b3``. The figures after come from runs on
+the same machine at a load average of 22 to 30, where a test used about 1.6 times the CPU time of
+the 8-core run (``top-host_reset`` at seed 3 took 225 s against 141 s at seed 1), so only the
+simulated times compare. Both tests passed.
+
 Build flags
 ~~~~~~~~~~~
 
@@ -1407,9 +1432,8 @@ The serial build is taken from the two-core run (901 s on the loaded machine) an
 run (85 s of conversion and 168 s of C++ with eight jobs). The CPU time of the unit bench builds
 is not known and is taken as one to two times their 1,017 s of wall-clock time with two jobs each.
 For this version the tests save the CPU time of ``top-preempt_latency`` and
-``top-preempt_reassembly`` in proportion to the simulated time they lost, the listed formal tasks
-stop after 60 s, and each elaboration check saves about 20 s, as the check of the formal build
-did.
+``top-preempt_reassembly`` in proportion to the simulated time they lost, and the listed formal
+tasks stop after 60 s.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
@@ -1423,7 +1447,7 @@ did.
      - 12 min to 15 min
    * - top-level tests, CPU
      - 185 min
-     - 179 min
+     - 180 min
    * - unit test runs, CPU
      - 12 min
      - 12 min
@@ -1432,7 +1456,7 @@ did.
      - 17 min to 34 min
    * - elaboration checks, CPU
      - 11 min
-     - 10 min
+     - 11 min
    * - formal tasks, CPU
      - 16 min
      - 4 min
@@ -1441,20 +1465,28 @@ did.
      - 4 min
    * - the six rows above, two at a time
      - 123 min to 131 min
-     - 113 min to 122 min
+     - 114 min to 123 min
    * - mutants, 2,783 s of mutant time, two at a time
      - 23 min
      - 23 min
    * - total
      - about 158 min to 169 min
-     - about 148 min to 160 min
+     - about 149 min to 161 min
 
 Both are well over the limit of 120 minutes. The largest parts that no change here reduces are the
 reset, table walk and configuration at the start of every top-level test (about 30 us of simulated
 time, or some 2,600 s of CPU time over the 87 runs), the builds of the unit benches and the mutant
-builds (1,949 s). The two extra seeds of the five reset tests, which the reset cases would need
-the way ``unit-mac`` runs at three seeds, cost about 720 s of CPU time per seed at the CPU times of
-the 8-core run, and are not added to CI for that reason.
+builds (1,949 s). Two extra seeds of the five reset tests, run from the same build the way
+``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed at the CPU times of
+the 8-core run, so they are not added to CI while the two-core time is over the limit.
+
+At commit ``c67fda5`` on the loaded 8-core machine, ``top-host_reset`` passed at seed 3 (225 s of
+CPU time, 147 us). The four frames from before the core reset that the 1G ports sent whole ended 143
+ns to 155 ns after the reset, well inside the 165 transmit clock edges (1,320 ns) that the bound of
+20 words of 8 bytes in the interface specification gives a 1G port, so neither the design nor that
+bound was wrong there. ``top-reset_rx`` (156 s, 106 us) and ``top-reset_core`` (222 s, 141 us) also
+passed at seed 3 on this version, and ``top-reset_pulses`` (438 s, 285 us) as well. ``top-reset_tx``
+at seed 3 and the five reset tests at seed 2 were not run for lack of time on the shared machine.
 
 Throughput measurement
 ----------------------

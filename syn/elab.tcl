@@ -11,10 +11,4 @@ select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u a:src=*tsn_clk_gat
 
 flatten
 opt_clean
-
-# The loop search of check copies a cell's whole port for every bit pair it follows, so its time
-# grows with the product of the port widths. Read ports drop the address bits above their depth,
-# as synthesis does, and wide multiplexers are split into one cell per bit.
-wreduce t:\$memrd_v2
-simplemap t:\$mux t:\$bwmux %u r:WIDTH>=256 %i
 check -assert -noinit
