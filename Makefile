@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SEED ?= 1
 FORMAL_TIMEOUT ?= 600
-FORMAL_KNOWN_TIMEOUT ?= 300
+FORMAL_KNOWN_TIMEOUT ?= 60
 
 CONFIGS := full layout formal
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -73,8 +73,11 @@ $(addprefix lint-,$(CONFIGS)): lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/$*.f --top-module tsn_switch_top
 	slang -q -Werror -f rtl/$*.f --top tsn_switch_top
 
-# elaboration checks
-elab: $(addprefix elab-,$(CONFIGS))
+# Elaboration checks. make elab runs the three builds one after another in one job, because the
+# full and layout builds each take over 5 GB and two at once exhaust a small CI machine.
+elab:
+	status=0; for config in $(CONFIGS); do $(MAKE) --no-print-directory elab-$$config || status=1; \
+		done; exit $$status
 
 $(addprefix elab-,$(CONFIGS)): elab-%:
 	mkdir -p $(BUILD)/elab
@@ -131,14 +134,12 @@ TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# A test that reaches its limit of processor time fails. Each limit is at least twice the CPU time
-# of its tests on a machine without other load (480 s by default in run_test.sh), so that one hung
-# test delays CI by minutes only.
+# A test that reaches its limit of processor time fails. Each limit is at least 1.7 times the CPU
+# time of its tests with every core of the machine busy (480 s by default in run_test.sh), so that
+# one hung test delays CI by minutes only.
 top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
-top-preempt_latency: \
+top-preempt_latency top-gate_step_permit top-frer_streams top-release_abandon: \
 	export TEST_TIMEOUT := 900
-
-top-gate_step_permit: export TEST_TIMEOUT := 1200
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
