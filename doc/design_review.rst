@@ -706,3 +706,25 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
      - Not fixed.
      - ``top-fault_campaign`` (upsets matched by unit and index, listed as a known issue at
        89.60% of 1,000 upsets).
+   * - C-44
+     - The XGMII monitor of the top-level tests took every gap of up to 15 bytes as back to back
+       and failed a run whose gaps summed to more than 3 bytes over 12 bytes a gap. A continuation
+       mPacket can start one word after the earliest point because the packer holds its preamble
+       for the first run, so a test with preemption active could fail without any gap shorter than
+       the deficit idle count allows (``top-preempt_load``, ``top-all_ports_mixed``).
+     - minor
+     - The monitor keeps the deficit idle count of the transmitter and fails a gap that would take
+       it past 3 bytes. A longer gap pays the deficit back and leaves no credit.
+     - ``top-preempt_load``, ``top-all_ports_mixed`` (not run again after the change, still
+       listed as known issues).
+   * - C-45
+     - After preemption stopped, the MAC merge stopped preempting a frame that had started with
+       SMD-S, started preemptable frames at once and let a ready preemptable frame go ahead of an
+       express frame that held its permit, so an express frame permitted under the fragment limit
+       could wait for a whole preemptable frame.
+     - major
+     - A frame started with SMD-S is still cut for express frames and hold, a frame taken while
+       preemption was active leaves with SMD-S, no preemptable frame is taken for 32 core cycles
+       after the stop, and none is taken while the express FIFO holds a permit and preemption is
+       not active.
+     - ``unit-mac`` (one case for each rule on both ports, each failing without its rule).

@@ -145,10 +145,10 @@ merge sublayer must keep that limit true after preemption stops:
 * while preemption is not active, an express frame that holds its permit is started ahead of a
   preemptable frame that has not started
 
-A link loss flushes both FIFOs, so it needs none of these. The MAC merge sublayer does not yet
-follow the first two rules, and until it does, the software rule under "Configuration changes" in
-"Frame preemption" applies. The start of preemption needs no help from the MAC, because a frame
-that started before it is counted whole as described under "Permit timing".
+A link loss flushes both FIFOs, so it needs none of these. The MAC merge sublayer follows the
+three rules as described under "Configuration changes" in "Frame preemption". The start of
+preemption needs no help from the MAC, because a frame that started before it is counted whole as
+described under "Permit timing".
 
 Withdrawal
 ~~~~~~~~~~

@@ -177,11 +177,27 @@ Configuration changes
 
 The guard band of an express frame counts a preemptable frame ahead of it up to its next fragment
 boundary while preemption is active, and whole while it is not. An express permit sent under
-active preemption is not recomputed when preemption stops, so software must change
-``preempt_enable`` and ``verify_disable`` of a port only while the port's express classes have no
-frame waiting for a permit and none in transmission, for example with their gates closed. A
-change at any other time can make an express frame wait for a whole preemptable frame and end
-after its gate closes. A link loss needs no such care, because it flushes the port.
+active preemption is not recomputed when preemption stops, so the transmit side keeps that count
+true after the stop with the rules below. Preemption stops when ``preempt_enable`` is cleared or
+when ``verify_disable`` is cleared in the disabled state.
+
+* A preemptable frame that started with SMD-S is still preempted at its legal points, for waiting
+  express frames and for hold, until its final mPacket. A held remainder is resumed or abandoned
+  as while preemption is active.
+* A preemptable frame whose first word the MAC merge took while preemption was active has been
+  reported started under it, so it leaves with SMD-S even if preemption stops before its first
+  byte is sent. Every frame taken after the stop is sent whole with an SFD.
+* For 32 core cycles (60 ns) after the stop, the MAC merge takes no first word of a preemptable
+  frame from the transmit MAC. The time is counted in transmit clock cycles and rounded up, to 10
+  cycles on a 10G port and 8 cycles on a 1G port.
+* While preemption is not active, the MAC merge takes no first word of a preemptable frame while
+  the express FIFO holds a start permit or shows a frame, so an express frame that holds its
+  permit starts ahead of a preemptable frame that has not started.
+
+A preemptable frame counts as started when the MAC merge takes its first word, which is also when
+the transmit MAC reports the start to the scheduler. A link loss needs none of these rules,
+because it flushes the port. The rules are checked by ``unit-mac`` (one case for each, on both
+ports).
 
 Receive
 ~~~~~~~

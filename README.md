@@ -143,11 +143,11 @@ print `KNOWN` and do not fail the suite.
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
-| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit still depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which it does not follow yet, so until then software must change `preempt_enable` and `verify_disable` only as "Frame preemption" describes. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 55 to 61 ns after the open and can end up to 17 ns after the close (`top-gate_too_long_edge`, `top-gate_too_long_wrap`), and with preemption active an express frame can start 145 ns after its scheduled open, more than one fragment boundary (`top-preempt_window_open`) |
+| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 55 to 61 ns after the open and can end up to 17 ns after the close (`top-gate_too_long_edge`, `top-gate_too_long_wrap`), and with preemption active an express frame can start 145 ns after its scheduled open, more than one fragment boundary (`top-preempt_window_open`) |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; of the top-level tests of that rule `top-gate_too_long_edge` and `top-gate_too_long_wrap` are listed as known issues and the other six pass. The abandon of a held preemptable remainder loses cells in `top-release_abandon` (listed), so the abandon path is not yet safe to use |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
-| Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
+| Deficit idle check | the XGMII monitor of the top-level tests checks that no gap is shorter than the deficit idle count allows; a frame that starts late because it was not ready pays the deficit back, so the monitor cannot tell a late start from a ready one, and the 12-byte average of back-to-back frames is measured by `unit-mac` only |
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is checked at four ports by k-induction (depth 1, with the stage invariants of the checker), one task per line port, with `preempt_active` free in every cycle; its induction step has not yet been seen to finish, and the three tasks are listed as known issues. Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the closed-gate checker (`tsn_egress_permit_check`) repeats runs of the permit unit's wire-time estimate in its shadow of `run_q`, so that comparison is not independent of the unit (`duplicates --change`); the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
 | Mutant waivers | eight rows are waived as equivalent: four by eqy or a Yosys equivalence proof and four without a full proof, two more than the two allowed. The two `tsn_mm_rx` rows (reset values of `pre_valid` and `ts_preempt`) rest on a written argument only; both survive `unit-mac` in the mutant run. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost seven rows whose lines are gone or which do not build (the last three, two guard-band lines of the permit unit and the comparator line of the gate unit, to the changes of those units) |
