@@ -1005,7 +1005,9 @@ frame on an idle 10G port is covered by the rule.
 
 Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
 flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, and the
-ordering property. A mutant of each proved unit (the pool's write pointer held, the recovery's
+ordering property. The pool proof of ``formal-pool-prove4`` with abc pdr at 8 and at 16 cells,
+run by hand on the loaded machine, had not ended when it was stopped after 900 s (673 s of
+processor time) and after 1,200 s of wall-clock time. A mutant of each proved unit (the pool's write pointer held, the recovery's
 history test removed, its rogue test removed) was run against its task by hand and failed it.
 
 Release path models
