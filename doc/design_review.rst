@@ -706,3 +706,23 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
      - Not fixed.
      - ``top-fault_campaign`` (upsets matched by unit and index, listed as a known issue at
        89.60% of 1,000 upsets).
+   * - C-44
+     - The abandon test offered class-6 frames of 1,025 to 1,100 bytes on its two 10G ports with
+       active preemption. The window rule discards a preemptable copy over 1,004 bytes in a
+       1,000 ns window at the reset hold lead and permit margin, so these copies were discarded
+       at the queue head as overruns, and the reference model, which expected every frame,
+       reported each later frame of port 2 as overtaking the four discarded ones.
+     - minor
+     - The test keeps its class-6 frames at or below 1,000 bytes. The scheduler was not changed.
+     - ``top-release_abandon`` (seeds 1 to 3).
+   * - C-45
+     - In the cycle after a MAC reports an abandon, the dequeue selection still acts on the state
+       of the cycle before, so it can dequeue for that MAC while the copy list already returns the
+       abandoned copy. If the abandoned class is eligible again then (its gate open or opening
+       soon) and the buffer manager serves the dequeue first, the copy behind the abandoned one
+       is taken and later returned ahead of it.
+     - major
+     - Not fixed. Masking the dequeue requests of a MAC in recovery at the round robin would
+       remove the race.
+     - None yet. ``top-release_abandon`` does not reach it, because its abandoned class stays
+       closed for 2,000 ns after each abandon.

@@ -577,8 +577,7 @@ an abandon, and the frames concerned are discarded and released like every other
      - the copy (``copy``) returns to the head of its queue (``queue``); ``head_cell``,
        ``num_cells`` and ``copy_count`` are carried but not used
 
-The host port has no transmit MAC and withdraws nothing. The MAC merge sublayer does not drive
-``tx_abandon`` yet, so only ``unit-egress`` exercises an abandon.
+The host port has no transmit MAC and withdraws nothing.
 
 Frames too long for their windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -113,7 +113,9 @@ abandoned:
    count, no frame bytes and the complement of the mCRC in place of a check. It is sent ahead of
    any later preemptable mPacket, and express frames that are already waiting may go first.
 2. The copy returns to the head of its queue and is sent again from its first byte, with a new
-   SMD-S and the next frame count, in a later window of its class.
+   SMD-S and the next frame count, in a later window of its class. The frames behind it in the
+   preemptable TX FIFO are withdrawn and return to the heads of their queues as well, so every
+   queue keeps its order.
 3. The abandon is counted, and the cells of the copy stay allocated until the resent copy is
    complete.
 

@@ -135,13 +135,14 @@ task automatic test_release_withdraw_load();
   gate_finish($sformatf("%0d withdrawals", release_withdrawals[1] + release_withdrawals[2]));
 endtask
 
-// Abandons under the load of release_withdraw_load with preemption active on ports 1 and 2. The
-// hold ahead of each class-7 window stops a class-6 frame that would end at the close of its
-// window, and the remainder is abandoned. Every frame must still leave once with its own bytes,
-// no preemptable byte in a closed window, and every cell must come back. Class-6 frames stay at
-// or below 1,000 bytes, because with preemption active a preemptable frame must also fit the
-// window with the hold lead and a resumed fragment added (1,004 bytes at the reset hold lead and
-// permit margin), and a longer one is discarded at the queue head as a transmission overrun.
+// Abandons with preemption active on ports 1 and 2, while ports 4 and 6 load port 5 as in
+// release_withdraw_load. Class-6 frames alternate between a long one and a short one of growing
+// length, so that in some class-6 window the second frame gets its permit and is still on the
+// wire when the hold ahead of the class-7 window stops it, and its remainder is abandoned at the
+// close. Every class-6 frame stays below 1,004 bytes, the longest preemptable frame that the
+// window rule keeps in a 1,000 ns window at the reset hold lead and permit margin, since a longer
+// one is discarded at the queue head. Every frame must still leave once with its own bytes, no
+// preemptable byte in a closed window, and every cell must come back.
 task automatic test_release_abandon();
   int ports[$] = '{1, 2};
   int abandons = 0;
@@ -157,9 +158,9 @@ task automatic test_release_abandon();
   end
   release_gate_lists(ports, 3_000, 1_000, 1_000);
   fork
-    for (int k = 0; k < 16; k++) gate_send(0, 1, 1, 700 + 20 * k, 6);
+    for (int k = 0; k < 16; k++) gate_send(0, 1, 1, (k % 2 == 0) ? 760 : 200 + 20 * k, 6);
     for (int k = 0; k < 24; k++) gate_send(0, 1, 1, 64 + 45 * k, 7);
-    for (int k = 0; k < 16; k++) gate_send(3, 2, 1, 1000 - 25 * k, 6);
+    for (int k = 0; k < 16; k++) gate_send(3, 2, 1, (k % 2 == 0) ? 740 : 210 + 20 * k, 6);
     for (int k = 0; k < 24; k++) gate_send(3, 2, 1, 100 + 30 * k, 7);
     for (int k = 0; k < 60; k++) gate_send(4, 5, 1, (k % 2 == 0) ? 64 : 1500, k % 8);
     for (int k = 0; k < 60; k++) gate_send(6, 5, 1, 64 + 23 * k, 0);
