@@ -709,11 +709,16 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
    * - C-44
      - The abandon test offered class-6 frames of 1,025 to 1,100 bytes on its two 10G ports with
        active preemption. The window rule discards a preemptable copy over 1,004 bytes in a
-       1,000 ns window at the reset hold lead and permit margin, so these copies were discarded
-       at the queue head as overruns, and the reference model, which expected every frame,
-       reported each later frame of port 2 as overtaking the four discarded ones.
+       1,000 ns window at the reset hold lead and permit margin, so the first four class-6 copies
+       of port 2 and the last three of port 1 are too long, and the reference model, which
+       expected every frame, took each later class-6 frame of port 2 as overtaking the first four.
+       With every frame at or below 1,000 bytes and no other change, the test delivered every
+       frame in order with every cell back, but abandoned nothing, because one frame per window
+       ends before the hold ahead of the class-7 window.
      - minor
-     - The test keeps its class-6 frames at or below 1,000 bytes. The scheduler was not changed.
+     - The test sends class-6 frames in pairs of a long frame (760 or 740 bytes) and a short one
+       of growing length (220 to 510 bytes), so that the second frame of a window is held and
+       abandoned at the close. The scheduler was not changed.
      - ``top-release_abandon`` (seeds 1 to 3).
    * - C-45
      - In the cycle after a MAC reports an abandon, the dequeue selection still acts on the state

@@ -164,11 +164,13 @@ on the full build.
        at least four withdrawals, every frame delivered once with its own bytes and in order,
        free cells and copies back to capacity (R-8)
    * - ``top-release_abandon``
-     - the traffic of ``top-release_withdraw_load`` with preemption active on ports 1 and 2, so
-       that the hold ahead of each class-7 window stops class-6 frames that would end at their
-       close: at least one abandon, every abandoned attempt followed by a new SMD-S, no mPacket
-       in a closed window, every frame delivered once with its own bytes, the transmit counters
-       against the line, free cells and copies back to capacity
+     - the lists and the port-5 load of ``top-release_withdraw_load`` with preemption active on
+       ports 1 and 2, and class-6 frames in pairs of a long frame and a short one of growing
+       length, all within the preemptable window limit, so that the hold ahead of a class-7
+       window stops the second frame of a class-6 window: at least one abandon and one
+       withdrawal, every abandoned attempt followed by a new SMD-S, no mPacket in a closed window,
+       every frame delivered once with its own bytes and in order, the transmit counters against
+       the line, free cells and copies back to capacity
    * - ``top-rx_reset_count``
      - a receive reset in mid-frame and one just after the terminate of a burst, on a 10G and a
        1G port: the cut frame is never forwarded and is counted as abandoned, burst frames are
