@@ -741,3 +741,28 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        after the stop, and none is taken while the express FIFO holds a permit and preemption is
        not active.
      - ``unit-mac`` (one case for each rule on both ports, each failing without its rule).
+   * - C-44
+     - The abandon test offered class-6 frames of 1,025 to 1,100 bytes on its two 10G ports with
+       active preemption. The window rule discards a preemptable copy over 1,004 bytes in a
+       1,000 ns window at the reset hold lead and permit margin, so the first four class-6 copies
+       of port 2 and the last three of port 1 are too long, and the reference model, which
+       expected every frame, took each later class-6 frame of port 2 as overtaking the first four.
+       With every frame at or below 1,000 bytes and no other change, the test delivered every
+       frame in order with every cell back, but abandoned nothing, because one frame per window
+       ends before the hold ahead of the class-7 window.
+     - minor
+     - The test sends class-6 frames in pairs of a long frame (760 or 740 bytes) and a short one
+       of growing length (220 to 510 bytes), so that the second frame of a window is held and
+       abandoned at the close. The scheduler was not changed.
+     - ``top-release_abandon`` (seeds 1 to 3).
+   * - C-45
+     - In the cycle after a MAC reports an abandon, the dequeue selection still acts on the state
+       of the cycle before, so it can dequeue for that MAC while the copy list already returns the
+       abandoned copy. If the abandoned class is eligible again then (its gate open or opening
+       soon) and the buffer manager serves the dequeue first, the copy behind the abandoned one
+       is taken and later returned ahead of it.
+     - major
+     - Not fixed. Masking the dequeue requests of a MAC in recovery at the round robin would
+       remove the race.
+     - None yet. ``top-release_abandon`` does not reach it, because its abandoned class stays
+       closed for 2,000 ns after each abandon.
