@@ -491,8 +491,10 @@ Unwritten words
 
 A word that has not been written since reset holds no state, and a draw that falls on one is
 drawn again. The walk after reset writes every word of the stream, forwarding, policing, FRER,
-gate, ingress arbiter, residence threshold and buffer manager RAMs, so such words are found only
-in the storage that is not walked:
+gate, ingress arbiter, residence threshold and buffer manager RAMs. The counter RAMs of the
+statistics, the receive counters and the transmit counters are written by the first pass of their
+own visit pipeline, which reads no word, and that pass ends within 208 cycles of the reset, before
+the campaign starts. Unwritten words are therefore found only in the storage that is not walked:
 
 * the record RAM of the fault-record FIFO (``tsn_safety_record``), the transmit timestamp records
   of the time unit and the host timestamp records (``tsn_time_tx_record`` in ``tsn_time`` and
@@ -536,7 +538,11 @@ target. The test fails when fewer than 99% of the drawn upsets are handled, when
 credited by time alone, when an unwritten word is read, when a scrub pass overruns or when a frame
 escapes.
 
-``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
+``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1. The
+figures below were measured before the buffer manager and the ingress arbiter named the erring
+word, before the counters were moved into counter RAMs and before the campaign expected the
+forwarding and counter indexes. A run of the current tree (seed 1) was started and had not
+finished when this section was written, so the current tree has no campaign figure yet.
 
 .. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
    :header-rows: 1
@@ -573,8 +579,8 @@ escapes.
    * - drawn upsets handled
      - 89.60%
 
-The test fails and is listed in ``dv/known_issues.txt``. Each of the 104 misses has a corrected
-record of its own unit in bound after the use, with an index that does not name the word:
+That run failed. Each of the 104 misses had a corrected record of its own unit in bound after the
+use, with an index that did not name the word:
 
 .. list-table:: Misses of ``make top-fault_campaign``, seed 1
    :header-rows: 1
@@ -597,8 +603,9 @@ record of its own unit in bound after the use, with an index that does not name 
      - 5
      - the source (record address / 2)
 
-Every other storage, the blocked states and the isolation policy included, was matched by unit and
-index. The stream identification unit left 219 records that no upset took, because lookups report
+The buffer manager now reports the word, the ingress arbiter the record address, and the
+specification gives the forwarding indexes that the records carry. Every other storage, the
+blocked states and the isolation policy included, was matched by unit and index. The stream identification unit left 219 records that no upset took, because lookups report
 a corrected way on every read until a scrub writes it back, and the buffer manager left 85. The
 host timestamp records take no upset in this test, because the campaign sends no host frame with
 a timestamp request and their FIFO stays empty. The run simulated 564 µs and took 1,428 s of wall
@@ -626,8 +633,9 @@ timestamp parts first), on the shared machine at a load average of 30 to 50. Aft
 of the first three timestamp parts had used about 335 s of processor time. ``make
 top-timestamp_sweep`` took 269 s of processor time for its 300 frames (194 µs simulated), from
 which a part of 2,500 frames is computed to need about 2,200 s. Neither measurement had finished
-when these figures were written, and neither has figures yet. The upset measurement is expected to
-fail for the misses listed above.
+when these figures were written, and neither has figures yet. The upset measurement was not
+started again on the current tree, because each part of 5,000 upsets needs about five times the
+processor time of ``make top-fault_campaign``, and that test had not finished either.
 
 Frame preemption and FRER tests
 -------------------------------

@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 89.60% of the 1,000 upsets drawn by the CI version (959 used, 855 corrected, 104 missed, 41 overwritten before a read, none never read, none credited by time alone, 8 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; every miss is in the buffer manager (83), the VLAN and group tables (16) or the ingress arbiter records (5), whose records carry an index that does not name the word; the full-length run (2 parts of 5,000 upsets, seeds 1 and 2) did not finish on the shared machine | `make top-fault_campaign`, `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | no figure for the current tree, whose run of the CI version (1,000 upsets, seed 1) had not finished on the shared machine; the last finished run, before the buffer manager and the ingress arbiter named the erring word, handled 89.60% of 1,000 (104 misses, all under an index that did not name the word, none credited by time alone, no escaped frame); the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | on 8 cores, the machine otherwise idle, `.ci/run` on a clean clone of the integrated tree before its last lint fix ran the build, elaboration, tests and formal in 37 min 16 s and stopped on a lint warning of the formal build; after the fix, lint, the three tests that had not yet started and the mutants were run in the same clone (mutants 11 min 50 s: 32 killed, 8 waived, none surviving). On 2 cores about 108 to 118 min are expected from the processor times (see the verification plan); no two-core run was made, so the two-core time is neither measured nor well inside the limit | `bash .ci/run` |
 | Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
 
@@ -136,7 +136,7 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
-| Fault handling target | not met. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage, and `make top-fault_campaign` (seed 1) handles 89.60% of its 1,000 drawn upsets. The buffer manager reports the number of the RAM (0 to 15) instead of the word, the ingress arbiter the source instead of the frame record address, and the VLAN and group tables their table select in bits 15:14 above the entry, so all 104 misses are upsets that were reported with such an index. The 10,000-upset run (`make measure-upsets`) was started once and had not finished when this table was written |
+| Fault handling target | not shown to be met. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage). The buffer manager, the ingress arbiter and the counter RAMs now report the indexes given there, and the campaign expects the forwarding and counter indexes, but `make top-fault_campaign` has not finished on the current tree, and `make measure-upsets` has not been run on it |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` fails its transmit gap check and is listed |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone (`make synth-<unit>`, slow corner, no layout) FRER misses the core period by 108 ps (copy B's forwarding select into the comparator) and 13 ps (counter forwarding into the latent-error test), after two attempts, and the copy list's release pick in the scheduler by 178 ps, which was not touched again; the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps) and stream identification (+452 ps) meet it. The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
@@ -145,7 +145,7 @@ print `KNOWN` and do not fail the suite.
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
 | Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit still depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which it does not follow yet, so until then software must change `preempt_enable` and `verify_disable` only as "Frame preemption" describes. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 55 to 61 ns after the open and can end up to 17 ns after the close (`top-gate_too_long_edge`, `top-gate_too_long_wrap`), and with preemption active an express frame can start 145 ns after its scheduled open, more than one fragment boundary (`top-preempt_window_open`) |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; of the top-level tests of that rule `top-gate_too_long_edge` and `top-gate_too_long_wrap` are listed as known issues and the other six pass. The abandon of a held preemptable remainder loses cells in `top-release_abandon` (listed), so the abandon path is not yet safe to use |
-| Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit timestamp record are written before they are read and are not walked, so a scrubber must skip their unwritten entries |
+| Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit and host timestamp records are written before they are read and are not walked, so a scrubber must skip their unwritten entries; the counter RAMs are written from zero by the first pass of their own visit pipeline, which reads no word |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor treats every gap of up to 15 bytes as back to back, so a frame that starts a few bytes late because it was not yet ready can be counted against the deficit idle count; `top-pcap_cases` failed this way on seeds 1 and 2 with an earlier build and passes at seed 1 now |
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is checked at four ports by k-induction (depth 1, with the stage invariants of the checker), one task per line port, with `preempt_active` free in every cycle; its induction step has not yet been seen to finish, and the three tasks are listed as known issues. Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
