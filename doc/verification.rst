@@ -538,11 +538,7 @@ target. The test fails when fewer than 99% of the drawn upsets are handled, when
 credited by time alone, when an unwritten word is read, when a scrub pass overruns or when a frame
 escapes.
 
-``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1. The
-figures below were measured before the buffer manager and the ingress arbiter named the erring
-word, before the counters were moved into counter RAMs and before the campaign expected the
-forwarding and counter indexes. A run of the current tree (seed 1) was started and had not
-finished when this section was written, so the current tree has no campaign figure yet.
+``make top-fault_campaign``, which ``make test`` runs, injects 1,000 upsets at seed 1.
 
 .. list-table:: ``make top-fault_campaign``, seed 1, scrubber interval 1
    :header-rows: 1
@@ -551,69 +547,48 @@ finished when this section was written, so the current tree has no campaign figu
    * - Figure
      - Value
    * - storage instances taking upsets
-     - 126
+     - 129
    * - upsets drawn
      - 1,000
    * - draws on unwritten words, drawn again
-     - 8 (7 in the host timestamp records, 1 in the fault-record FIFO)
+     - 9 (7 in the host timestamp records, 2 in the fault-record FIFO)
    * - reads of unwritten words
      - 0
    * - used
-     - 959
+     - 961
    * - corrected
-     - 855
+     - 941
    * - reported uncorrectable
-     - 0
+     - 19
    * - missed
-     - 104
+     - 1
    * - credited by time alone
      - 0
    * - overwritten before a read
-     - 41
+     - 39
    * - never read
      - 0
    * - escaped frames
      - 0
    * - used upsets handled in bound
-     - 89.16%
+     - 99.90%
    * - drawn upsets handled
-     - 89.60%
+     - 99.90%
 
-That run failed. Each of the 104 misses had a corrected record of its own unit in bound after the
-use, with an index that did not name the word:
+The test passes. The one miss is an upset in word 152 of the FRER state RAM that was read in the
+same cycle as an upset in word 152 of the FRER configuration RAM. FRER sent one corrected record
+with both RAM bits (index 0x4c98), and the campaign credits a record to one upset only, so the
+configuration upset took it. The stream identification unit left 853 corrected records that no
+upset took, because lookups report a corrected way on every read until a scrub writes it back,
+the safety unit 146 and the forwarding unit 4. Two records were lost to a full record FIFO, and
+no upset depended on them. The host timestamp records take no upset in this test, because the
+campaign sends no host frame with a timestamp request and their FIFO stays empty. The run
+simulated 559 µs and took 2,186 s of wall time and 880 s of processor time on the shared machine,
+close to the limit of 900 s that the test has in ``make test``.
 
-.. list-table:: Misses of ``make top-fault_campaign``, seed 1
-   :header-rows: 1
-   :widths: 40 12 48
-
-   * - Storage
-     - Misses
-     - Index in the record
-   * - buffer manager, 11 RAMs
-     - 83
-     - the number of the RAM in the unit (for example 1 for cell bank 1, 4 for the link RAM, 5
-       for the release counts, 8 for the copy head RAM)
-   * - multicast group table
-     - 11
-     - 0x8000 + group
-   * - VLAN table
-     - 5
-     - 0x4000 + VID
-   * - ingress arbiter frame records
-     - 5
-     - the source (record address / 2)
-
-The buffer manager now reports the word, the ingress arbiter the record address, and the
-specification gives the forwarding indexes that the records carry. Every other storage, the
-blocked states and the isolation policy included, was matched by unit and index. The stream identification unit left 219 records that no upset took, because lookups report
-a corrected way on every read until a scrub writes it back, and the buffer manager left 85. The
-host timestamp records take no upset in this test, because the campaign sends no host frame with
-a timestamp request and their FIFO stays empty. The run simulated 564 µs and took 1,428 s of wall
-time and 826 s of processor time on the shared machine, under a load average of 30 to 50, which
-is close to the limit of 900 s of processor time that the test has in ``make test``. An earlier
-run on this tree at the limit of 900 s stopped at its wall-clock limit of 3,600 s after
-625 s of processor time. The run before the index rule credited 964 used upsets and missed none,
-but 282 of those credits took a record with another index.
+The run before the buffer manager and the ingress arbiter named the erring word, and before the
+campaign expected the forwarding indexes, handled 89.60% of its 1,000 drawn upsets, with 104
+misses under an index that did not name the word.
 
 Full-length runs
 ~~~~~~~~~~~~~~~~
@@ -635,7 +610,8 @@ top-timestamp_sweep`` took 269 s of processor time for its 300 frames (194 µs s
 which a part of 2,500 frames is computed to need about 2,200 s. Neither measurement had finished
 when these figures were written, and neither has figures yet. The upset measurement was not
 started again on the current tree, because each part of 5,000 upsets needs about five times the
-processor time of ``make top-fault_campaign``, and that test had not finished either.
+880 s of processor time of ``make top-fault_campaign``, which did not fit the time left on the
+shared machine.
 
 Frame preemption and FRER tests
 -------------------------------

@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | no figure for the current tree, whose run of the CI version (1,000 upsets, seed 1) had not finished on the shared machine; the last finished run, before the buffer manager and the ingress arbiter named the erring word, handled 89.60% of 1,000 (104 misses, all under an index that did not name the word, none credited by time alone, no escaped frame); the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (961 used, 941 corrected, 19 reported uncorrectable, 1 missed, 39 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 9 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a FRER state RAM upset read together with a configuration RAM upset of the same instance, which share one record; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | on 8 cores, the machine otherwise idle, `.ci/run` on a clean clone of the integrated tree before its last lint fix ran the build, elaboration, tests and formal in 37 min 16 s and stopped on a lint warning of the formal build; after the fix, lint, the three tests that had not yet started and the mutants were run in the same clone (mutants 11 min 50 s: 32 killed, 8 waived, none surviving). On 2 cores about 108 to 118 min are expected from the processor times (see the verification plan); no two-core run was made, so the two-core time is neither measured nor well inside the limit | `bash .ci/run` |
 | Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
 
@@ -136,7 +136,7 @@ print `KNOWN` and do not fail the suite.
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
-| Fault handling target | not shown to be met. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage). The buffer manager, the ingress arbiter and the counter RAMs now report the indexes given there, and the campaign expects the forwarding and counter indexes, but `make top-fault_campaign` has not finished on the current tree, and `make measure-upsets` has not been run on it |
+| Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 99.90% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` fails its transmit gap check and is listed |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone (`make synth-<unit>`, slow corner, no layout) FRER misses the core period by 108 ps (copy B's forwarding select into the comparator) and 13 ps (counter forwarding into the latent-error test), after two attempts, and the copy list's release pick in the scheduler by 178 ps, which was not touched again; the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps) and stream identification (+452 ps) meet it. The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
