@@ -502,8 +502,10 @@ Unwritten words
 
 A word that has not been written since reset holds no state, and a draw that falls on one is
 drawn again. The walk after reset writes every word of the stream, forwarding, policing, FRER,
-gate, ingress arbiter, residence threshold and buffer manager RAMs, so such words are found only
-in the storage that is not walked:
+gate, ingress arbiter, residence threshold and buffer manager RAMs. The counter RAMs of the
+statistics, the receive counters and the transmit counters are written by the first pass of their
+own visit pipeline, which reads no word, and that pass ends within 208 cycles of the reset, before
+the campaign starts. Unwritten words are therefore found only in the storage that is not walked:
 
 * the record RAM of the fault-record FIFO (``tsn_safety_record``), the transmit timestamp records
   of the time unit and the host timestamp records (``tsn_time_tx_record`` in ``tsn_time`` and
@@ -556,68 +558,48 @@ escapes.
    * - Figure
      - Value
    * - storage instances taking upsets
-     - 126
+     - 129
    * - upsets drawn
      - 1,000
    * - draws on unwritten words, drawn again
-     - 8 (7 in the host timestamp records, 1 in the fault-record FIFO)
+     - 9 (7 in the host timestamp records, 2 in the fault-record FIFO)
    * - reads of unwritten words
      - 0
    * - used
-     - 959
+     - 961
    * - corrected
-     - 855
+     - 941
    * - reported uncorrectable
-     - 0
+     - 19
    * - missed
-     - 104
+     - 1
    * - credited by time alone
      - 0
    * - overwritten before a read
-     - 41
+     - 39
    * - never read
      - 0
    * - escaped frames
      - 0
    * - used upsets handled in bound
-     - 89.16%
+     - 99.90%
    * - drawn upsets handled
-     - 89.60%
+     - 99.90%
 
-The test fails and is listed in ``dv/known_issues.txt``. Each of the 104 misses has a corrected
-record of its own unit in bound after the use, with an index that does not name the word:
+The test passes. The one miss is an upset in word 152 of the FRER state RAM that was read in the
+same cycle as an upset in word 152 of the FRER configuration RAM. FRER sent one corrected record
+with both RAM bits (index 0x4c98), and the campaign credits a record to one upset only, so the
+configuration upset took it. The stream identification unit left 853 corrected records that no
+upset took, because lookups report a corrected way on every read until a scrub writes it back,
+the safety unit 146 and the forwarding unit 4. Two records were lost to a full record FIFO, and
+no upset depended on them. The host timestamp records take no upset in this test, because the
+campaign sends no host frame with a timestamp request and their FIFO stays empty. The run
+simulated 559 µs and took 2,186 s of wall time and 880 s of processor time on the shared machine,
+close to the limit of 900 s that the test has in ``make test``.
 
-.. list-table:: Misses of ``make top-fault_campaign``, seed 1
-   :header-rows: 1
-   :widths: 40 12 48
-
-   * - Storage
-     - Misses
-     - Index in the record
-   * - buffer manager, 11 RAMs
-     - 83
-     - the number of the RAM in the unit (for example 1 for cell bank 1, 4 for the link RAM, 5
-       for the release counts, 8 for the copy head RAM)
-   * - multicast group table
-     - 11
-     - 0x8000 + group
-   * - VLAN table
-     - 5
-     - 0x4000 + VID
-   * - ingress arbiter frame records
-     - 5
-     - the source (record address / 2)
-
-Every other storage, the blocked states and the isolation policy included, was matched by unit and
-index. The stream identification unit left 219 records that no upset took, because lookups report
-a corrected way on every read until a scrub writes it back, and the buffer manager left 85. The
-host timestamp records take no upset in this test, because the campaign sends no host frame with
-a timestamp request and their FIFO stays empty. The run simulated 564 µs and took 1,428 s of wall
-time and 826 s of processor time on the shared machine, under a load average of 30 to 50, which
-is close to the limit of 900 s of processor time that the test has in ``make test``. An earlier
-run on this tree at the limit of 900 s stopped at its wall-clock limit of 3,600 s after
-625 s of processor time. The run before the index rule credited 964 used upsets and missed none,
-but 282 of those credits took a record with another index.
+The run before the buffer manager and the ingress arbiter named the erring word, and before the
+campaign expected the forwarding indexes, handled 89.60% of its 1,000 drawn upsets, with 104
+misses under an index that did not name the word.
 
 Full-length runs
 ~~~~~~~~~~~~~~~~
@@ -637,8 +619,10 @@ timestamp parts first), on the shared machine at a load average of 30 to 50. Aft
 of the first three timestamp parts had used about 335 s of processor time. ``make
 top-timestamp_sweep`` took 269 s of processor time for its 300 frames (194 µs simulated), from
 which a part of 2,500 frames is computed to need about 2,200 s. Neither measurement had finished
-when these figures were written, and neither has figures yet. The upset measurement is expected to
-fail for the misses listed above.
+when these figures were written, and neither has figures yet. The upset measurement was not
+started again on the current tree, because each part of 5,000 upsets needs about five times the
+880 s of processor time of ``make top-fault_campaign``, which did not fit the time left on the
+shared machine.
 
 Frame preemption and FRER tests
 -------------------------------
