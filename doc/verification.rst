@@ -856,6 +856,56 @@ third timer expires and failed within 10 us after it, no further verify in the n
 no SMD-S while verifying or failed, with an express frame queued after each 1,522-byte
 preemptable frame. ``top-preempt_verify`` checks the first verify time of a silent partner.
 
+Each receive case of ``top-preempt_rx_errors`` adds the counts below, which follow from the
+receive rules of frame preemption in the interface specification. The good frame in two mPackets
+that follows every case adds one reassembled frame and one fragment received to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 12 12 12 12
+
+   * - Case
+     - mPackets sent
+     - Assembly errors
+     - SMD errors
+     - Reassembled
+     - Fragments received
+   * - ``RxBadCount``
+     - SMD-S, continuation with count 0, continuation with count 0 again
+     - 1
+     - 0
+     - 0
+     - 2
+   * - ``RxNoStart``
+     - continuations with counts 0 and 1 of a frame whose SMD-S is left out
+     - 0
+     - 2
+     - 0
+     - 0
+   * - ``RxStartInStart``
+     - SMD-S of one frame, then another frame in three mPackets
+     - 1
+     - 0
+     - 1
+     - 2
+   * - ``RxBadMcrc``
+     - SMD-S, continuation with count 0 and a bad mCRC, continuation with count 1
+     - 1
+     - 1
+     - 0
+     - 1
+   * - ``RxCut``
+     - a frame of 1,600 to 1,700 bytes in three good mPackets, counted as an oversize cut in the
+       receive counters of the port
+     - 0
+     - 0
+     - 0
+     - 2
+
+``top-preempt_rx_errors``, ``top-preempt_counters`` and ``top-release_abandon_gig`` have not been
+run. The top-level build of the tree that holds them had not finished when this was written, so
+they have no result yet and none of them is listed in ``dv/known_issues.txt``.
+
 Formal proofs
 -------------
 
