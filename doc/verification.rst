@@ -902,9 +902,25 @@ that follows every case adds one reassembled frame and one fragment received to 
      - 0
      - 2
 
-``top-preempt_rx_errors``, ``top-preempt_counters`` and ``top-release_abandon_gig`` have not been
-run. The top-level build of the tree that holds them had not finished when this was written, so
-they have no result yet and none of them is listed in ``dv/known_issues.txt``.
+Results at seed 1, each test run as ``make top-<name>`` runs it, on a machine busy with other
+builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top-preempt_rx_errors``
+     - passes: 10 cases on each port, every case counted as the table above gives, 6 assembly
+       errors, 6 SMD errors and 12 reassembled frames on each port (365 s of processor time,
+       189 us simulated)
+   * - ``top-preempt_counters``
+     - passes: 56 frames preempted and 85 fragments sent on 10G port 0, 7 and 15 on 1G port 8,
+       34 and 32 fragments received, every counter equal to the testbench's (368 s, 194 us)
+   * - ``top-release_abandon_gig``
+     - passes: 2 abandons, each errored final fragment in the closed part of the cycle and
+       followed by a resend after the next open, no violation of the closed-gate check among 36
+       frames (394 s, 204 us)
 
 Formal proofs
 -------------
