@@ -793,6 +793,72 @@ third timer expires and failed within 10 us after it, no further verify in the n
 no SMD-S while verifying or failed, with an express frame queued after each 1,522-byte
 preemptable frame. ``top-preempt_verify`` checks the first verify time of a silent partner.
 
+Each receive case of ``top-preempt_rx_errors`` adds the counts below, which follow from the
+receive rules of frame preemption in the interface specification. The good frame in two mPackets
+that follows every case adds one reassembled frame and one fragment received to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 12 12 12 12
+
+   * - Case
+     - mPackets sent
+     - Assembly errors
+     - SMD errors
+     - Reassembled
+     - Fragments received
+   * - ``RxBadCount``
+     - SMD-S, continuation with count 0, continuation with count 0 again
+     - 1
+     - 0
+     - 0
+     - 2
+   * - ``RxNoStart``
+     - continuations with counts 0 and 1 of a frame whose SMD-S is left out
+     - 0
+     - 2
+     - 0
+     - 0
+   * - ``RxStartInStart``
+     - SMD-S of one frame, then another frame in three mPackets
+     - 1
+     - 0
+     - 1
+     - 2
+   * - ``RxBadMcrc``
+     - SMD-S, continuation with count 0 and a bad mCRC, continuation with count 1
+     - 1
+     - 1
+     - 0
+     - 1
+   * - ``RxCut``
+     - a frame of 1,600 to 1,700 bytes in three good mPackets, counted as an oversize cut in the
+       receive counters of the port
+     - 0
+     - 0
+     - 0
+     - 2
+
+Results at seed 1, each test run as ``make top-<name>`` runs it, on a machine busy with other
+builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top-preempt_rx_errors``
+     - passes: 10 cases on each port, every case counted as the table above gives, 6 assembly
+       errors, 6 SMD errors and 12 reassembled frames on each port (365 s of processor time,
+       189 us simulated)
+   * - ``top-preempt_counters``
+     - passes: 56 frames preempted and 85 fragments sent on 10G port 0, 7 and 15 on 1G port 8,
+       34 and 32 fragments received, every counter equal to the testbench's (368 s, 194 us)
+   * - ``top-release_abandon_gig``
+     - passes: 2 abandons, each errored final fragment in the closed part of the cycle and
+       followed by a resend after the next open, no violation of the closed-gate check among 36
+       frames (394 s, 204 us)
+
 Formal proofs
 -------------
 
