@@ -689,14 +689,23 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        which the permit margin does not cover, so a frame that just fits ends after the close
        (10G port 1, class 7: a 1,188-byte frame in a 1,000 ns window ended 12.4 ns late).
      - major
-     - Not fixed.
-     - ``top-gate_too_long_edge``, ``top-gate_too_long_wrap`` (listed as known issues).
+     - ``gate_left`` took whether a class is open from the gate states of four cycles before, so
+       at an open it stayed 0 for three core cycles after ``gate_open`` and the permit came 5.6 ns
+       late. It now opens and closes with ``gate_open`` and shows the time to the list event after
+       the open in those cycles. The 1,438-byte frame of the window across the cycle end started
+       47.6 ns after the open before the change.
+     - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge``.
    * - C-42
      - With preemption active, an express frame started 145 ns after the scheduled open of its
        window, more than one fragment boundary (118.4 ns at 10G), after a preempted frame.
      - major
-     - Not fixed.
-     - ``top-preempt_window_open`` (listed as a known issue).
+     - Hold fell when the express gate opened, about 40 ns before the express frame's permit
+       reached the MAC merge sublayer, so the preemptable frame resumed for another fragment
+       ahead of it. Hold now lasts until the waiting express frame has started. Held that long,
+       hold started too early for the line to be idle no longer than the hold lead (141.6 to
+       151.2 ns against 128 ns), so the lead is counted back from the express frame's first byte
+       by a fixed express lag (30 bytes at 10G, 4 at 1G).
+     - ``top-preempt_window_open``, ``unit-sched`` (hold rise).
    * - C-43
      - The buffer manager reports a RAM error with the number of the RAM, not the word, and the
        VLAN table, the group table and the ingress arbiter records report indexes that the

@@ -205,13 +205,18 @@ Hold
 ``hold`` is asserted when the gate engine asserts ``gate_hold``, and while preemption is active
 on the port in two more cases:
 
-* the gate of an express class is closed and opens within the hold lead of the port
+* the gate of an express class is closed and opens within the hold lead of the port, less the
+  express lag (30 bytes at 10G, 4 at 1G)
 * the remainder of the preemptable frame in progress would not end before the gate of its class
   closes, and that close is within the hold lead
 
 The hold lead is set per port in bytes (table select 2, 160 after reset). It must cover the
 longest non-preemptable remainder of the MAC merge with its overhead, which grows with
-``add_frag_size``, and the three core cycles from the sampled time to the output.
+``add_frag_size``, and the three core cycles from the sampled time to the output. The lead is
+counted back from the first byte of the express frame, not from the scheduled open. That byte
+reaches the MII later than the open by the delay of its permit, less the shorter delay of hold
+to the MAC merge sublayer, and the express lag stands for that difference. Without it the line
+would be idle for longer than the lead ahead of the express frame.
 
 The first case does not end when the express window opens. An express frame waiting at the open
 gets its permit a few core cycles after its gate opens, and its permit needs about 40 ns more to

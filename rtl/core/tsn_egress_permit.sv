@@ -90,6 +90,11 @@ module tsn_egress_permit #(
   localparam int unsigned LingerCycles = 16;
   localparam int unsigned LingerW = 5;
 
+  // permit delay from the open of an express window to its first byte at the MII, less the
+  // delay of hold to the MAC merge, in byte times
+  localparam int unsigned ExpressLagFast = 30;
+  localparam int unsigned ExpressLagSlow = 4;
+
   function automatic logic [ByteW-1:0] to_bytes(input logic [GateLeftW-1:0] ns,
                                                 input int unsigned port);
     if (port < NumXg || port >= NL) begin
@@ -348,6 +353,22 @@ module tsn_egress_permit #(
   logic [NP-1:0] hold_d;
   logic [NP-1:0] express_soon;
   logic [NP-1:0][LingerW-1:0] linger_q;
+  logic [NP-1:0][LeadW-1:0] express_lead_q;
+
+  // The hold lead is counted back from the first express byte, which comes later than the
+  // scheduled open by the permit's own delay. Hold therefore starts that much later than the
+  // lead before the open, so that the line is idle for no longer than the lead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      express_lead_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        logic [LeadW-1:0] lag;
+        lag = (p < NumXg || p >= NL) ? LeadW'(ExpressLagFast) : LeadW'(ExpressLagSlow);
+        express_lead_q[p] <= (hold_lead[p] > lag) ? hold_lead[p] - lag : '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
@@ -355,7 +376,7 @@ module tsn_egress_permit #(
       logic [ByteW-1:0] remain;
       express_soon[p] = 1'b0;
       for (int unsigned k = 0; k < 8; k++) begin
-        if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(hold_lead[p]))) begin
+        if (!preempt[p][k] && !gate_bytes_q[p][k] && (opens_q[p][k] <= ByteW'(express_lead_q[p]))) begin
           express_soon[p] = 1'b1;
         end
       end

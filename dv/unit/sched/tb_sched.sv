@@ -20,6 +20,8 @@ module tb_sched;
   localparam int SlackFast = 640;
   localparam int SlackSlow = 64;
   localparam int FragBytes = 148;
+  localparam int ExpressLagFast = 30;
+  localparam int ExpressLagSlow = 4;
 
   // queue-head test of copies too long for their windows
   localparam int OpenLossNs = 18;
@@ -400,7 +402,8 @@ module tb_sched;
           p = ports[i];
           quiet();
           set_port(p, MarginReset, leads[j]);
-          lead_ns = real'(leads[j]) / byte_rate(p);
+          // the lead counts back from the first express byte, which comes the lag after the open
+          lead_ns = real'(leads[j] - (fast_port(p) ? ExpressLagFast : ExpressLagSlow)) / byte_rate(p);
           preempt[p] = 8'h7F;
           active[p] = 1'b1;
           open_ns[p][7] = now_ns() + lead_ns + 2000.0;
