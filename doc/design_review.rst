@@ -689,12 +689,12 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        which the permit margin does not cover, so a frame that just fits ends after the close
        (10G port 1, class 7: a 1,188-byte frame in a 1,000 ns window ended 12.4 ns late).
      - major
-     - ``gate_left`` took whether a class is open from the gate states of four cycles before, so
-       at an open it stayed 0 for three core cycles after ``gate_open`` and the permit came 5.6 ns
-       late. It now opens and closes with ``gate_open`` and shows the time to the list event after
-       the open in those cycles. The 1,438-byte frame of the window across the cycle end started
-       47.6 ns after the open before the change.
-     - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge``.
+     - Not fixed. The permit of the 1,438-byte frame of the window across the cycle end leaves
+       the scheduler 13 ns after ``gate_open`` of its class rises, because ``gate_left`` stays 0
+       for three core cycles after it, and the frame starts at the MII 47.6 ns after the open.
+       Letting ``gate_left`` open with ``gate_open`` did not move that start, so the change was
+       not kept.
+     - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge`` (listed as known issues).
    * - C-42
      - With preemption active, an express frame started 145 ns after the scheduled open of its
        window, more than one fragment boundary (118.4 ns at 10G), after a preempted frame.

@@ -278,10 +278,6 @@ Outputs
 hold ahead of express windows. They look at most two list events ahead, including across a pending
 change time into the admin list, and they are counted at the MII, so they already include the
 lead. They are made 16 ns shorter than computed because they lag the states by four cycles.
-Whether ``gate_left`` of a class is 0 follows ``gate_open`` in the same cycle, though. In the
-cycles after an open, while the delayed states still show the class closed, ``gate_left`` is
-the time to the list event after the open, so that a permit at the open is not held back by the
-lag.
 ``stream_gate_open`` and ``stream_gate_ipv`` change together in one cycle and are valid in every
 cycle after reset.
 

@@ -129,21 +129,16 @@ module tsn_gate_left
     end
   end
 
-  // A class whose next state is not fetched yet counts as closing at the next event for the
-  // time left, and as opening there for the time until open. Whether a class is open is taken
-  // from the current states, so that gate_left opens and closes together with gate_open. A class
-  // that has just opened at the next event of the older states gets the time to the event after.
+  // a class whose next state is not fetched yet counts as closing at the next event for the
+  // time left, and as opening there for the time until open
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_left       <= '0;
       gate_until_open <= '0;
     end else begin
       for (int c = 0; c < 8; c++) begin
-        if (!view.open[c]) begin
+        if (!open3_q[c]) begin
           gate_left[c] <= '0;
-        end else if (!open3_q[c]) begin
-          gate_left[c] <= (next_valid3_q && next_known3_q && next_open3_q[c]) ?
-              shorten(second_left_q) : '0;
         end else if (!next_valid3_q || never_close[c]) begin
           gate_left[c] <= '1;
         end else if (next_known3_q && next_open3_q[c]) begin
