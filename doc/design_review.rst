@@ -706,3 +706,13 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
      - Not fixed.
      - ``top-fault_campaign`` (upsets matched by unit and index, listed as a known issue at
        89.60% of 1,000 upsets).
+   * - C-44
+     - A receive reset with a preemptable frame in assembly discards the frame, and the receiver
+       raises no assembly error pulse because it is itself in reset. The specification has the
+       core count this assembly error, but the counter block counts only the pulses of the port,
+       so the assembly error counter of table port 13 misses it.
+     - minor
+     - Not fixed. The port would have to carry the assembly state across the reset, as the
+       receive MAC does for its open frames.
+     - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
+       after the reset are SMD errors. No test checks the core count.

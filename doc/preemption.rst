@@ -299,6 +299,15 @@ other statistics, and wrap.
    * - abandoned remainders
      - remainders abandoned at a gate close, each sent as an errored final fragment
 
+A frame of several mPackets that is cut at ``CutBytes`` is not counted as reassembled. The
+assembly error of a receive reset is not counted yet. The receiver raises no pulse for it (see
+below), and the core does not learn that a frame was in assembly when the reset came, so the
+counter misses one assembly error for each such reset.
+
+``unit-mac`` connects the counter events of its two ports to a copy of the counter block and reads
+both selects of each port from it after the receive cases and at the end, against the counts of
+its receive and transmit models.
+
 Receiver
 ~~~~~~~~
 
@@ -436,7 +445,7 @@ Directed test cases
 ~~~~~~~~~~~~~~~~~~~
 
 Each counterexample and decided rule is a directed case of the MAC unit test (``unit-mac``) and,
-with the core, of the top-level tests.
+with the core, of the top-level tests. MM-11 to MM-13 are cases of ``unit-mac`` only.
 
 .. list-table::
    :header-rows: 1
@@ -481,3 +490,18 @@ with the core, of the top-level tests.
        of a preempted frame B lost, so that the first continuation of B carries count 0, which
        the receiver expects for A
      - the joined frame fails its FCS and is discarded (assembly error), nothing forwarded
+   * - MM-11
+     - reassembled frames of 1,536 and 1,537 bytes, a frame of 1,800 bytes in three mPackets
+       with express frames between them, the same with a bad FCS, and a partial frame of 1,600
+       bytes discarded by a wrong fragment count
+     - the 1,536-byte frame forwarded and counted as reassembled, each longer one ended with
+       ``RxCut`` after 1,536 bytes and not counted as reassembled, an assembly error for the last
+       two
+   * - MM-12
+     - link loss in the middle of a continuation, an express frame while the link is down, and
+       the last continuation after the link is up again
+     - assembly error at the link loss, the express frame forwarded, SMD error for the last
+       continuation
+   * - MM-13
+     - receive reset with a frame in assembly, then its two continuations
+     - no assembly error pulse, an SMD error for each continuation, the next frame reassembled

@@ -416,8 +416,26 @@ module tsn_rx_mac (
   assign rx_reset_cells  = reset_cells_q;
   assign rx_reset_frames = reset_frames_q;
 
+  // frame state of each input stream, for the assertions only
+  logic [NumStreams-1:0] in_open_q;
+
+  always_ff @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) begin
+      in_open_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (in_valid[s]) begin
+          in_open_q[s] <= !in_eof[s];
+        end
+      end
+    end
+  end
+
   // assertions
   assert property (@(posedge clk_rx) disable iff (!rst_rx_n) !(in_valid[0] && in_valid[1]));
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream_check
+    assert property (@(posedge clk_rx) disable iff (!rst_rx_n) in_valid[s] |-> in_sof[s] != in_open_q[s]);
+  end
   assert property (@(posedge clk_rx) disable iff (!rst_rx_n) !(pend_q[0] && pend_q[1]));
   assert property (@(posedge clk_rx) disable iff (!rst_rx_n || crossing_reset)
                    wr_ready |-> wr_space >= SpaceW'(open_q[0]) + SpaceW'(open_q[1]));

@@ -9,7 +9,10 @@ rtl/common/tsn_cdc_fifo_status.sv
 rtl/common/tsn_cdc_fifo.sv
 rtl/common/tsn_crc32.sv
 rtl/common/tsn_crc32_64.sv
+rtl/common/tsn_secded_enc.sv
+rtl/common/tsn_secded_dec.sv
 rtl/core/tsn_csr_tmr.sv
+rtl/core/tsn_mm_regs.sv
 rtl/port/tsn_xgmii_rx.sv
 rtl/port/tsn_gmii_rx.sv
 rtl/port/tsn_mm_rx.sv
@@ -24,5 +27,6 @@ rtl/port/tsn_gmii_tx.sv
 rtl/port/tsn_port_xg.sv
 rtl/port/tsn_port_g.sv
 +incdir+dv/tb
++incdir+dv/unit/mac
 dv/unit/mac/tb_mac_pkg.sv
 dv/unit/mac/tb_mac.sv

@@ -343,6 +343,7 @@ module tb_mac;
       end else begin
         e.kind = KindFcs;
       end
+      rx_expect_stream(port, t, e);
       rx_exp_q[port][1].push_back(e);
     end
     rx_model_out[port].frames.delete();
@@ -1699,7 +1700,7 @@ module tb_mac;
   function automatic void expected_counts(int port, output int want[8]);
     want[EvAssembly] = rx_model[port].assembly_errors + rx_extra_assembly[port];
     want[EvSmd] = rx_model[port].smd_errors;
-    want[EvReassembled] = rx_model[port].reassembled;
+    want[EvReassembled] = rx_model[port].reassembled - rx_long_count(port);
     want[EvFragmentReceived] = rx_model[port].fragments_received;
     want[EvFragmentSent] = tx_model[port].fragments;
     want[EvHold] = hold_rises[port];
@@ -2637,6 +2638,11 @@ module tb_mac;
       rx_error_cases(PortXg);
       rx_error_cases(PortG);
     join
+    fork
+      rx_merge_cases(PortXg);
+      rx_merge_cases(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_table(p, "after the receive cases");
     $display("MAC merge receive done at %0t: 10G %0d reassembled, 1G %0d reassembled", $time,
              rx_model[PortXg].reassembled, rx_model[PortG].reassembled);
 
@@ -2710,6 +2716,7 @@ module tb_mac;
       if (rx_in_frame[p][0] || rx_in_frame[p][1]) fail($sformatf("port %0d: frame left open", p));
       check_reports(p);
       check_mm_counts(p, "at the end");
+      check_mm_table(p, "at the end");
       if (tx_model[p].bad_checks != 0)
         fail($sformatf("port %0d: %0d verify or respond mPackets with a bad check", p,
                        tx_model[p].bad_checks));
@@ -2763,5 +2770,7 @@ module tb_mac;
     $display("FAIL watchdog");
     $finish;
   end
+
+  `include "tb_mac_rx_merge.svh"
 
 endmodule
