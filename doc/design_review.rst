@@ -313,7 +313,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, and C-45 to C-49 from preemption at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -728,7 +728,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
      - The first pass reads no word and writes every word from zero.
      - ``top-fault_campaign`` (counts the reads of unwritten words in every RAM, none),
        ``unit-counter``.
-   * - C-44
+   * - C-45
      - The XGMII monitor of the top-level tests took every gap of up to 15 bytes as back to back
        and failed a run whose gaps summed to more than 3 bytes over 12 bytes a gap. A continuation
        mPacket can start one word after the earliest point because the packer holds its preamble
@@ -739,7 +739,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        it past 3 bytes. A longer gap pays the deficit back and leaves no credit.
      - ``top-preempt_load``, ``top-all_ports_mixed`` (not run again after the change, still
        listed as known issues).
-   * - C-45
+   * - C-46
      - After preemption stopped, the MAC merge stopped preempting a frame that had started with
        SMD-S, started preemptable frames at once and let a ready preemptable frame go ahead of an
        express frame that held its permit, so an express frame permitted under the fragment limit
@@ -750,7 +750,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        after the stop, and none is taken while the express FIFO holds a permit and preemption is
        not active.
      - ``unit-mac`` (one case for each rule on both ports, each failing without its rule).
-   * - C-44
+   * - C-47
      - The abandon test offered class-6 frames of 1,025 to 1,100 bytes on its two 10G ports with
        active preemption. The window rule discards a preemptable copy over 1,004 bytes in a
        1,000 ns window at the reset hold lead and permit margin, so the first four class-6 copies
@@ -764,7 +764,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        of growing length (220 to 510 bytes), so that the second frame of a window is held and
        abandoned at the close. The scheduler was not changed.
      - ``top-release_abandon`` (seeds 1 to 3).
-   * - C-45
+   * - C-48
      - In the cycle after a MAC reports an abandon, the dequeue selection still acts on the state
        of the cycle before, so it can dequeue for that MAC while the copy list already returns the
        abandoned copy. If the abandoned class is eligible again then (its gate open or opening
@@ -775,7 +775,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, and C
        remove the race.
      - None yet. ``top-release_abandon`` does not reach it, because its abandoned class stays
        closed for 2,000 ns after each abandon.
-   * - C-44
+   * - C-49
      - A receive reset with a preemptable frame in assembly discards the frame, and the receiver
        raises no assembly error pulse because it is itself in reset. The specification has the
        core count this assembly error, but the counter block counts only the pulses of the port,
