@@ -870,7 +870,8 @@ written twice: as immediate assertions for the proof and as concurrent assertion
 ``unit-formal`` runs in Verilator under random legal stimulus. The closed-gate checker
 (``tsn_formal_gate_rule``) is the exception: ``dv/formal/tsn_formal_gate_bind.sv`` binds it into
 the permit unit, and ``unit-sched`` lists that file, so its concurrent assertions run in the
-scheduler bench at every seed. A task that ends in anything but a pass, including a timeout after
+scheduler bench at every seed. The top-level testbench does not list it, so the top-level tests
+check the rule only at the MII with the testbench's own gate model (``tb_gate_check``). A task that ends in anything but a pass, including a timeout after
 ``FORMAL_TIMEOUT`` (600 s), fails the target.
 
 .. list-table::
