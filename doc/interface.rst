@@ -712,16 +712,6 @@ Discards are counted per port as transmission overruns in bits 127:96 of the tra
 list can be read from table port 10, select 7, and the swap status shows whether they are in use
 (see "Usable times" under gate control lists).
 
-Rules for units not yet built
------------------------------
-
-The transmit and receive halves of the MAC merge sublayer are not built: they carry express
-frames only, report the verify state disabled and raise no MAC merge event. Their rules are fixed
-here and in the section "Frame preemption" below, so that the units and their tests follow them.
-The MAC merge configuration, counters and status, the hold and gate state that the scheduler
-sends to each port, and the preemption status of the classes are built. Gate control lists and
-FRER recovery are built.
-
 Timestamps
 ----------
 
