@@ -134,12 +134,16 @@ TOP_ARGS_gig_ports := +run_us=80 +warm_us=30
 TOP_ARGS_all_ports_mixed := +run_us=30 +warm_us=30
 TOP_ARGS_fault_campaign := +upsets=1000
 
-# A test that reaches its limit of processor time fails. Each limit is at least 1.7 times the CPU
+# A test that reaches its limit of processor time fails. Each limit is at least 1.6 times the CPU
 # time of its tests with every core of the machine busy (480 s by default in run_test.sh), so that
 # one hung test delays CI by minutes only.
-top-fault_campaign top-safety_scrub_pass top-preempt_reassembly top-preempt_timestamp \
-top-preempt_latency top-gate_step_permit top-frer_streams top-release_abandon: \
+top-preempt_reassembly top-preempt_timestamp top-preempt_latency top-gate_step_permit \
+top-frer_streams top-release_abandon top-preempt_rx_errors top-preempt_counters \
+top-release_abandon_gig unit-gate: \
 	export TEST_TIMEOUT := 900
+
+# the two longest tests took 880 s to 900 s of processor time with every core busy
+top-fault_campaign top-safety_scrub_pass: export TEST_TIMEOUT := 1500
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
