@@ -112,6 +112,8 @@
     bit transmit;  // the wire is driven by the switch, so every violation is an error
     int min_fragment = 64;  // 64 * (1 + add_frag_size)
     bit pass_errors = 1;
+    // end a received frame on the stream at the cut, as the receive MAC does behind the merge
+    bit cut_at_limit;
 
     // the frame in assembly
     bit assembling;
@@ -222,7 +224,7 @@
     // as an oversize cut and the rest of its mPackets only run the fragment rules.
     function void cut_check(tb_frame f, const ref bytes_t frame_bytes);
       bytes_t head;
-      if (transmit || cut_sent || frame_bytes.size() < MergeCutBytes) return;
+      if (transmit || !cut_at_limit || cut_sent || frame_bytes.size() < MergeCutBytes) return;
       for (int i = 0; i < MergeCutBytes; i++) head.push_back(frame_bytes[i]);
       forward(f, head, 0, 1);
       cut_sent = 1;
@@ -342,7 +344,7 @@
             violation($sformatf("final mPacket of %0d bytes", n - 1));
           preempted++;
           completed++;
-          if (!transmit && whole.size() >= MergeCutBytes) cut_check(f, whole);
+          if (!transmit && cut_at_limit && whole.size() >= MergeCutBytes) cut_check(f, whole);
           else begin
             reassembled++;
             forward(f, whole, 0);

@@ -9,12 +9,14 @@ task automatic merge_attach();
   for (int p = 0; p < NumXg; p++) begin
     mm_tx[p] = new(xg_tx_mon[p].sink, p, 1);
     mm_rx[p] = new(xg_rx_mon[p].sink, p, 0);
+    mm_rx[p].cut_at_limit = 1;
     xg_tx_mon[p].sink = mm_tx[p];
     xg_rx_mon[p].sink = mm_rx[p];
   end
   for (int p = 0; p < NumG; p++) begin
     mm_tx[NumXg+p] = new(g_tx_mon[p].sink, NumXg + p, 1);
     mm_rx[NumXg+p] = new(g_rx_mon[p].sink, NumXg + p, 0);
+    mm_rx[NumXg+p].cut_at_limit = 1;
     g_tx_mon[p].sink = mm_tx[NumXg+p];
     g_rx_mon[p].sink = mm_rx[NumXg+p];
   end
