@@ -737,8 +737,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - minor
      - The monitor keeps the deficit idle count of the transmitter and fails a gap that would take
        it past 3 bytes. A longer gap pays the deficit back and leaves no credit.
-     - ``top-preempt_load``, ``top-all_ports_mixed`` (not run again after the change, still
-       listed as known issues).
+     - ``top-preempt_load``, ``top-all_ports_mixed`` (both pass at seed 1 with preemption
+       active).
    * - C-46
      - After preemption stopped, the MAC merge stopped preempting a frame that had started with
        SMD-S, started preemptable frames at once and let a ready preemptable frame go ahead of an
