@@ -695,7 +695,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        for three core cycles after it, and the frame starts at the MII 47.6 ns after the open.
        Letting ``gate_left`` open with ``gate_open`` did not move that start, so the change was
        not kept.
-     - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge`` (listed as known issues).
+     - ``top-gate_too_long_wrap`` (listed as a known issue). ``top-gate_too_long_edge`` passes
+       since its count waits three gate cycles for the last frame behind the discarded one.
    * - C-42
      - With preemption active, an express frame started 145 ns after the scheduled open of its
        window, more than one fragment boundary (118.4 ns at 10G), after a preempted frame.
