@@ -707,7 +707,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        hold started too early for the line to be idle no longer than the hold lead (141.6 to
        151.2 ns against 128 ns), so the lead is counted back from the express frame's first byte
        by a fixed express lag (30 bytes at 10G, 4 at 1G).
-     - ``top-preempt_window_open`` (seed 1, all 8 express frames at the open after a preemption), ``unit-sched`` (hold rise).
+     - ``top-preempt_window_open`` (seed 1, all 8 express frames at the open after a preemption), ``unit-sched`` (hold rise). With this change ``top-preempt_counters`` counts more holds than one a cycle and is listed as a known issue.
    * - C-43
      - The buffer manager reports a RAM error with the number of the RAM, not the word, and the
        VLAN table, the group table and the ingress arbiter records report indexes that the
