@@ -47,7 +47,7 @@ removes it, and set leaves it as it was. Port lists ignore ``ipv`` and stream ga
 Table port
 ~~~~~~~~~~
 
-The lists are reached through table port 10 (``TblGate``). For every select but the swap status,
+The lists are reached through table port 10 (``TblGate``). For every select,
 ``index[14:8]`` is the list number: 0 to 12 for the ports in port order, 13 to 76 for stream
 gates 0 to 63. ``index[7:0]`` is the entry number and ``index[15]`` must be 0. A request with a
 list, entry or select out of range, or a write with a field out of range, is answered with an

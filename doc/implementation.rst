@@ -32,6 +32,14 @@ its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. Once every netlist 
 ``make synth`` links the buffered netlists into the full hierarchy and times it against
 ``syn/tsn_switch_top.sdc``, which covers the paths between units.
 
+Common blocks
+~~~~~~~~~~~~~
+
+Two common blocks are in the file lists but are not instantiated by the switch. ``tsn_pipe_reg``
+is a valid/ready register stage that loses, doubles and reorders nothing, and no test runs it.
+``tsn_clk_gate`` is a latch clock gate whose output follows ``clk`` while ``en`` or ``test_en``,
+latched while ``clk`` is low, is set, and ``unit-common`` runs it.
+
 Memories
 ~~~~~~~~
 

@@ -17,6 +17,8 @@ of a frame. Byte 0 of a frame is the first destination address byte. On every bu
 byte *n* of a word is carried in bits ``8n+7:8n``.
 
 Ports are numbered 0 to 7 for the 10G ports, 8 to 11 for the 1G ports and 12 for the host port.
+A build with fewer ports numbers its 10G ports first, then its 1G ports, then the host port (formal
+build: 0 and 1, 2, host 3), and ``PORT_CTRL`` and every per-port index follow these numbers.
 Classes are numbered 0 to 7, and class 7 has the highest priority. The queue of port *p* and class
 *c* is number ``8p + c``.
 
@@ -150,8 +152,9 @@ XGMII
 A frame starts with the start control character (``0xFB``) in lane 0 or lane 4, followed by six
 preamble bytes ``0x55`` and the SFD ``0xD5``. It ends at the terminate control character (``0xFD``),
 which may be in any lane. A frame is received with an error if an error control character
-(``0xFE``) or any other control character appears before the terminate, or if the preamble or SFD
-is wrong. Idle (``0x07``) is expected between frames. There is no minimum inter-packet gap on
+(``0xFE``) or any other control character appears before the terminate, or if a preamble byte is
+not ``0x55``. A start character before the terminate ends the open frame as a receive error, and
+the frame that it starts is received. Idle (``0x07``) is expected between frames. There is no minimum inter-packet gap on
 receive beyond the start and terminate characters, and back-to-back frames at the XGMII minimum
 of five idle bytes plus the deficit idle count are received without loss.
 
@@ -159,7 +162,8 @@ GMII
 ~~~~
 
 A frame is the bytes with ``gmii_rx_dv`` high after the preamble and SFD (``0xD5``). ``gmii_rx_er``
-high in any byte with ``gmii_rx_dv`` marks the frame errored.
+high in any byte with ``gmii_rx_dv`` marks the frame errored. The first byte with ``gmii_rx_dv``
+that is not ``0x55`` is the delimiter, so the preamble may be short.
 
 Checks and drops
 ~~~~~~~~~~~~~~~~
@@ -174,8 +178,12 @@ following holds. Each discard is counted by reason in the receive counters of th
      - Reason counted
    * - the FCS does not match
      - FCS error
-   * - a receive error (XGMII error or control character, GMII ``rx_er``, bad preamble)
+   * - a receive error (XGMII error or control character, GMII ``rx_er``, an XGMII preamble byte
+       other than ``0x55``)
      - receive error
+   * - the delimiter is neither the SFD nor a defined SMD code (on GMII a wrong preamble byte is
+       such a delimiter)
+     - SMD error of the MAC merge counters (table port 13, select 1), not a receive error
    * - length below 64 bytes
      - length
    * - length 1,523 to 1,535 bytes
@@ -191,7 +199,7 @@ A frame that reaches 1,536 bytes without an end is cut there. The remainder of t
 the next start, is discarded, so an endless frame never holds more than twelve cells. Each cut is
 also counted toward babbling-port isolation.
 
-A dropped frame updates no learning entry and uses no queue.
+A frame dropped by these checks updates no learning entry and uses no queue.
 
 Forwarding
 ----------
@@ -239,17 +247,20 @@ Destination
 
 The flood set is every enabled line port with its link up, and the host port when it is enabled.
 The egress set never contains the ingress port, a disabled port or a port whose link is down or
-whose transmit domain is in reset. A unicast frame whose entry points to its ingress port is
-filtered and counted as such. A frame with an empty egress set is discarded and counted as
-filtered.
+whose transmit domain is in reset. A unicast frame whose entry points to its ingress port has
+an empty egress set. A frame with an empty egress set is discarded and counted under drop reason 0
+(empty egress set).
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
 
-For each forwarded frame whose ingress port has ``learn_enable`` set and whose source address (SA) is
+For each frame that passes the receive checks, policing and the VLAN ingress filter, whose ingress
+port has ``learn_enable`` set and whose source address (SA) is
 unicast, the entry for (SA, VID) is created or refreshed with the ingress port. An existing dynamic
 entry on another port moves to the ingress port. Static entries are never changed by learning and
-never age. Frames dropped for any reason and direct host frames do not learn. The table holds
+never age. Such a frame learns even when it is then dropped for an empty egress set, in fail-safe,
+by admission or by recovery. Direct host frames and frames dropped before forwarding do not learn.
+The table holds
 4,096 entries in 1,024 sets of four. A new address takes the lowest free way of its set, else the
 lowest dynamic way that has not been refreshed since the last aging visit, else the lowest
 dynamic way. A set of four static entries learns nothing. Frames are classified in the order of
@@ -833,8 +844,7 @@ the tags of later frames.
 The part of the first crossing period that is not known makes the error of every timestamp lie
 between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds
 one core period, which puts the error at up to +2.8125 ns. The offsets are held in units of
-2\ :sup:`-16` ns, so rounding adds less than 0.001 ns. The accuracy at the MII has not yet been
-measured with these offsets (``make top-timestamp_sweep``).
+2\ :sup:`-16` ns, so rounding adds less than 0.001 ns.
 
 Safety interface
 ----------------

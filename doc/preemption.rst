@@ -29,7 +29,8 @@ MAC merge configuration:
      - preempt without verification
    * - ``verify_time``
      - 10
-     - verify timer in milliseconds, 1 to 128
+     - verify timer in milliseconds, 1 to 128, counted in transmit clock cycles, 156,250 a
+       millisecond at 10G and 125,000 at 1G
    * - ``add_frag_size``
      - 0
      - 0 to 3, raises the minimum non-final mPacket to ``64 * (1 + add_frag_size)`` bytes

@@ -6,7 +6,8 @@ applies the stream filters, stream gates and flow meters of IEEE 802.1Q, clause 
 filtering and policing, from 802.1Qci), and it isolates babbling ports. It takes one frame every
 two core cycles, like the units around it, and adds 10 or 11 cycles to the pipeline latency.
 
-A frame that the unit discards leaves it with ``drop`` set to ``DropFilter``, so forwarding,
+A frame that the unit discards leaves it with ``drop`` set to ``DropFilter`` and is counted as
+filtered (buffer drop reason 3) and, in the statistics, only as received, so forwarding,
 learning and admission ignore it. A frame that already carries a drop reason passes untouched and
 is not counted. A frame that matches no filter and does not come from an isolated port passes
 unchanged.

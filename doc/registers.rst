@@ -12,7 +12,9 @@ Register map
 ~~~~~~~~~~~~
 
 Access RO is read only, RW is read and write, and W/R means that a write is a command and a read
-returns status. Reset values are those of the full-size build. Out of reset the switch forwards
+returns status. Reset values are those of the full-size build, except that ``VERSION``, ``NUM_CELLS``,
+``NUM_COPIES`` and ``TOTAL_CELL_LIMIT`` follow the build (formal build 0x01000302, 16, 32 and 8).
+Out of reset the switch forwards
 VLAN-unaware frames among all line ports, with learning and aging enabled.
 
 .. list-table::
@@ -156,8 +158,8 @@ The reset values are chosen as follows. ``AGE_PERIOD`` is 533,333 cycles of 1.87
 step every 1.000 ms. With one set per step the 1,024 sets of the learning table are swept once in
 1.024 s. ``TOTAL_CELL_LIMIT`` is the number of cells less 400, which leaves room for the 25
 largest frames (12 cells each) that can be in flight behind an admission decision. A build with
-400 cells or fewer uses half its cells instead (112 cells in the layout build, 8 in the formal
-build). The time increment is 1.875 ns, the period of the 533.333 MHz core clock, so the clock
+400 cells or fewer uses half its cells instead, so the formal build has 8. The layout build's 512
+cells give 112 by the first rule. The time increment is 1.875 ns, the period of the 533.333 MHz core clock, so the clock
 counts real time out of reset.
 
 Register writes reach the units as the ``csr_cfg`` structure. A write whose last AXI4-Lite
@@ -560,7 +562,8 @@ interface specification.
    * - 15:8
      - ``verify_time``
      - 10
-     - verify timer in milliseconds, 1 to 128
+     - verify timer in milliseconds, 1 to 128, counted in transmit clock cycles, 156,250 a
+       millisecond at 10G and 125,000 at 1G
    * - 17:16
      - ``add_frag_size``
      - 0
@@ -641,9 +644,3 @@ the event's pulse on ``mm_events`` of the port.
 
 One fault leaves per cycle, in the order of the table and the lowest index first within a kind.
 The configuration entries correct themselves, so the MAC merge has no scrub owner.
-
-Not yet present
-~~~~~~~~~~~~~~~
-
-The gate base-time and cycle arithmetic of the time unit are not part of this release, and the
-port isolation outputs are low.

@@ -13,7 +13,9 @@ Watchdog and fail-safe forwarding
 
 The watchdog counts core cycles from the write that arms it and from every accepted service.
 A one-cycle pulse on ``wdg_service`` is accepted when the count is at least ``open`` and at most
-``close``. A service below ``open`` is early, and a count that passes ``close`` without a service
+``close``. The count is 0 in the cycle after an accepted service, so a pulse *k* cycles after
+the last accepted one is accepted when ``open`` <= *k* - 1 <= ``close``. A service below ``open``
+is early, and a count that passes ``close`` without a service
 is late. Both raise a watchdog fault, disarm the watchdog and put the switch in fail-safe. The
 index of the fault is 0 for an early and 1 for a late service. The late fault is raised when the
 count equals ``close`` in a cycle without a service. The event leaves the unit ``close`` + 4
@@ -472,12 +474,17 @@ Statistics (table port 12)
 
 Each of the 13 ports has thirteen 48-bit counters, each with one parity bit. Receive counters
 are taken from the descriptors at the output of the ingress arbiter, transmit counters from the
-sent reports of the scheduler, and underruns from the rising edges of the port's transmit
+``ReportSent`` reports of the transmit MACs, and underruns from the rising edges of the port's transmit
 underrun flag. Byte counts include the FCS.
 
+Kinds 0 and 1 count every frame that the ingress arbiter hands on, those it drops (kinds 4 to 7)
+and those dropped later (kinds 9 to 12) included, and a frame is counted under at most one of
+kinds 4 to 12. Kinds 2 and 3 count each frame once, at the ``ReportSent`` of its transmit MAC,
+which comes when the frame's last word leaves the TX FIFO, so a frame still in the MAC merge
+sublayer when the link goes down or the transmit domain is reset is counted as sent.
+
 Kinds 9 to 12 count the frames that passed the ingress arbiter and were dropped by a later unit,
-against the port on which the frame was received. A frame dropped there is also counted as
-received (kinds 0 and 1). Each frame is counted under one kind at most.
+against the port on which the frame was received.
 
 .. list-table:: Drops after the ingress arbiter
    :header-rows: 1

@@ -32,7 +32,7 @@ response until the port is written.
    * - 111:96
      - frames dropped because the port is disabled
    * - 127:112
-     - frames abandoned (receive reset in mid-frame, a start without the previous end)
+     - frames abandoned (receive reset in mid-frame)
 
 .. list-table:: Receive reset counters, select 1, index = port 0 to 11
    :header-rows: 1
@@ -53,7 +53,8 @@ Stream identification (table port 0)
 The stream table holds 1,024 entries in 256 sets of four (index = set × 4 + way) and 16 overflow
 entries (index 1,024 + *n*). The table select is the word of the entry. Writes of words 0 and 1
 are staged, and a write of word 2 commits the whole entry. Word 1 is the IP source address and
-word 2 the IP destination address (an IPv4 address in bits 31:0). A lookup tries the IP key, then
+word 2 the IP destination address (an IPv6 address in bits 127:0 with its first octet in bits 127:120, an IPv4
+address in bits 31:0 with its first octet in bits 31:24). A lookup tries the IP key, then
 the destination key (null and active destination identification), then the source key. Within a
 key the hash ways come before the overflow entries, and the lowest way or index wins. A frame
 without a VLAN tag matches VID 0. The set of a key is the 16-bit CRC (polynomial 0x1021, initial

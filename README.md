@@ -115,7 +115,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (961 used, 941 corrected, 19 reported uncorrectable, 1 missed, 39 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 9 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a FRER state RAM upset read together with a configuration RAM upset of the same instance, which share one record; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | on 2 cores (`taskset -c 6,7 bash .ci/run`) at commit `c67fda5`, with the other six cores loaded by other builds and simulations (load average 25 to 38): the top-level build took 901 s, then the elaboration checks of the full and layout builds, started together, were both stopped by the out-of-memory killer and the run ended with status 2 after 2,095 s, before any test, so the two-core time of the whole suite is not measured. On 8 cores at commit `6c921b3`, the machine otherwise almost idle, the build, elaboration, tests and formal took 37 min 16 s and the mutants 11 min 50 s. From the CPU times of that run about 158 to 169 min are expected on 2 cores for `c67fda5` and about 149 to 161 min for the current tree (see the verification plan), so the two-core limit is not met | `bash .ci/run` |
-| Synthesis of each unit on the final RTL, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -717 ps (pipeline, 40 levels), safety unit -186 ps (fail-safe marks codeword, 26 levels), scheduler -178 ps (copy list release pick, 27 levels), PSFP -173 ps (meter, 28 levels), buffer manager -97 ps (enqueue into the copy link RAM write enable, 24 levels); the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate, stream identification and editor units and the top-level glue were not synthesized again, and the whole design was not timed | `make synth-<unit>` |
+| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), scheduler -178 ps (copy list release pick); the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate and editor units, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The full-length upset and timestamp runs are
@@ -139,7 +139,7 @@ print `KNOWN` and do not fail the suite.
 | Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 99.90% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (99.645% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
-| Timing | after synthesis of each unit alone (`make synth-<unit>`, slow corner, no layout) FRER misses the core period by 108 ps (copy B's forwarding select into the comparator) and 13 ps (counter forwarding into the latent-error test), after two attempts, and the copy list's release pick in the scheduler by 178 ps, which was not touched again; the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps) and stream identification (+452 ps) meet it. The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
+| Timing | after synthesis of each unit alone FRER misses the core period after two attempts, and the scheduler's copy list release pick misses it and was not worked on again (figures in the measured results, `make synth-<unit>`). The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
