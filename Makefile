@@ -207,8 +207,8 @@ coverage:
 	$(RUN) coverage $(BUILD)/coverage.log dv/scripts/coverage.sh $(COV_DIR) 90
 
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails, unless it is
-# listed in dv/known_issues.txt. A listed task cannot fail the suite, so it is stopped after
-# FORMAL_KNOWN_TIMEOUT seconds.
+# listed in dv/known_issues.txt and its DONE line holds the listed text. A listed task is stopped
+# after FORMAL_KNOWN_TIMEOUT seconds.
 # The closed-gate proof of a line port is its rule task and eight lemma tasks. Each task assumes
 # only lemmas that the tasks before it in GATE_LEMMAS prove, so the rule task runs after them.
 GATE_LEMMAS := state part above0 above1 falls read sum fits
@@ -220,7 +220,7 @@ formal: $(addprefix formal-,$(FORMAL_TASKS))
 
 $(foreach p,$(GATE_PORTS),$(eval formal-gate-port$(p): $(addprefix formal-gate-port$(p)_,$(GATE_LEMMAS))))
 
-formal_limit = $(if $(shell grep -E '^formal-$(1)([[:space:]]|$$)' dv/known_issues.txt),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT))
+formal_limit = $(if $(shell grep -E '^formal-$(1)[[:space:]]*\|' dv/known_issues.txt),$(FORMAL_KNOWN_TIMEOUT),$(FORMAL_TIMEOUT))
 
 formal-%:
 	mkdir -p $(BUILD)/formal
@@ -229,7 +229,7 @@ formal-%:
 		status=$$?; tail -1 $(abspath $(BUILD))/formal/$*.log; \
 		if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/$*.log; then \
 		echo "PASS  formal-$*"; \
-		elif grep -qE '^formal-$*([[:space:]]|$$)' $(CURDIR)/dv/known_issues.txt; then \
+		elif $(CURDIR)/dv/scripts/known_issue.sh formal-$* $(abspath $(BUILD))/formal/$*.log 'DONE \('; then \
 		echo "KNOWN formal-$* fails (listed in dv/known_issues.txt, exit $$status)"; \
 		else echo "FAIL  formal-$* (exit $$status)"; exit 1; fi
 

@@ -627,9 +627,8 @@ shared machine.
 Frame preemption and FRER tests
 -------------------------------
 
-These tests are written from the feature chapters and the top-level ports. Until the MAC merge
-unit (table port 13) is built, its table commands end with an error response and each preemption
-test is listed in ``dv/known_issues.txt``. A test that must configure its unit reports a refused
+These tests are written from the feature chapters and the top-level ports. A test that must
+configure its unit reports a refused
 command as a failure and ends there, unless the plusarg ``+run_on`` lets it carry on to show the
 checks of the traffic failing as well. The receive tests of preemption need no configuration and
 fail on the traffic.
@@ -1210,17 +1209,22 @@ targets.
 Every test has a cycle watchdog, and ``run_test.sh`` stops a run at its limit of processor time
 (``TEST_TIMEOUT``) or at four times that limit in wall-clock time. A run stopped at either limit
 fails, also when the test is listed in ``dv/known_issues.txt``, because the listed reason is then
-not what ended it. The limit is 480 s by default and 900 s for ``top-fault_campaign``,
-``top-safety_scrub_pass``, ``top-gate_step_permit``, ``top-preempt_latency``,
-``top-preempt_reassembly``, ``top-preempt_timestamp``, ``top-frer_streams`` and
-``top-release_abandon``, which is at least 1.7 times the CPU time of each test in the 8-core run
-below. It is a limit on processor time because a loaded machine
-stretches the wall-clock time of passing tests far more than their CPU time. One hung test therefore
-costs at most 900 s of one core. A formal task is stopped after ``FORMAL_TIMEOUT`` (600 s), or after
-``FORMAL_KNOWN_TIMEOUT`` (60 s) while it is listed in ``dv/known_issues.txt``, since it cannot fail
-the suite then. The base case of each closed-gate task passes in about a second and their induction
-step has not finished in 40 minutes, so the earlier limit of 300 s spent 720 s more CPU time per run
-on steps that do not end. The result line of every test gives its wall-clock time, CPU time and
+not what ended it. A listed test passes the suite only while it fails exactly as its line gives
+it: the first failing line (``FAIL``, ``%Error``, ``%Fatal`` or a failed assertion) contains the
+listed text, which includes the seed and the test's own error count, and the log holds the listed
+number of failing lines (``dv/scripts/known_issue.sh``). Any other failure of a listed test fails
+the suite, so a new failure that changes its first failing line or its error count is not hidden. A listed formal task must
+end with the listed text in its ``DONE`` line.
+
+The limit is 480 s by default, 1,500 s for ``top-fault_campaign`` and
+``top-safety_scrub_pass``, and 900 s for ``unit-gate``, ``top-gate_step_permit``,
+``top-preempt_latency``, ``top-preempt_reassembly``, ``top-preempt_timestamp``,
+``top-preempt_rx_errors``, ``top-preempt_counters``, ``top-frer_streams``, ``top-release_abandon``
+and ``top-release_abandon_gig`` (the Makefile holds the list). It is a limit on processor time
+because a loaded machine stretches the wall-clock time of passing tests far more than their CPU
+time. One hung test therefore costs at most 1,500 s of one core. A formal task is stopped after
+``FORMAL_TIMEOUT`` (600 s), or after ``FORMAL_KNOWN_TIMEOUT`` (60 s) while it is listed in
+``dv/known_issues.txt``. The result line of every test gives its wall-clock time, CPU time and
 simulated time.
 
 Measured run time

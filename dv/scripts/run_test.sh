@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # usage: run_test.sh NAME LOG CMD...
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
-# Tests named in dv/known_issues.txt are run and reported but do not fail the suite. A run that
-# reaches its limit of processor time (TEST_TIMEOUT seconds, 480 by default) or of wall-clock time
+# A test listed in dv/known_issues.txt does not fail the suite while it fails exactly as its line
+# says (known_issue.sh); any other failure of it fails. A run that reaches its limit of processor time (TEST_TIMEOUT seconds, 480 by default) or of wall-clock time
 # (four times as long) fails, also when the test is listed. The limit is on processor time, so
 # that a loaded machine does not stop a test that would pass, while a hung simulation still ends
 # at the same cost.
@@ -29,7 +29,7 @@ figures="${secs}s wall, ${cpu}s cpu, ${simulated:-no} simulated"
 passes=$(grep -c '^PASS' "$log")
 fails=$(grep -cE '^(FAIL|%Error|%Fatal)|Assertion failed|assertion failed' "$log")
 known=0
-if grep -qE "^${name}([[:space:]]|$)" "$(dirname "$0")/../known_issues.txt" 2>/dev/null; then
+if grep -qE "^${name}[[:space:]]*\|" "$(dirname "$0")/../known_issues.txt" 2>/dev/null; then
   known=1
 fi
 if [ "$status" -eq 0 ] && [ "$passes" -eq 1 ] && [ "$fails" -eq 0 ]; then
@@ -46,7 +46,7 @@ elif [ "$status" -eq 152 ] || [ "$status" -eq 137 ]; then
   echo "$name reached its processor time limit of ${limit}s"
   limited=1
 fi
-if [ "$known" -eq 1 ] && [ "$limited" -eq 0 ]; then
+if [ "$known" -eq 1 ] && [ "$limited" -eq 0 ] && "$(dirname "$0")/known_issue.sh" "$name" "$log"; then
   echo "KNOWN $name fails (listed in dv/known_issues.txt, $figures, exit $status)"
   exit 0
 fi

@@ -127,7 +127,8 @@ the shorter CI versions were split off.
 ## Known issues
 
 Failing tests are listed with their reasons in `dv/known_issues.txt`. They run in `make test`,
-print `KNOWN` and do not fail the suite.
+and a listed test prints `KNOWN` and does not fail the suite only while its first failing line
+and its number of failing lines are those listed; any other failure fails.
 
 | Item | Reason |
 |---|---|
