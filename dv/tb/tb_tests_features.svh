@@ -1,6 +1,7 @@
 `include "tb_tests_faults.svh"
 `include "tb_tests_closed_gate.svh"
 `include "tb_tests_preempt_rx.svh"
+`include "tb_tests_regress.svh"
 
 task automatic run_feature_test(string name);
   bit handled = 1'b0;

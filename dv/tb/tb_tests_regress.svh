@@ -1,0 +1,218 @@
+// directed cases of single rules of the specification, selected by +test=NAME
+
+localparam int RegressVlanEdit = 4;
+localparam int RegressRtagEdit = 6;
+localparam int RegressLongest = 1522;
+localparam bit [47:0] RegressStreamDest = 48'h02_5D_00_00_10_00;
+
+typedef struct {
+  int source;
+  int reference;
+  int gig;
+  int vid;
+  int handle;  // -1 without sequence generation
+  bit vlan_tag;
+  int reference_edit;
+  int gig_edit;
+  int extra_member;  // -1 for none
+} regress_group_t;
+
+// serial of a frame behind its VLAN tags and R-TAG, -1 without one
+function automatic longint regress_serial(input bytes_t d);
+  int off = 12;
+  while (off + 6 <= d.size()) begin
+    if ((d[off] == 8'h81 && d[off+1] == 8'h00) || (d[off] == 8'h88 && d[off+1] == 8'hA8)) off += 4;
+    else if (d[off] == 8'hF1 && d[off+1] == 8'hC1) off += 6;
+    else break;
+  end
+  if (off + 6 > d.size() || d[off] != 8'h88 || d[off+1] != 8'hB5) return -1;
+  return longint'({d[off+2], d[off+3], d[off+4], d[off+5]});
+endfunction
+
+// good copies of a serial on a port, and the length of the last one
+function automatic int regress_copies(input int port, input longint serial, output int length);
+  int n = 0;
+  length = -1;
+  foreach (tx_tap[port].frames[i]) begin
+    tb_frame f = tx_tap[port].frames[i];
+    if (f.err || f.no_end || regress_serial(f.data) != serial) continue;
+    n++;
+    length = f.len();
+  end
+  return n;
+endfunction
+
+// At every beat boundary up to five cells the shortest frame that the edit takes past it, and at
+// the cell boundaries also the longest that it keeps below and the one that ends on it. Longer
+// frames differ only in their cell count, so one crossing of 1,024 bytes and the longest frame
+// stand for them.
+function automatic void regress_edge_lengths(input int edit, ref int lengths[$]);
+  lengths.delete();
+  lengths.push_back(64);
+  for (int boundary = 96; boundary <= 544; boundary += 32) begin
+    if (boundary % 128 == 0) lengths.push_back(boundary - edit);
+    lengths.push_back(boundary - edit + 1);
+    if (boundary % 128 == 0) lengths.push_back(boundary);
+  end
+  lengths.push_back(1024 - edit + 1);
+  lengths.push_back(RegressLongest);
+endfunction
+
+function automatic bytes_t regress_group_frame(regress_group_t g, int len);
+  if (g.handle < 0) return make_frame(g.source, 2, 0, len);
+  return make_frame(g.source, 2, 0, len, 0, 0, 0, longint'(RegressStreamDest) | g.handle,
+                    frer_source(g.handle, FrerMemberA));
+endfunction
+
+// every frame of a group once on its reference port and once on its 1G port, with the lengths
+// that the edits give
+function automatic int regress_group_check(regress_group_t g, bytes_t sent[$], string what);
+  int missing = 0;
+  foreach (sent[k]) begin
+    int len = sent[k].size();
+    longint serial = regress_serial(sent[k]);
+    int ports[2] = '{g.reference, g.gig};
+    int edits[2] = '{g.reference_edit, g.gig_edit};
+    foreach (ports[i]) begin
+      int got_len;
+      int n = regress_copies(ports[i], serial, got_len);
+      if (n != 1) begin
+        if (ports[i] == g.gig) missing++;
+        sb.fail($sformatf("%s: port %0d sent %0d copies of the %0d-byte frame (%0d bytes edited), expected 1",
+                          what, ports[i], n, len, len + edits[i]));
+      end else if (got_len != len + edits[i]) begin
+        sb.fail($sformatf("%s: port %0d sent the %0d-byte frame with %0d bytes, expected %0d", what,
+                          ports[i], len, got_len, len + edits[i]));
+      end
+    end
+  end
+  return missing;
+endfunction
+
+task automatic regress_group_setup(regress_group_t g);
+  int members = (1 << g.source) | (1 << g.reference) | (1 << g.gig);
+  bit ok = 1;
+  bit written;
+  if (g.extra_member >= 0) members |= 1 << g.extra_member;
+  core_vlan(g.vid, 1, members, g.vlan_tag ? 0 : members);
+  core_port(g.source, 1, 0, 0, g.vid, 0);
+  if (g.handle < 0) return;
+
+  // the replication list leaves out the extra member, which the flood of the unknown address
+  // would reach
+  begin
+    bit [127:0] e = '0;
+    e[12:0] = 13'((1 << g.reference) | (1 << g.gig));
+    e[13] = 1;
+    regs_table_write(RegsTblFrer, FrerStream, g.handle, e, written);
+    ok &= written;
+    regs_table_write(RegsTblFrer, FrerHeldNumber, g.handle, '0, written);
+    ok &= written;
+  end
+  tsn_dpi_frer_generate_on(g.handle, 1);
+  tsn_dpi_frer_generator_set(g.handle, 0);
+  void'(tsn_dpi_fdb_static(longint'(RegressStreamDest) | g.handle, g.vid,
+                           (1 << g.reference) | (1 << g.gig)));
+  frer_rule(g.gig, RtagInsert, written);
+  ok &= written;
+  frer_identify(g.handle, FrerMemberA, g.handle, written);
+  ok &= written;
+  if (!ok) sb.fail($sformatf("configuration of stream %0d refused", g.handle));
+endtask
+
+// Waits until the model expects no more copies, the limit is reached, or none of the ports has
+// finished a frame for stall_ns while copies are still expected. The last case ends a run on a
+// port that has stopped early instead of at the limit.
+task automatic regress_drain(int ports, real max_ns, real stall_ns = 20_000);
+  realtime limit = $realtime + max_ns * 1000.0;
+  realtime last_progress = $realtime;
+  int seen = 0;
+  while (tsn_dpi_pending_all() > 0 && $realtime < limit &&
+         $realtime < last_progress + stall_ns * 1000.0) begin
+    int now_seen = 0;
+    wait_ns(500);
+    for (int p = 0; p < NumLine; p++) if (ports[p]) now_seen += tx_monitor_frames(p);
+    if (now_seen != seen) begin
+      seen = now_seen;
+      last_progress = $realtime;
+    end
+  end
+  wait_ns(1000);
+endtask
+
+task automatic test_gig_tag_insert();
+  regress_group_t groups[3];
+  bytes_t sent[3][$];
+  int lengths[3][$];
+  real wire_ns = 0;
+  int missing[3];
+  int gig_ports = 0;
+  string names[3] = '{"VLAN tag", "R-TAG", "VLAN tag and R-TAG"};
+  max_cycles = core_cycles + 400_000;
+  frer_setup(0);
+  taps_keep(1);
+  groups[0] = '{source: 0, reference: 1, gig: NumXg, vid: 100, handle: -1, vlan_tag: 1,
+                reference_edit: RegressVlanEdit, gig_edit: RegressVlanEdit, extra_member: -1};
+  groups[1] = '{source: 2, reference: 3, gig: NumXg + 1, vid: 200, handle: 201, vlan_tag: 0,
+                reference_edit: 0, gig_edit: RegressRtagEdit, extra_member: 6};
+  groups[2] = '{source: 4, reference: 5, gig: NumXg + 2, vid: 300, handle: 202, vlan_tag: 1,
+                reference_edit: RegressVlanEdit, gig_edit: RegressVlanEdit + RegressRtagEdit,
+                extra_member: 7};
+  foreach (groups[i]) regress_group_setup(groups[i]);
+  core_write(CoreRegSwitchCtrl, SwitchVlanAware | SwitchAgeEnable);
+  tsn_dpi_set_vlan_aware(1);
+
+  // the three 1G ports send at once, so the longest sweep sets the time
+  foreach (groups[i]) begin
+    real group_ns = 0;
+    regress_edge_lengths(groups[i].gig_edit, lengths[i]);
+    foreach (lengths[i][k]) group_ns += real'(lengths[i][k] + groups[i].gig_edit + 20) * 8.0;
+    if (group_ns > wire_ns) wire_ns = group_ns;
+    gig_ports |= 1 << groups[i].gig;
+  end
+  for (int i = 0; i < 3; i++) begin
+    automatic int group = i;
+    senders++;
+    fork
+      begin
+        foreach (lengths[group][k]) begin
+          sent[group].push_back(regress_group_frame(groups[group], lengths[group][k]));
+          send_frame(groups[group].source, sent[group][$]);
+        end
+        wait_port_idle(groups[group].source);
+        senders--;
+      end
+    join_none
+  end
+  wait (senders == 0);
+  regress_drain(gig_ports, wire_ns + 20_000);
+  foreach (groups[i]) missing[i] = regress_group_check(groups[i], sent[i], names[i]);
+
+  // the 1G ports go on sending
+  foreach (groups[i]) begin
+    bytes_t later[$];
+    int after_lengths[3] = '{100, 257 - groups[i].gig_edit, 600};
+    foreach (after_lengths[k]) begin
+      later.push_back(regress_group_frame(groups[i], after_lengths[k]));
+      send_frame(groups[i].source, later[$]);
+    end
+    wait_port_idle(groups[i].source);
+    regress_drain(gig_ports, 20_000);
+    void'(regress_group_check(groups[i], later, {names[i], ", after the sweep"}));
+  end
+  foreach (groups[i])
+    if (missing[i] > 0)
+      sb.fail($sformatf("%s: port %0d sent %0d of %0d frames", names[i], groups[i].gig,
+                        sent[i].size() - missing[i], sent[i].size()));
+  final_checks();
+  core_finish($sformatf(", %0d frames of 64 to %0d bytes for each edit, %0.1f us of 1G wire time",
+                        sent[0].size(), RegressLongest, wire_ns / 1000.0));
+endtask
+
+task automatic run_regress_test(string name, output bit handled);
+  handled = 1'b1;
+  case (name)
+    "gig_tag_insert": test_gig_tag_insert();
+    default: handled = 1'b0;
+  endcase
+endtask
