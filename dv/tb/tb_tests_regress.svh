@@ -209,10 +209,125 @@ task automatic test_gig_tag_insert();
                         sent[0].size(), RegressLongest, wire_ns / 1000.0));
 endtask
 
+// Sends a 64-byte frame of class 0 to the station of port q whose last byte arrives 40 to 500 ns
+// before the close of class 0 in the next cycle of the list, and after it the frames of behind.
+// The list opens class 0 at the start of each cycle for open_ns.
+task automatic regress_late_frame(input int src, input int q, input longint base,
+                                  input longint cycle, input longint open_ns, ref bytes_t late[$],
+                                  input int behind_class, ref bytes_t behind[$]);
+  longint lead = 40 + rand_below(461);
+  // the driver takes about 60 ns to put a 64-byte frame on a 10G line
+  longint at = closed_next(base, cycle, open_ns - lead - 60, 200);
+  closed_wait_until(at);
+  late.push_back(make_frame(src, 0, q, 64, 1, 0, 1));
+  send_frame(src, late[$]);
+  if (behind_class >= 0) begin
+    behind.push_back(make_frame(src, 0, q, 64, 1, behind_class, 1));
+    send_frame(src, behind[$]);
+  end
+endtask
+
+function automatic void regress_once(string what, int port, bytes_t frames[$]);
+  foreach (frames[k]) begin
+    int n = count_serial(port, frame_serial(frames[k]));
+    if (n != 1)
+      sb.fail($sformatf("%s %0d (serial %0d) left port %0d %0d times, expected once", what, k,
+                        frame_serial(frames[k]), port, n));
+  end
+endfunction
+
+// Link losses of port q early in a frame with two more frames queued behind it, then frames of
+// class 0 that miss their window and are withdrawn, with frames of class 7 beside them.
+task automatic test_link_loss_reports();
+  int q = 3;
+  int sources[3] = '{0, 1, 2};
+  int losses = 8 + rand_below(3);
+  bytes_t lost[$];
+  bytes_t late[$];
+  bytes_t beside[$];
+  realtime loss_at[$];
+  closed_entry_t e[$];
+  int list_ports[$] = '{3};
+  longint base;
+  int early_starts = 0;
+  int withdrawals;
+  max_cycles = core_cycles + 400_000;
+  closed_start(1 << q);
+  fork
+    release_count_withdrawals();
+  join_none
+
+  for (int n = 0; n < losses; n++) begin
+    bytes_t f[3];
+    int lead = 8 + rand_below(81);
+    realtime t0;
+    foreach (f[k]) begin
+      f[k] = make_frame(sources[k], 0, q, 64 + rand_below(137));
+      lost.push_back(f[k]);
+    end
+    fork
+      send_frame(sources[0], f[0]);
+      send_frame(sources[1], f[1]);
+      send_frame(sources[2], f[2]);
+    join
+    wait_new_start(q, 5_000);
+    if (start_tap[q].frames.size() == 0) begin
+      sb.fail($sformatf("loss %0d: no frame started on port %0d", n, q));
+      break;
+    end
+
+    // lead bytes of the frame on the XGMII, behind the start and the preamble
+    begin
+      realtime due = start_tap[q].frames[$].t_start + real'(8 + lead) * 800.0;
+      if (due > $realtime) #(due - $realtime);
+    end
+    t0 = $realtime;
+    xg_link_up[q] = 0;
+    tsn_dpi_release_port(q);
+    sb.err_ok_from[q] = t0 - 2_000_000.0;
+    sb.err_ok_to[q] = t0 + 1_000_000.0;
+    loss_at.push_back(t0);
+    wait_ns(StartGraceNs);
+    wait_tx_quiet(q, 2_000);
+    tsn_dpi_forbid_port(q);
+    tsn_dpi_set_link(q, 0);
+    wait_ns(3_000 - ($realtime - t0) / 1000.0);
+    xg_link_up[q] = 1;
+    tsn_dpi_set_link(q, 1);
+    wait_ns(1_000);
+  end
+  foreach (loss_at[n]) early_starts += starts_between(q, loss_at[n] + StartGraceNs * 1000.0,
+                                                      loss_at[n] + 3_000_000.0);
+  if (early_starts != 0)
+    sb.fail($sformatf("port %0d started %0d frames while its link was down", q, early_starts));
+  foreach (lost[k])
+    if (count_serial(q, frame_serial(lost[k])) > 1)
+      sb.fail($sformatf("frame %0d of the link losses left port %0d %0d times", k, q,
+                        count_serial(q, frame_serial(lost[k]))));
+
+  // withdrawals on the same port
+  e.push_back(closed_entry(8'h81, 1_000));
+  e.push_back(closed_entry(8'h80, 3_000));
+  closed_lists(list_ports, 4_000, e, base);
+  release_count_on = 1;
+  for (int k = 0; k < 16; k++) regress_late_frame(sources[0], q, base, 4_000, 1_000, late, 7, beside);
+  drain(30_000);
+  wait_ns(12_000);
+  release_count_on = 0;
+  withdrawals = release_withdrawals[q];
+  regress_once("late class-0 frame", q, late);
+  regress_once("class-7 frame", q, beside);
+  if (withdrawals == 0) sb.fail($sformatf("no withdrawal on port %0d, the case is void", q));
+  wait_idle_buffer("after the withdrawals");
+  final_checks();
+  core_finish($sformatf(", %0d link losses, %0d withdrawals", losses, withdrawals));
+endtask
+
 task automatic run_regress_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "gig_tag_insert": test_gig_tag_insert();
+    "link_loss_reports": test_link_loss_reports();
     default: handled = 1'b0;
   endcase
 endtask
