@@ -323,11 +323,68 @@ task automatic test_link_loss_reports();
   core_finish($sformatf(", %0d link losses, %0d withdrawals", losses, withdrawals));
 endtask
 
+// The sent statistics of a port that withdraws frames against the frames on its line.
+task automatic test_stats_sent_withdrawn();
+  int q = 1;
+  int src = 0;
+  closed_entry_t e[$];
+  int list_ports[$] = '{1};
+  longint base;
+  bytes_t late[$];
+  bytes_t none[$];
+  realtime cleared;
+  longint frames_stat, bytes_stat;
+  bit err_frames, err_bytes;
+  int frames_seen = 0;
+  longint bytes_seen = 0;
+  int withdrawals;
+  max_cycles = core_cycles + 200_000;
+  closed_start((1 << q) | (1 << src));
+  fork
+    release_count_withdrawals();
+  join_none
+  e.push_back(closed_entry(8'h01, 1_000));
+  e.push_back(closed_entry(8'hFE, 3_000));
+  closed_lists(list_ports, 4_000, e, base);
+  tbl_write(TblStats, 0, q * StatsKinds + 2, '0);
+  tbl_write(TblStats, 0, q * StatsKinds + 3, '0);
+  cleared = $realtime;
+  release_count_on = 1;
+  for (int k = 0; k < 8; k++) regress_late_frame(src, q, base, 4_000, 1_000, late, -1, none);
+  drain(30_000);
+  wait_ns(12_000);
+  release_count_on = 0;
+  withdrawals = release_withdrawals[q];
+
+  foreach (tx_tap[q].frames[i]) begin
+    tb_frame f = tx_tap[q].frames[i];
+    if (f.t_start < cleared) continue;
+    if (f.err || f.no_end) sb.fail($sformatf("port %0d ended a frame with an error", q));
+    frames_seen++;
+    bytes_seen += f.len();
+  end
+  regress_once("late class-0 frame", q, late);
+  stats_read(q, 2, frames_stat, err_frames);
+  stats_read(q, 3, bytes_stat, err_bytes);
+  if (err_frames || err_bytes)
+    sb.fail($sformatf("statistics of port %0d read with an error", q));
+  if (frames_stat != frames_seen || bytes_stat != bytes_seen)
+    sb.fail($sformatf("port %0d statistics: %0d frames and %0d bytes sent, %0d frames and %0d bytes on the line",
+                      q, frames_stat, bytes_stat, frames_seen, bytes_seen));
+  if (frames_seen != late.size() || bytes_seen != 64 * late.size())
+    sb.fail($sformatf("port %0d: %0d frames and %0d bytes on the line, %0d frames of 64 bytes sent",
+                      q, frames_seen, bytes_seen, late.size()));
+  if (withdrawals == 0) sb.fail($sformatf("no withdrawal on port %0d, the case is void", q));
+  final_checks();
+  core_finish($sformatf(", %0d withdrawals, %0d frames counted sent", withdrawals, frames_stat));
+endtask
+
 task automatic run_regress_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "gig_tag_insert": test_gig_tag_insert();
     "link_loss_reports": test_link_loss_reports();
+    "stats_sent_withdrawn": test_stats_sent_withdrawn();
     default: handled = 1'b0;
   endcase
 endtask
