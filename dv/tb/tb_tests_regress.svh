@@ -379,12 +379,112 @@ task automatic test_stats_sent_withdrawn();
   core_finish($sformatf(", %0d withdrawals, %0d frames counted sent", withdrawals, frames_stat));
 endtask
 
+// A meter configuration written with an injected double error, against a filter configuration
+// written the same way.
+task automatic regress_table_status(input string what, input int sel, input int index,
+                                    input bit write, inout entry_t data, input bit want_error);
+  bit [31:0] status;
+  tbl_access(TblPsfp, sel, index, write, data, status);
+  if ((status & (TblBusy | TblTimeout)) != 0 || (status & TblDone) == 0 ||
+      ((status & TblError) != 0) != want_error)
+    sb.fail($sformatf("%s: TBL_CMD 0x%08h, error %s expected", what, status,
+                      want_error ? "set" : "clear"));
+endtask
+
+task automatic test_meter_write_inject();
+  int meter = 1 + rand_below(254);
+  int filter = rand_below(256);
+  entry_t meter_config = '0;
+  entry_t filter_config = '0;
+  entry_t data;
+  int records;
+  max_cycles = core_cycles + 100_000;
+  fault_watch = 1;
+  fault_monitor();
+  core_setup();
+  meter_config[23:0] = 24'(150 * PsfpScale);
+  meter_config[43:24] = 20'd3000;
+  meter_config[67:44] = 24'(40 * PsfpScale);
+  meter_config[87:68] = 20'd1500;
+  filter_config[15:0] = 16'd1200;
+  filter_config[24] = 1;
+  filter_config[32:25] = 8'(meter);
+
+  // the meter configuration with a double error, found by the next read
+  fault_seen.delete();
+  data = meter_config;
+  data[127:126] = 2'b10;
+  regress_table_status("meter configuration write with a double error", PsfpSelMeter, meter, 1,
+                       data, 0);
+  wait_cycles(40);
+  fault_seen.delete();
+  data = '0;
+  regress_table_status("read of the meter configuration with a double error", PsfpSelMeter, meter,
+                       0, data, 1);
+  wait_cycles(40);
+  records = count_records(FaultUncorrectable, UnitPsfp, 16'h5000 + meter);
+  if (records == 0 || !fault_line[FaultUncorrectable])
+    sb.fail($sformatf("%0d uncorrectable records of meter %0d configuration, line %0b", records,
+                      meter, fault_line[FaultUncorrectable]));
+  ack_all();
+
+  // the other tables of the port: a filter configuration with a double error
+  fault_seen.delete();
+  data = filter_config;
+  data[127:126] = 2'b10;
+  regress_table_status("filter configuration write with a double error", PsfpSelFilter, filter, 1,
+                       data, 0);
+  wait_cycles(40);
+  fault_seen.delete();
+  data = '0;
+  regress_table_status("read of the filter configuration with a double error", PsfpSelFilter,
+                       filter, 0, data, 1);
+  wait_cycles(40);
+  if (count_records(FaultUncorrectable, UnitPsfp, 16'h1000 + filter) == 0)
+    sb.fail($sformatf("no uncorrectable record of filter %0d configuration", filter));
+  ack_all();
+
+  // a single error is answered without an error and corrected at the read
+  fault_seen.delete();
+  data = meter_config;
+  data[127:126] = 2'b01;
+  regress_table_status("meter configuration write with a single error", PsfpSelMeter, meter, 1,
+                       data, 0);
+  data = '0;
+  regress_table_status("read of the meter configuration with a single error", PsfpSelMeter, meter,
+                       0, data, 0);
+  if (data[91:0] != meter_config[91:0])
+    sb.fail($sformatf("meter %0d configuration with a single error reads %h, written %h", meter,
+                      data[91:0], meter_config[91:0]));
+  wait_cycles(40);
+  if (count_records(FaultCorrected, UnitPsfp, 16'h5000 + meter) == 0 ||
+      count_records(FaultUncorrectable, UnitPsfp) != 0)
+    sb.fail($sformatf("%0d corrected and %0d uncorrectable records after a single error in meter %0d",
+                      count_records(FaultCorrected, UnitPsfp, 16'h5000 + meter),
+                      count_records(FaultUncorrectable, UnitPsfp), meter));
+  ack_all();
+
+  // a clean write repairs both words
+  data = meter_config;
+  regress_table_status("meter configuration write", PsfpSelMeter, meter, 1, data, 0);
+  data = filter_config;
+  regress_table_status("filter configuration write", PsfpSelFilter, filter, 1, data, 0);
+  data = '0;
+  regress_table_status("read of the rewritten meter configuration", PsfpSelMeter, meter, 0, data,
+                       0);
+  if (data[91:0] != meter_config[91:0])
+    sb.fail($sformatf("meter %0d configuration reads %h after the rewrite", meter, data[91:0]));
+  final_checks();
+  core_finish($sformatf(", meter %0d, filter %0d", meter, filter));
+endtask
+
 task automatic run_regress_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "gig_tag_insert": test_gig_tag_insert();
     "link_loss_reports": test_link_loss_reports();
     "stats_sent_withdrawn": test_stats_sent_withdrawn();
+    "meter_write_inject": test_meter_write_inject();
     default: handled = 1'b0;
   endcase
 endtask
