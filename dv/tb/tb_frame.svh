@@ -12,6 +12,12 @@ function automatic bit merge_code(byte unsigned code);
   return 0;
 endfunction
 
+// an SMD-C code, which sits one octet earlier than the SFD because the fragment count follows it
+function automatic bit continuation_code(byte unsigned code);
+  for (int n = 0; n < 4; n++) if (code == SmdCont[n]) return 1;
+  return 0;
+endfunction
+
 class tb_frame;
   bytes_t data;
   int port = -1;

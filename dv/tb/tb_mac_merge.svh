@@ -46,7 +46,9 @@
     return -1;
   endfunction
 
-  // one mPacket as it goes on the wire after the preamble
+  // One mPacket from its SMD on. Every mPacket has eight octets ahead of its data. A continuation
+  // has a 6-octet preamble, SMD-C and the fragment count, and the others a 7-octet preamble and
+  // the SMD. The line drivers place the code by that rule.
   class mm_packet;
     byte unsigned smd;
     bytes_t data;  // the fragment count byte of SMD-C first, the check word last
@@ -258,6 +260,14 @@
         clear_assembly();
         return;
       end
+      // SMD-C after a 7-octet preamble sits in the place of SMD-S, where it is not defined
+      if (f.bad_preamble && cont >= 0 && !f.err) begin
+        smd_errors++;
+        if (transmit) violation($sformatf("SMD-C 0x%02h not after a 6-octet preamble", f.sfd));
+        return;
+      end
+      if (transmit && f.bad_preamble && f.sfd != Sfd)
+        violation($sformatf("mPacket with SMD 0x%02h after a bad preamble", f.sfd));
       if (f.sfd == Sfd || f.err || f.no_end || f.cut) begin
         if (f.sfd == Sfd) express++;
         if (inner != null) inner.put(f);

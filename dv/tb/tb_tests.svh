@@ -385,7 +385,8 @@ task automatic run_test(string name);
     "pcap_cases": test_pcap_cases();
     default: begin
       bit handled;
-      run_corner_test(name, handled);
+      run_wire_test(name, handled);
+      if (!handled) run_corner_test(name, handled);
       if (!handled) run_core_test(name);
     end
   endcase

@@ -633,6 +633,7 @@ module tb_top;
     `include "tb_tests_host.svh"
     `include "tb_tests_ts.svh"
     `include "tb_tests_features.svh"
+    `include "tb_tests_wire.svh"
   endclass
 
   test_set tests;

@@ -309,6 +309,7 @@ package tsn_tb_pkg;
     bit no_terminate;  // the next frame starts without a terminate (endless frame)
     bit min_gap;  // the receive minimum gap instead of the transmit gap
     int extra_gap;  // idle bytes after the gap
+    bit no_idle;  // the next frame starts in the first start lane after the terminate (XGMII)
   } line_opts_t;
 
   function automatic line_opts_t default_opts();
@@ -322,6 +323,7 @@ package tsn_tb_pkg;
     o.no_terminate = 0;
     o.min_gap = 0;
     o.extra_gap = 0;
+    o.no_idle = 0;
     return o;
   endfunction
 
@@ -382,14 +384,17 @@ package tsn_tb_pkg;
       longint unsigned natural;
       longint unsigned start;
       int rest;
+      int preamble;
       // start alignment; an endless frame is padded with data to the next start lane
       while (tail() % 4 != 0) push(pending_no_term ? 1'b0 : 1'b1, pending_no_term ? 8'h00 : XgIdle);
       if (o.start_lane >= 0)
         while (tail() % 8 != longint'(o.start_lane))
           push(pending_no_term ? 1'b0 : 1'b1, pending_no_term ? 8'h00 : XgIdle);
       pending_no_term = 0;
+      // SMD-C and the fragment count are the last two of the eight octets
+      preamble = (o.smd >= 0 && continuation_code(8'(o.smd))) ? 5 : 6;
       push(1, XgStart);
-      for (int i = 0; i < 6; i++) push(0, (o.bad_preamble && i == 2) ? 8'h54 : Preamble);
+      for (int i = 0; i < preamble; i++) push(0, (o.bad_preamble && i == 2) ? 8'h54 : Preamble);
       push(0, o.smd >= 0 ? 8'(o.smd) : o.bad_sfd ? 8'hD4 : Sfd);
       foreach (data[i]) begin
         if (i == o.error_at) push(1, XgError);
@@ -406,7 +411,8 @@ package tsn_tb_pkg;
         push(1, XgTerm);
         natural = term + (o.min_gap ? 5 : 12);
         rest = int'(natural % 4);
-        if (rest == 0) start = natural;
+        if (o.no_idle) start = (term / 4 + 1) * 4;
+        else if (rest == 0) start = natural;
         else if (o.min_gap) start = natural + 64'(4 - rest);
         else if (dic + rest <= 3) begin
           start = natural - 64'(rest);
@@ -556,12 +562,18 @@ package tsn_tb_pkg;
               finish_frame(f, p, ch != XgStart);
               state = Idle;
               if (ch != XgStart) continue;
+            end else if (pre_count == 5 && continuation_code(ch)) begin
+              f.sfd = ch;
+              f.t_sfd = $realtime;
+              state = Data;
+              pre_count++;
+              continue;
             end else begin
               if (pre_count < 6 && ch != Preamble) f.bad_preamble = 1;
               if (pre_count == 6) begin
                 f.sfd = ch;
                 f.t_sfd = $realtime;
-                if (ch != Sfd && !merge_code(ch)) f.bad_preamble = 1;
+                if ((ch != Sfd && !merge_code(ch)) || continuation_code(ch)) f.bad_preamble = 1;
                 state = Data;
               end
               pre_count++;
@@ -647,7 +659,9 @@ package tsn_tb_pkg;
     endtask
 
     function void queue_frame(const ref bytes_t data, input line_opts_t o);
-      for (int i = 0; i < 7; i++) chars.push_back({2'b10, (o.bad_preamble && i == 3) ? 8'h54 : Preamble});
+      int preamble = (o.smd >= 0 && continuation_code(8'(o.smd))) ? 6 : 7;
+      for (int i = 0; i < preamble; i++)
+        chars.push_back({2'b10, (o.bad_preamble && i == 3) ? 8'h54 : Preamble});
       chars.push_back({2'b10, o.smd >= 0 ? 8'(o.smd) : o.bad_sfd ? 8'hD4 : Sfd});
       foreach (data[i]) chars.push_back({1'b1, i == o.error_at, data[i]});
       frames++;
@@ -703,10 +717,14 @@ package tsn_tb_pkg;
           end
           if (vif.er) f.err = 1;
           if (!in_data) begin
-            if (pre_count == 7 && vif.d != Sfd && vif.d != Preamble) begin
+            if (pre_count == 6 && continuation_code(vif.d)) begin
               f.sfd = vif.d;
               f.t_sfd = $realtime;
-              if (!merge_code(vif.d)) f.bad_preamble = 1;
+              in_data = 1;
+            end else if (pre_count == 7 && vif.d != Sfd && vif.d != Preamble) begin
+              f.sfd = vif.d;
+              f.t_sfd = $realtime;
+              if (!merge_code(vif.d) || continuation_code(vif.d)) f.bad_preamble = 1;
               in_data = 1;
             end else if (vif.d == Sfd && pre_count >= 1) begin
               if (pre_count != 7) f.bad_preamble = 1;
