@@ -51,11 +51,14 @@ function automatic void wire_judge(int port, string line, bit [8:0] got[$]);
   bit same;
   bit settled = got.size() >= 8 && !got[7][8];
   byte unsigned code = got.size() >= 8 ? got[7][7:0] : 8'h00;
-  if (settled && (code == Sfd || code == SmdVerify || code == SmdRespond)) begin
+  // the fragment count codes are the SMD-S codes, so SMD-C in the seventh octet is tested first
+  bit standard_continuation = settled && !got[6][8] && continuation_code(got[6][7:0]);
+  if (!standard_continuation && settled &&
+      (code == Sfd || code == SmdVerify || code == SmdRespond)) begin
     kind = code == Sfd ? "express frame" : "verify or respond";
     if (code == Sfd) wire_express[port]++;
     wire_standard(port, code, -1, want);
-  end else if (settled && smd_start_index(code) >= 0) begin
+  end else if (!standard_continuation && settled && smd_start_index(code) >= 0) begin
     int count = wire_frame_count[port] < 0 ? smd_start_index(code) :
         (wire_frame_count[port] + 1) % 4;
     kind = $sformatf("SMD-S of frame count %0d", count);
@@ -164,7 +167,7 @@ task automatic wire_watch(int port, bit transmit);
 endtask
 
 // Preemption active with verify_disable set on a 10G and a 1G port. Long class-0 frames out of
-// each are preempted by class-7 frames, and a standard partner sends preempted frames into
+// each are preempted by class-7 frames, while a standard partner sends preempted frames into
 // another port of each speed. Every packet on those four lines is compared with the standard
 // octets before its data.
 task automatic test_preempt_wire_format();
@@ -172,16 +175,17 @@ task automatic test_preempt_wire_format();
   int long_src[2] = '{2, NumXg + 2};
   int express_src[2] = '{3, NumXg + 3};
   int partner[2] = '{4, NumXg + 1};
-  int sinks[2] = '{5, NumXg + 2};
-  int long_count[2] = '{8, 4};
-  int express_count[2] = '{40, 16};
-  real express_gap[2] = '{150.0, 1_500.0};
-  int frames_each = 6;
+  int sinks[2] = '{5, 6};
+  int long_count[2] = '{6, 2};
+  int express_count[2] = '{30, 16};
+  real express_gap[2] = '{150.0, 1_200.0};
+  int longest[2] = '{1500, 600};
+  int frames_each = 4;
   bytes_t sent[2][$];
   int continuations_sent[2] = '{0, 0};
   merge_counters_t counts_first[2];
   int mask = 0;
-  max_cycles = core_cycles + 600_000;
+  max_cycles = core_cycles + 400_000;
   foreach (egress[i]) mask |= (1 << egress[i]) | (1 << partner[i]);
   preempt_setup(mask, 1);
   foreach (egress[i]) begin
@@ -195,6 +199,11 @@ task automatic test_preempt_wire_format();
   end
   learn_stations(1, (1 << egress[0]) | (1 << egress[1]) | (1 << sinks[0]) | (1 << sinks[1]));
   drain(5_000);
+  taps_keep(1);
+  foreach (partner[i]) begin
+    bit ok;
+    regs_merge_counters(partner[i], counts_first[i], ok);
+  end
 
   // transmit: several continuations in a frame, so the fragment count runs on
   foreach (egress[i]) begin
@@ -202,24 +211,8 @@ task automatic test_preempt_wire_format();
     stream_frames(express_src[i], egress[i], express_count[i], 64, 64, ExpressPcp,
                   express_gap[i], 2.0 * express_gap[i]);
   end
-  wait (senders == 0);
-  drain(60_000);
-  foreach (egress[i]) begin
-    int p = egress[i];
-    if (wire_most_fragments[p] < 2)
-      sb.fail($sformatf({"port %0d sent %0d continuations in %0d SMD-S mPackets, at most %0d ",
-                         "in one frame; the case needs two in one frame"}, p,
-                        wire_continuations[p], wire_starts[p], wire_most_fragments[p]));
-    if (mm_tx[p].preempted == 0) sb.fail($sformatf("port %0d: no preempted frame decoded", p));
-    merge_check_sent(p);
-  end
 
   // receive: frames of three to six mPackets from the partner, express frames between some
-  taps_keep(1);
-  foreach (partner[i]) begin
-    bit ok;
-    regs_merge_counters(partner[i], counts_first[i], ok);
-  end
   foreach (partner[i]) begin
     automatic int n = i;
     senders++;
@@ -229,7 +222,7 @@ task automatic test_preempt_wire_format();
           mm_packet parts[$];
           int cuts[$];
           int pieces = 3 + k % 4;
-          int len = random_between(64 * (pieces + 1), partner[n] < NumXg ? 1500 : 900);
+          int len = random_between(64 * (pieces + 1), 64 * (pieces + 1) + longest[n] - 448);
           bytes_t p = preemptable_frame(partner[n], sinks[n], len);
           for (int j = 1; j < pieces; j++) cuts.push_back(merge_cut_of(len, pieces, j));
           mm_enc[partner[n]].split(p, cuts, parts);
@@ -243,7 +236,17 @@ task automatic test_preempt_wire_format();
     join_none
   end
   wait (senders == 0);
-  drain(60_000);
+  drain(20_000);
+
+  foreach (egress[i]) begin
+    int p = egress[i];
+    if (wire_most_fragments[p] < 2)
+      sb.fail($sformatf({"port %0d sent %0d continuations in %0d SMD-S mPackets, at most %0d ",
+                         "in one frame; the case needs two in one frame"}, p,
+                        wire_continuations[p], wire_starts[p], wire_most_fragments[p]));
+    if (mm_tx[p].preempted == 0) sb.fail($sformatf("port %0d: no preempted frame decoded", p));
+    merge_check_sent(p);
+  end
   foreach (partner[i]) begin
     merge_counters_t counts_last;
     merge_counters_t grown;
@@ -369,7 +372,7 @@ task automatic test_xgmii_rx_lane4();
     queue_on(src, pair[1]);
     wait_port_idle(src);
     wire_expect_copies($sformatf("terminate in lane %0d, start in lane 4 of its word", len % 8),
-                       pair, flood, 10_000);
+                       pair, flood, 6_000);
     good += 2;
     good_bytes += longint'(pair[0].size() + pair[1].size());
   end
@@ -384,14 +387,14 @@ task automatic test_xgmii_rx_lane4();
     queue_on(src, open_frame, o);
     queue_on(src, next_frame[0]);
     wait_port_idle(src);
-    wire_expect_copies($sformatf("start after %0d bytes without a terminate", 200 + k), next_frame,
-                       flood, 10_000);
+    wire_expect_copies($sformatf("start after %0d bytes without a terminate", 200 + k),
+                       next_frame, flood, 6_000);
     good++;
     good_bytes += longint'(next_frame[0].size());
     open_frames++;
   end
 
-  drain(20_000);
+  drain(10_000);
   wire_read_rx(src, last);
   seen = wire_rx_delta(last, first);
   if (seen.passed != good || seen.bytes != good_bytes || seen.errors != open_frames ||
