@@ -386,6 +386,7 @@ task automatic run_test(string name);
     default: begin
       bit handled;
       run_regress_test(name, handled);
+      if (!handled) run_wire_test(name, handled);
       if (!handled) run_corner_test(name, handled);
       if (!handled) run_core_test(name);
     end
