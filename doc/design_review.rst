@@ -313,7 +313,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, and C-45 to C-49 from preemption at the top level.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-50 to C-52 from the wire formats of the port MACs against the MAC Merge sublayer clause and the XGMII receive rules.
 
 .. list-table::
    :header-rows: 1
@@ -786,3 +786,32 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-50
+     - A continuation mPacket left both port kinds with seven preamble octets ahead of SMD-C and
+       the fragment count after it, nine octets before its data, so a partner with a standard MAC
+       merge read the preamble octet in the SMD position and dropped every continuation. The 10G
+       decoder took the SMD from lane 7 only, so it read the fragment count of a standard
+       continuation as an SMD-S code and no preempted frame of such a partner was received.
+     - critical
+     - The packer puts SMD-C and the fragment count into the preamble word of a continuation, so
+       it has six preamble octets. The 10G decoder reads an SMD-C in the seventh octet as a
+       continuation and hands on the fragment count as its first byte, as the 1G decoder does.
+     - ``unit-mac`` (every continuation on both ports compared octet by octet with the standard
+       form, and the receive cases sent in the standard form on both ports).
+   * - C-51
+     - The 10G decoder looked for a start only while no frame was open. A start in lane 4 of the
+       word that ended a frame aligned to lane 0, after its terminate or after data with no
+       terminate, was not seen, and that frame was lost uncounted.
+     - major
+     - A start in lane 4 is taken while a frame aligned to lane 0 is open, because the start
+       character ends that frame in the same word.
+     - ``unit-mac`` (10G starts in lane 4 behind a terminate in lanes 0 to 3 and behind 200 to
+       207 bytes with no terminate, and starts behind frames of either alignment).
+   * - C-52
+     - A 10G frame that ended in the lane of its first byte, by a control character or a
+       terminate there, left the decoder without a word, so it was dropped and counted nowhere.
+     - minor
+     - Such a frame leaves the decoder as one byte with an error, so it is counted as a receive
+       error.
+     - ``unit-mac`` (0x9C and a terminate in place of data byte 0, start in lane 0 and in lane
+       4).

@@ -151,9 +151,12 @@ A frame starts with the start control character (``0xFB``) in lane 0 or lane 4, 
 preamble bytes ``0x55`` and the SFD ``0xD5``. It ends at the terminate control character (``0xFD``),
 which may be in any lane. A frame is received with an error if an error control character
 (``0xFE``) or any other control character appears before the terminate, or if the preamble or SFD
-is wrong. Idle (``0x07``) is expected between frames. There is no minimum inter-packet gap on
+is wrong. A frame with no byte between the SFD and its terminate is received with an error as
+well. Idle (``0x07``) is expected between frames. There is no minimum inter-packet gap on
 receive beyond the start and terminate characters, and back-to-back frames at the XGMII minimum
-of five idle bytes plus the deficit idle count are received without loss.
+of five idle bytes plus the deficit idle count are received without loss. A start may follow the
+terminate in the same word, and a start in a frame that has not ended ends that frame with an
+error and begins the next one.
 
 GMII
 ~~~~

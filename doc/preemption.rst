@@ -5,10 +5,16 @@ Every line port has a MAC merge sublayer as defined in the MAC Merge sublayer cl
 Standard for Ethernet. Its express MAC sends the frames of the express classes and its preemptable MAC sends
 the frames of the classes whose preemption status is preemptable. On the wire a preemptable frame
 is carried by one or more mPackets: the first starts with an SMD-S code that carries the frame
-count, and each later one starts with an SMD-C code that carries the fragment count. Both counts
-run modulo 4. Every mPacket but the last ends with the mCRC of its own bytes, and the last ends
-with the frame's FCS. Express frames are sent between the mPackets of a preemptable frame. The
-host port has no MAC merge.
+count, and each later one starts with the SMD-C code of the same frame count and a fragment count
+octet. Both counts run modulo 4. Every mPacket but the last ends with the mCRC of its own bytes,
+and the last ends with the frame's FCS. Express frames are sent between the mPackets of a
+preemptable frame. The host port has no MAC merge.
+
+Every mPacket has eight octets ahead of its data, as an express frame has. An SMD-S, verify or
+respond mPacket has seven preamble octets (``0x55``) and its SMD code. A continuation has six
+preamble octets, its SMD-C code and the fragment count. On XGMII the start character takes the
+place of the first preamble octet, so a continuation starts ``/S/ 55 55 55 55 55``, SMD-C and the
+fragment count.
 
 Preemption is active on a port when ``preempt_enable`` is set, the link is up, and verification
 has succeeded or ``verify_disable`` is set. While it is not active, a preemptable frame is sent
@@ -330,6 +336,13 @@ Receiver
 ~~~~~~~~
 
 The receive MAC merge (``tsn_mm_rx``) lies between the decoder of the port and the receive MAC.
+The decoders hand on the fragment count as the first byte of a continuation, so the receiver
+sees the same bytes at both speeds. The 10G decoder reads an SMD-C code in the seventh octet
+(lane 6 of the start word, or lane 2 of the next word for a start in lane 4) as the start of a
+continuation, with the fragment count in the eighth. Like the 1G decoder, which takes the first
+byte that is not ``0x55`` as the SMD, it also takes an SMD-C in the eighth octet, and the byte
+after it is then the fragment count.
+
 Express frames pass on the express stream as before. The words of SMD-S and SMD-C mPackets are
 checked in one pipeline stage and written into a buffer of three words, from which the
 preemptable stream takes the bytes of the frame contiguously. The SMD, the fragment count byte and

@@ -174,8 +174,6 @@ module tsn_mm_tx #(
   logic [PosW-1:0] floor_d;
   logic first_q;
   logic first_d;
-  logic cont_q;
-  logic cont_d;
   logic [1:0] frame_count_q;
   logic [1:0] frame_count_d;
   logic [1:0] cur_frame_q;
@@ -305,7 +303,6 @@ module tsn_mm_tx #(
     pos_d = pos_q;
     floor_d = floor_q;
     first_d = first_q;
-    cont_d = cont_q;
     frame_count_d = frame_count_q;
     cur_frame_d = cur_frame_q;
     frag_count_d = frag_count_q;
@@ -375,22 +372,24 @@ module tsn_mm_tx #(
             state_d = StVerify;
           end
         end else if (errored_q) begin
-          op_valid = 1'b1;
-          op_code  = CodeCont[cur_frame_q];
+          op_valid  = 1'b1;
+          op_code   = CodeCont[cur_frame_q];
+          op_header = 1'b1;
           if (op_ready) begin
             continuation_sent = 1'b1;
             errored_d = 1'b0;
             state_d = StErrored;
           end
         end else if (resume_ready) begin
-          op_valid = 1'b1;
-          op_code  = CodeCont[cur_frame_q];
-          op_wait  = 1'b1;
+          op_valid  = 1'b1;
+          op_code   = CodeCont[cur_frame_q];
+          op_header = 1'b1;
+          op_wait   = 1'b1;
           if (op_ready) begin
             continuation_sent = 1'b1;
+            frag_count_d = frag_count_q + 1'b1;
             remainder_d = 1'b0;
-            first_d = 1'b1;
-            cont_d = 1'b1;
+            first_d = 1'b0;
             state_d = StPacket;
           end
         end else if (start_ready) begin
@@ -405,7 +404,6 @@ module tsn_mm_tx #(
             pos_d = '0;
             floor_d = min_data;
             first_d = 1'b1;
-            cont_d = 1'b0;
             state_d = StPacket;
           end
         end
@@ -439,8 +437,7 @@ module tsn_mm_tx #(
       end
 
       StPacket: begin
-        op_header = first_q && cont_q;
-        op_crc_init = first_q && !cont_q;
+        op_crc_init   = first_q;
         op_crc_update = 1'b1;
         if (!link_up) begin
           // the frame ends without a final mPacket, the byte sent is only a carrier for the error
@@ -480,9 +477,6 @@ module tsn_mm_tx #(
             end
           end
         end
-        if (op_valid && op_ready && op_header) begin
-          frag_count_d = frag_count_q + 1'b1;
-        end
       end
 
       StVerify: begin
@@ -507,7 +501,6 @@ module tsn_mm_tx #(
       StErrored: begin
         op_valid = 1'b1;
         op_lo = '0;
-        op_header = 1'b1;
         op_check = 1'b1;
         op_check_invert = 1'b1;
         op_end = 1'b1;
@@ -547,7 +540,6 @@ module tsn_mm_tx #(
       pos_q <= '0;
       floor_q <= '0;
       first_q <= 1'b0;
-      cont_q <= 1'b0;
       frame_count_q <= '0;
       cur_frame_q <= '0;
       frag_count_q <= '0;
@@ -561,7 +553,6 @@ module tsn_mm_tx #(
       pos_q <= pos_d;
       floor_q <= floor_d;
       first_q <= first_d;
-      cont_q <= cont_d;
       frame_count_q <= frame_count_d;
       cur_frame_q <= cur_frame_d;
       frag_count_q <= frag_count_d;

@@ -1,7 +1,7 @@
 module tsn_mm_tx_pack (
     input  logic                         clk,
     input  logic                         rst_n,
-    // one preamble word, or a run of bytes with an optional header byte and check
+    // one preamble word with an optional header byte, or a run of bytes with an optional check
     input  logic                         op_valid,
     output logic                         op_ready,
     input  logic                         op_preamble,
@@ -53,6 +53,15 @@ module tsn_mm_tx_pack (
   endfunction
 
   localparam logic [31:0] VerifyCheck = verify_check();
+
+  // a continuation has one preamble byte fewer, then its code and the fragment count
+  function automatic logic [tsn_pkg::WordBits-1:0] preamble_word(
+      input logic [7:0] code, input logic header, input logic [7:0] header_byte);
+    if (header) begin
+      return {header_byte, code, {(WordBytes - 2) {PreambleByte}}};
+    end
+    return {code, {(WordBytes - 1) {PreambleByte}}};
+  endfunction
 
   // A whole express or unfragmented frame bypasses the run stages while they are empty, so that
   // the MAC merge adds no latency to a port without active preemption. Such a word waits while
@@ -172,13 +181,10 @@ module tsn_mm_tx_pack (
     end
   end
 
-  assign check_at = FillW'(a_header_q) + FillW'(a_count_q);
+  assign check_at = FillW'(a_count_q);
 
   always_comb begin
-    run = (8 * RunBytes)'(kept) << (8 * a_header_q);
-    if (a_header_q) begin
-      run[0] = a_header_byte_q;
-    end
+    run = (8 * RunBytes)'(kept);
     if (a_check_q) begin
       run = run | ((8 * RunBytes)'(check) << (8 * check_at));
     end
@@ -193,6 +199,8 @@ module tsn_mm_tx_pack (
   logic b_start_q;
   logic b_preempt_q;
   logic b_wait_q;
+  logic b_header_q;
+  logic [7:0] b_header_byte_q;
   logic [RunBytes-1:0][7:0] b_run_q;
   logic [FillW-1:0] b_count_q;
   logic b_end_q;
@@ -216,6 +224,7 @@ module tsn_mm_tx_pack (
       b_start_q <= 1'b0;
       b_preempt_q <= 1'b0;
       b_wait_q <= 1'b0;
+      b_header_q <= 1'b0;
       b_count_q <= '0;
       b_end_q <= 1'b0;
       b_err_q <= 1'b0;
@@ -225,6 +234,7 @@ module tsn_mm_tx_pack (
       b_start_q <= a_start_q;
       b_preempt_q <= a_preempt_q;
       b_wait_q <= a_wait_q;
+      b_header_q <= a_header_q;
       b_count_q <= run_count;
       b_end_q <= a_end_q;
       b_err_q <= a_err_q;
@@ -234,13 +244,16 @@ module tsn_mm_tx_pack (
   always_ff @(posedge clk) begin
     if (a_ready) begin
       b_code_q <= a_code_q;
-      b_run_q  <= run;
+      b_header_byte_q <= a_header_byte_q;
+      b_run_q <= run;
     end
   end
 
   // word packer
   logic pre_valid_q;
   logic [7:0] pre_code_q;
+  logic pre_header_q;
+  logic [7:0] pre_header_byte_q;
   logic pre_start_q;
   logic pre_preempt_q;
   logic [RunBytes-1:0][7:0] acc_q;
@@ -268,7 +281,7 @@ module tsn_mm_tx_pack (
 
   assign pack_idle = !a_valid_q && !b_valid_q && !pre_valid_q && fill_q == '0 && !end_q;
   assign plain = op_preamble ? op_start && !op_preempt && !op_wait :
-      op_lo == '0 && !op_header && !op_check && !op_crc_init && !op_crc_update &&
+      op_lo == '0 && !op_check && !op_crc_init && !op_crc_update &&
       (op_end || op_count == 4'(WordBytes));
   assign direct = op_valid && pack_idle && plain && load;
 
@@ -302,6 +315,7 @@ module tsn_mm_tx_pack (
       pre_valid_q <= 1'b0;
       pre_start_q <= 1'b0;
       pre_preempt_q <= 1'b0;
+      pre_header_q <= 1'b0;
       acc_q <= '0;
       fill_q <= '0;
       end_q <= 1'b0;
@@ -340,6 +354,7 @@ module tsn_mm_tx_pack (
         pre_valid_q   <= 1'b1;
         pre_start_q   <= b_start_q;
         pre_preempt_q <= b_preempt_q;
+        pre_header_q  <= b_header_q;
       end
 
       if (emit_preamble) begin
@@ -373,14 +388,15 @@ module tsn_mm_tx_pack (
   always_ff @(posedge clk) begin
     if (take_preamble) begin
       pre_code_q <= b_code_q;
+      pre_header_byte_q <= b_header_byte_q;
     end
     if (direct) begin
-      out_data <= op_preamble ? {op_code, {(WordBytes - 1) {PreambleByte}}} : direct_data;
+      out_data <= op_preamble ? preamble_word(op_code, op_header, op_header_byte) : direct_data;
     end else if (load) begin
       if (emit_held) begin
-        out_data <= {pre_code_q, {(WordBytes - 1) {PreambleByte}}};
+        out_data <= preamble_word(pre_code_q, pre_header_q, pre_header_byte_q);
       end else if (emit_preamble) begin
-        out_data <= {b_code_q, {(WordBytes - 1) {PreambleByte}}};
+        out_data <= preamble_word(b_code_q, b_header_q, b_header_byte_q);
       end else if (emit_end || emit_full) begin
         out_data <= combined[WordBytes-1:0];
       end

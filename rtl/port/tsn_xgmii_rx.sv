@@ -23,6 +23,7 @@ module tsn_xgmii_rx (
   localparam logic [7:0] CharError = 8'hFE;
   localparam logic [7:0] CharIdle = 8'h07;
   localparam logic [7:0] Preamble = 8'h55;
+  localparam logic [3:0][7:0] CodeCont = {8'h2A, 8'h9E, 8'h52, 8'h61};
   localparam logic [2:0] SfdLaneLow = 3'd7;
   localparam logic [2:0] SfdLaneHigh = 3'd3;
 
@@ -60,46 +61,79 @@ module tsn_xgmii_rx (
   // state
   logic active_q;
   logic align_high_q;
+  logic shift_q;
   logic first_q;
   logic err_q;
   logic [7:0] code_q;
+  logic [7:0] carry_q;
+  logic carry_ctrl_q;
 
+  logic [tsn_pkg::WordBits-1:0] align_data;
+  logic [Lanes-1:0] align_ctrl;
   logic [tsn_pkg::WordBits-1:0] frame_data;
   logic [Lanes-1:0] frame_ctrl;
   logic [7:0] next_byte;
   logic next_ctrl;
 
-  assign frame_data = align_high_q ? high_data : low_data;
-  assign frame_ctrl = align_high_q ? high_ctrl : low_ctrl;
-  assign next_byte  = align_high_q ? cur_data_q[HalfBits+:8] : cur_data_q[7:0];
-  assign next_ctrl  = align_high_q ? cur_ctrl_q[HalfLanes] : cur_ctrl_q[0];
+  assign align_data = align_high_q ? high_data : low_data;
+  assign align_ctrl = align_high_q ? high_ctrl : low_ctrl;
+
+  // A continuation carries its fragment count in the last lane of the start word, so its frame
+  // words begin one lane early, with the byte kept from the word before.
+  always_comb begin
+    if (shift_q) begin
+      frame_data = {align_data[tsn_pkg::WordBits-9:0], carry_q};
+      frame_ctrl = {align_ctrl[Lanes-2:0], carry_ctrl_q};
+      next_byte  = align_data[tsn_pkg::WordBits-8+:8];
+      next_ctrl  = align_ctrl[Lanes-1];
+    end else begin
+      frame_data = align_data;
+      frame_ctrl = align_ctrl;
+      next_byte  = align_high_q ? cur_data_q[HalfBits+:8] : cur_data_q[7:0];
+      next_ctrl  = align_high_q ? cur_ctrl_q[HalfLanes] : cur_ctrl_q[0];
+    end
+  end
 
   // start detection
   function automatic logic preamble_ok(input logic [tsn_pkg::WordBits-1:0] data,
-                                       input logic [Lanes-1:1] ctrl);
+                                       input logic [Lanes-1:1] ctrl, input logic cont);
     logic ok;
     ok = ctrl == '0;
-    for (int lane = 1; lane < Lanes - 1; lane++) begin
+    for (int lane = 1; lane < Lanes - 2; lane++) begin
       ok &= data[8*lane+:8] == Preamble;
     end
+    ok &= cont || data[8*(Lanes-2)+:8] == Preamble;
     return ok;
+  endfunction
+
+  function automatic logic is_cont(input logic [7:0] code);
+    logic found;
+    found = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      found |= code == CodeCont[n];
+    end
+    return found;
   endfunction
 
   logic start_low;
   logic start_high;
   logic start;
+  logic [tsn_pkg::WordBits-1:0] start_data;
+  logic [Lanes-1:0] start_ctrl;
+  logic start_cont;
   logic start_ok;
   logic [7:0] start_code;
 
+  // A start in lane 4 ends a frame aligned to lane 0 that is still open in that word.
   assign start_low = !active_q && low_ctrl[0] && low_data[7:0] == CharStart;
-  assign start_high = !active_q && !start_low && high_ctrl[0] && high_data[7:0] == CharStart;
+  assign start_high = (!active_q || !align_high_q) && !start_low && high_ctrl[0] &&
+      high_data[7:0] == CharStart;
   assign start = start_low || start_high;
-  assign start_ok = start_low ? preamble_ok(
-      low_data, low_ctrl[Lanes-1:1]
-  ) : preamble_ok(
-      high_data, high_ctrl[Lanes-1:1]
-  );
-  assign start_code = start_low ? low_data[tsn_pkg::WordBits-8+:8] : high_data[tsn_pkg::WordBits-8+:8];
+  assign start_data = start_low ? low_data : high_data;
+  assign start_ctrl = start_low ? low_ctrl : high_ctrl;
+  assign start_cont = is_cont(start_data[8*(Lanes-2)+:8]);
+  assign start_ok = preamble_ok(start_data, start_ctrl[Lanes-1:1], start_cont);
+  assign start_code = start_cont ? start_data[8*(Lanes-2)+:8] : start_data[8*(Lanes-1)+:8];
 
   // end of frame: the first control other than /E/ ends it, /E/ marks it
   logic [Lanes-1:0] end_lane;
@@ -136,33 +170,43 @@ module tsn_xgmii_rx (
   assign end_is_term = frame_data[8*end_index+:8] == CharTerm;
   assign next_end = next_ctrl && next_byte != CharError;
 
-  logic word_out;
+  // a frame that ends in the lane of its first byte leaves as one errored byte
+  logic word_empty;
   logic word_end;
   logic word_error;
 
-  assign word_out = active_q && !(has_end && end_index == '0);
+  assign word_empty = has_end && end_index == '0;
   assign word_end = has_end || next_end;
-  assign word_error = err_q || |(error_lane & below_end) ||
+  assign word_error = err_q || word_empty || |(error_lane & below_end) ||
       (has_end ? !end_is_term : next_end && next_byte != CharTerm);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       align_high_q <= 1'b0;
+      shift_q <= 1'b0;
       first_q <= 1'b0;
       err_q <= 1'b0;
       code_q <= '0;
+      carry_ctrl_q <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
       align_high_q <= start_high;
+      shift_q <= start_cont;
       first_q <= 1'b1;
       err_q <= !start_ok;
       code_q <= start_code;
+      carry_ctrl_q <= start_ctrl[Lanes-1];
     end else if (active_q) begin
       active_q <= !word_end;
       first_q <= 1'b0;
       err_q <= word_error;
+      carry_ctrl_q <= align_ctrl[Lanes-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    carry_q <= start ? start_data[8*(Lanes-1)+:8] : align_data[8*(Lanes-1)+:8];
   end
 
   // output word
@@ -175,8 +219,8 @@ module tsn_xgmii_rx (
       word_err   <= 1'b0;
       word_code  <= '0;
     end else begin
-      word_valid <= word_out;
-      word_last  <= has_end ? end_index - 3'd1 : 3'(Lanes - 1);
+      word_valid <= active_q;
+      word_last  <= word_empty ? '0 : has_end ? end_index - 3'd1 : 3'(Lanes - 1);
       word_sof   <= first_q;
       word_eof   <= word_end;
       word_err   <= word_error;

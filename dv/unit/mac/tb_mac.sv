@@ -27,6 +27,7 @@ module tb_mac;
   localparam int KindWhole = 7;
   localparam int KindPacket = 8;
   localparam int KindPartial = 9;
+  localparam int KindCtrl = 10;
 
   // frame kinds on the transmit side
   localparam int TxNormal = 0;
@@ -261,6 +262,14 @@ module tb_mac;
     time end_time;
     int extra_idle;
     int err_pos;
+    // start lane forced to 0 or 4, start at the first such lane after the previous frame, no
+    // terminate after the data
+    int start_lane = -1;
+    bit tight;
+    bit no_term;
+    // control character in place of a data byte, a terminate there ends the frame
+    int ctrl_pos = -1;
+    byte unsigned ctrl_char;
     byte unsigned code = Sfd;
     rx_frame origin;  // the mPacket that carried the start of an expected preemptable frame
   endclass
@@ -396,12 +405,16 @@ module tb_mac;
 
   function automatic void xg_append(rx_frame f);
     int g;
-    while (!((xg_lanes.size() % 4 == 0) && xg_gap >= 9 + xg_dic + f.extra_idle)) begin
+    while (!((xg_lanes.size() % 4 == 0) && (f.tight || xg_gap >= 9 + xg_dic + f.extra_idle))) begin
+      xg_push(1'b1, 8'h07, null, 0);
+      xg_gap++;
+    end
+    while (f.start_lane >= 0 && xg_lanes.size() % 8 != f.start_lane) begin
       xg_push(1'b1, 8'h07, null, 0);
       xg_gap++;
     end
     g = xg_gap;
-    xg_dic = xg_dic + 12 - g > 0 ? xg_dic + 12 - g : 0;
+    xg_dic = xg_dic + 12 - g > 0 && !f.tight ? xg_dic + 12 - g : 0;
     f.lane = (xg_lanes.size() % 8 == 0) ? 7 : 3;
     if (f.code != Sfd) begin
       f.seq = -1;
@@ -410,14 +423,23 @@ module tb_mac;
       rx_seq[PortXg]++;
     end
     if (rx_window[PortXg]) f.optional = 1;
+    // a continuation has five preamble bytes after the start, its SMD-C and the fragment count
     xg_push(1'b1, 8'hFB, null, 0);
-    for (int i = 0; i < 6; i++) xg_push(1'b0, 8'h55, null, 0);
+    for (int i = smd_cont_index(f.code) >= 0 ? 1 : 0; i < 6; i++) xg_push(1'b0, 8'h55, null, 0);
     xg_push(1'b0, f.code, f, 1);
     foreach (f.data[i]) begin
-      if (i == f.err_pos) xg_push(1'b1, 8'hFE, null, 0);
+      if (i == f.ctrl_pos && f.ctrl_char == 8'hFD) break;
+      if (i == f.ctrl_pos) xg_push(1'b1, f.ctrl_char, null, 0);
+      else if (i == f.err_pos) xg_push(1'b1, 8'hFE, null, 0);
+      else if (i == f.data.size() - 1 && f.no_term) xg_push(1'b0, f.data[i], f, 2);
       else xg_push(1'b0, f.data[i], null, 0);
     end
-    if (f.kind == KindEndless) begin
+    if (f.no_term) begin
+      xg_gap = 0;
+    end else if (f.ctrl_pos >= 0 && f.ctrl_char == 8'hFD) begin
+      xg_push(1'b1, 8'hFD, f, 2);
+      xg_gap = 1;
+    end else if (f.kind == KindEndless) begin
       xg_push(1'b1, 8'h07, f, 2);
       xg_gap = 100;
     end else begin
@@ -482,7 +504,7 @@ module tb_mac;
       rx_seq[PortG]++;
     end
     if (rx_window[PortG]) f.optional = 1;
-    for (int i = 0; i < 7; i++) g_push(1'b1, 1'b0, 8'h55, null, 0);
+    for (int i = smd_cont_index(f.code) >= 0 ? 1 : 0; i < 7; i++) g_push(1'b1, 1'b0, 8'h55, null, 0);
     g_push(1'b1, 1'b0, f.code, f, 1);
     foreach (f.data[i]) g_push(1'b1, i == f.err_pos, f.data[i], null, 0);
     g_push(1'b0, 1'b0, 8'h00, f, 2);
@@ -597,6 +619,10 @@ module tb_mac;
         matched = status == RxCut && got.size() == CutBytes &&
             bytes_equal(got, head.data, CutBytes);
         KindErr: matched = status == RxPhyErr && got.size() == head.data.size();
+        // the frame ends at the control character, so at most the bytes before it and one more
+        KindCtrl:
+        matched = status == RxPhyErr && got.size() >= 1 && got.size() <= head.ctrl_pos + 1 &&
+            bytes_equal(got, head.data, got.size() <= head.ctrl_pos ? got.size() : head.ctrl_pos);
         KindFcs:
         matched = status == RxFcsErr && got.size() == head.data.size() &&
             bytes_equal(got, head.data, got.size());
@@ -1087,10 +1113,36 @@ module tb_mac;
     return smd_start_index(code) >= 0 || smd_cont_index(code) >= 0;
   endfunction
 
-  function automatic void tx_packet(int port, byte unsigned code, bytes_t body, bit aborted,
-                                    int sfd_lane, time sfd_time);
+  // A continuation starts with six preamble bytes, the first replaced by the start character at
+  // 10G, then SMD-C with the frame count of its SMD-S and the next fragment count.
+  int tx_cont_checked[NumPorts] = '{default: 0};
+
+  function automatic string octet_list(const ref bytes_t octets);
+    string text = "";
+    foreach (octets[i]) text = {text, $sformatf(" %02h", octets[i])};
+    return text;
+  endfunction
+
+  function automatic void check_cont_octets(int port, bytes_t head, const ref bytes_t body);
+    bytes_t want;
+    bytes_t got = head;
+    if (!tx_model[port].assembling) return;
+    if (body.size() != 0) got.push_back(body[0]);
+    if (port == PortXg) want.push_back(8'hFB);
+    while (want.size() < 6) want.push_back(8'h55);
+    want.push_back(SmdCont[(tx_model[port].next_frame_count + 3) % 4]);
+    want.push_back(FragCount[tx_model[port].expected]);
+    tx_cont_checked[port]++;
+    if (got != want)
+      fail($sformatf("port %0d: continuation octets%s, expected%s", port, octet_list(got),
+                     octet_list(want)));
+  endfunction
+
+  function automatic void tx_packet(int port, byte unsigned code, bytes_t head, bytes_t body,
+                                    bit aborted, int sfd_lane, time sfd_time);
     tb_frame t = new();
     wire_packet_t w;
+    if (smd_cont_index(code) >= 0) check_cont_octets(port, head, body);
     w.code = code;
     w.length = body.size();
     w.aborted = aborted;
@@ -1144,6 +1196,7 @@ module tb_mac;
   int xm_lane = 0;
   byte unsigned xm_code;
   time xm_sfd_time;
+  bytes_t xm_head;
   bytes_t xm_bytes;
 
   always @(negedge clk_tx[PortXg]) begin
@@ -1166,6 +1219,7 @@ module tb_mac;
             xm_state = 1;
             xm_pre   = 0;
             xm_lane  = i;
+            xm_head  = '{value};
             xm_bytes.delete();
             tx_in_frame[PortXg] = 1;
             if (tx_first_start[PortXg] == 0) tx_first_start[PortXg] = $time;
@@ -1176,8 +1230,10 @@ module tb_mac;
           end
         end
         1: begin
-          if (xm_pre < 6 && (ctrl || value != 8'h55)) fail("10G preamble");
-          if (xm_pre == 6) begin
+          automatic bit cont = xm_pre == 5 && !ctrl && smd_cont_index(value) >= 0;
+          xm_head.push_back(value);
+          if (xm_pre < 6 && !cont && (ctrl || value != 8'h55)) fail("10G preamble");
+          if (xm_pre == 6 || cont) begin
             if (ctrl) fail("10G sfd");
             xm_code = value;
             xm_sfd_time = $time - XgTxHalf;
@@ -1197,7 +1253,7 @@ module tb_mac;
             tx_in_frame[PortXg] = 0;
             tx_last_end[PortXg] = $time;
             if (value == 8'hFD || value == 8'hFE) begin
-              tx_packet(PortXg, xm_code, xm_bytes, value == 8'hFE, xm_lane == 0 ? 7 : 3,
+              tx_packet(PortXg, xm_code, xm_head, xm_bytes, value == 8'hFE, xm_lane == 0 ? 7 : 3,
                         xm_sfd_time);
             end else if (!tx_window[PortXg]) begin
               fail($sformatf("10G frame ended by %h", value));
@@ -1240,7 +1296,7 @@ module tb_mac;
         gm_bytes.delete();
         tx_in_frame[PortG] = 1;
       end
-      if (gm_bytes.size() == 7) begin
+      if (gm_bytes.size() == 7 || (gm_bytes.size() == 6 && smd_cont_index(gmii_txd) >= 0)) begin
         gm_sfd_time = $time - GTxHalf;
         tx_wire_code[PortG] = gmii_txd;
         tx_wire_sfd[PortG] = gm_sfd_time;
@@ -1256,9 +1312,14 @@ module tb_mac;
         tx_in_frame[PortG] = 0;
         tx_last_end[PortG] = $time;
         if (!tx_window[PortG]) begin
-          for (int i = 0; i < 7; i++) if (gm_bytes[i] != 8'h55) fail("1G preamble");
-          for (int i = 8; i < gm_bytes.size(); i++) body.push_back(gm_bytes[i]);
-          if (gm_bytes.size() >= 8) tx_packet(PortG, gm_bytes[7], body, gm_er, 0, gm_sfd_time);
+          automatic bytes_t head;
+          automatic int at = gm_bytes.size() > 6 && smd_cont_index(gm_bytes[6]) >= 0 ? 6 : 7;
+          for (int i = 0; i < at && i < gm_bytes.size(); i++)
+            if (gm_bytes[i] != 8'h55) fail("1G preamble");
+          for (int i = 0; i <= at && i < gm_bytes.size(); i++) head.push_back(gm_bytes[i]);
+          for (int i = at + 1; i < gm_bytes.size(); i++) body.push_back(gm_bytes[i]);
+          if (gm_bytes.size() > at)
+            tx_packet(PortG, gm_bytes[at], head, body, gm_er, 0, gm_sfd_time);
           else fail("1G burst shorter than its preamble");
         end
       end
@@ -2627,6 +2688,10 @@ module tb_mac;
       $display("core reset done at %0t", $time);
     end
 
+    rx_xg_tight_starts();
+    rx_xg_control_in_data();
+    $display("10G starts and control characters done at %0t", $time);
+
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "before preemption");
     tx_sequential = 0;
 
@@ -2667,6 +2732,10 @@ module tb_mac;
     $display("MAC merge transmit done at %0t: 10G %0d of %0d preempted, 1G %0d of %0d", $time,
              tx_model[PortXg].preempted, tx_model[PortXg].preemptable, tx_model[PortG].preempted,
              tx_model[PortG].preemptable);
+    for (int p = 0; p < NumPorts; p++)
+    if (tx_cont_checked[p] == 0) fail($sformatf("port %0d: no continuation on the wire", p));
+    $display("continuation octets checked: 10G %0d, 1G %0d", tx_cont_checked[PortXg],
+             tx_cont_checked[PortG]);
 
     // express latency bounded by one minimum fragment, not a whole preemptable frame
     for (int p = 0; p < NumPorts; p++) begin
@@ -2790,5 +2859,6 @@ module tb_mac;
   end
 
   `include "tb_mac_rx_merge.svh"
+  `include "tb_mac_xg_starts.svh"
 
 endmodule
