@@ -36,12 +36,15 @@ Unit testbenches
    * - ``unit-mac``
      - port side
      - XGMII and GMII receive and transmit against the testbench's own frame list and CRC: lane 0
-       and lane 4 starts, deficit idle count, bad FCS, receive errors, runts, oversize and endless
+       and lane 4 starts, 10G starts in lane 4 of the word that ends the frame before (after its
+       terminate or after data with no terminate), a control character or a terminate in place of
+       data byte 0, deficit idle count, bad FCS, receive errors, runts, oversize and endless
        frames, full receive FIFO, underrun and error-mark aborts, start permits, a reset of each
        domain alone in mid-frame with a transfer in the first cycle after it, the discard counts
        of a receive reset with the core stalled, every egress SFD event with the random tag of its
        frame's first beat. The MAC merge sublayer is checked against the MAC merge decoder of the
-       testbench on both ports: random preemptable frames of 64 to 1,522 bytes cut into mPackets
+       testbench on both ports, every continuation on the wire compared octet by octet with the
+       standard form (six preamble octets, SMD-C and the fragment count): random preemptable frames of 64 to 1,522 bytes cut into mPackets
        with express frames between them at every ``add_frag_size``, received and sent back to
        back, each receive error of the error outcome table followed by a frame that must be
        reassembled, MM-1 to MM-10, hold, an abandon with its errored final fragment when
