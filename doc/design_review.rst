@@ -796,8 +796,9 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - The packer puts SMD-C and the fragment count into the preamble word of a continuation, so
        it has six preamble octets. The 10G decoder reads an SMD-C in the seventh octet as a
        continuation and hands on the fragment count as its first byte, as the 1G decoder does.
-     - ``unit-mac`` (every continuation on both ports compared octet by octet with the standard
-       form, and the receive cases sent in the standard form on both ports).
+     - ``top-preempt_wire_format``, ``unit-mac`` (every continuation on both ports compared octet
+       by octet with the standard form, and the receive cases sent in the standard form on both
+       ports).
    * - C-51
      - The 10G decoder looked for a start only while no frame was open. A start in lane 4 of the
        word that ended a frame aligned to lane 0, after its terminate or after data with no
@@ -805,13 +806,14 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - major
      - A start in lane 4 is taken while a frame aligned to lane 0 is open, because the start
        character ends that frame in the same word.
-     - ``unit-mac`` (10G starts in lane 4 behind a terminate in lanes 0 to 3 and behind 200 to
-       207 bytes with no terminate, and starts behind frames of either alignment).
+     - ``top-xgmii_rx_lane4``, ``unit-mac`` (10G starts in lane 4 behind a terminate in lanes 0 to
+       3 and behind 200 to 207 bytes with no terminate, and starts behind frames of either
+       alignment).
    * - C-52
      - A 10G frame that ended in the lane of its first byte, by a control character or a
        terminate there, left the decoder without a word, so it was dropped and counted nowhere.
      - minor
      - Such a frame leaves the decoder as one byte with an error, so it is counted as a receive
        error.
-     - ``unit-mac`` (0x9C and a terminate in place of data byte 0, start in lane 0 and in lane
-       4).
+     - ``top-xgmii_rx_first_control``, ``unit-mac`` (0x9C and a terminate in place of data byte 0,
+       start in lane 0 and in lane 4).
