@@ -329,7 +329,9 @@ took them, up to eight. A context with eight copies held takes no further copy. 
 reports every frame whose first beat entered its FIFO exactly once, when the frame leaves the
 FIFO, through a clock-crossing FIFO of eight entries. Reports of one FIFO arrive in the order in
 which the frames were written, so the scheduler matches each report with the oldest copy whose
-first beat it saw written and has not yet matched. A copy is released as follows:
+first beat it saw written and has not yet matched. Only a copy whose cells were read for the
+editor can have a first beat in the FIFO. A flush marker is a beat of its own, never written in
+place of a beat of a frame, and gets no report. A copy is released as follows:
 
 .. list-table::
    :header-rows: 1

@@ -137,7 +137,7 @@ module tsn_egress_contexts #(
       end
     end
     // one credit stays back for a read slot granted on the same cycle
-    if (rsp_edit || credit_q < CreditW'(2)) begin
+    if (rsp_ok || credit_q < CreditW'(2)) begin
       mark_go = 1'b0;
     end
   end
@@ -386,6 +386,12 @@ module tsn_egress_contexts #(
   assign credit_any = credit_q != '0;
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q && !edit_desc_q.close |-> $past(
+      rsp_edit
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) edit_valid_q && edit_desc_q.close |-> $past(
+      mark_go
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) !inflight_err);
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditW'(EditDepth));
 

@@ -224,6 +224,7 @@ module tsn_egress_copies #(
 
   // list updates
   logic [NC-1:0] report_error;
+  logic [NC-1:0] sof_stray;
 
   always_comb begin
     entry_d = entry_q;
@@ -232,6 +233,7 @@ module tsn_egress_copies #(
     owed_d = owed_q;
     back_d = back_q;
     report_error = '0;
+    sof_stray = '0;
 
     for (int unsigned c = 0; c < NC; c++) begin
       logic fin_done;
@@ -259,6 +261,8 @@ module tsn_egress_copies #(
           entry_d[c][i].sof = 1'b1;
         end
       end
+
+      sof_stray[c] = sof_valid && sof_ctx == CtxIdxW'(c) && !sof_done;
 
       // the copy being read is the newest entry
       if (count_q[c] != '0) begin
@@ -361,6 +365,8 @@ module tsn_egress_copies #(
                      data_valid && data_ctx == CtxIdxW'(c) |-> count_q[c] != '0 &&
                      entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))].reading);
     assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= count_q[c]);
+    // every first beat in a FIFO belongs to a held copy whose cells went to the editor
+    assert property (@(posedge clk) disable iff (!rst_n) !sof_stray[c]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,6 +82,7 @@ module tsn_egress_sched #(
     input  tsn_egress_pkg::edit_fin_t                          edit_fin,
     input  logic                                               tx_valid,
     input  logic                       [tsn_pkg::ContextW-1:0] tx_context,
+    // first beat of a frame; a flush marker is not one
     input  logic                                               tx_sof,
 
     input  req_t            tbl_req,

@@ -757,7 +757,7 @@ module tsn_switch_top
       .edit_fin       (edit_fin),
       .tx_valid       (editor_tx_valid),
       .tx_context     (editor_tx_context),
-      .tx_sof         (editor_tx_beat.sof),
+      .tx_sof         (editor_tx_beat.sof && !editor_tx_beat.err),
       .tbl_req        (tbl_req[TblSched]),
       .tbl_rsp        (tbl_rsp[TblSched]),
       .fault          (fault[UnitSched])

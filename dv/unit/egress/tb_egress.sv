@@ -153,7 +153,7 @@ module tb_egress;
       .edit_fin       (edit_fin),
       .tx_valid       (tx_valid),
       .tx_context     (tx_context),
-      .tx_sof         (tx_beat.sof),
+      .tx_sof         (tx_beat.sof && !tx_beat.err),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp),
       .fault          (sched_fault)
@@ -391,6 +391,7 @@ module tb_egress;
   int reads_granted[NC];
   bit deq_ready_random;
   int maybe_port = -1;
+  int maybe_other = -1;
   int grant_log[$];
   bit log_grants;
 
@@ -413,7 +414,9 @@ module tb_egress;
         fail($sformatf("dequeue of empty queue %0d", q));
       end else begin
         c = queues[q].pop_front();
-        if (!port_up[c.port] || c.port == maybe_port) c.outcome = OutMaybe;
+        if (!port_up[c.port] || c.port == maybe_port || c.port == maybe_other) begin
+          c.outcome = OutMaybe;
+        end
         c.gen = port_gen[c.port];
         ctx_copies[queue_ctx(q)].push_back(c);
         ctx_expect[queue_ctx(q)].push_back(c);
@@ -790,9 +793,12 @@ module tb_egress;
       c = tx_context;
       p = port_of(c);
       markers[c]++;
+      // the first beat of the frame being sent stays at the head until its period has passed
       if (c != HostCtx) begin
         if (busy[c]) frame_ended(c, ReportAborted);
-        repeat (fifo_starts(c)) frame_ended(c, ReportDiscarded);
+        repeat (fifo_starts(c) - int'(busy[c] && fifo[c].size() > 0 && fifo[c][0].sof)) begin
+          frame_ended(c, ReportDiscarded);
+        end
       end
       fifo[c] = {};
       if (busy[c]) mac_cuts[p]++;
@@ -1301,6 +1307,42 @@ module tb_egress;
     for (int n = 0; n < 4; n++) send($urandom_range(64, 1522), 0, -1, '{2}, 3, '0, '0);
     drain();
     allow_underrun[2] = 0;
+
+    // two ports lose their link a few cycles apart, so that the flush markers of the second meet
+    // the cells of the first that return as discards; every context of both ports gets its marker
+    allow_underrun[2] = 1;
+    allow_underrun[3] = 1;
+    maybe_port = 2;
+    maybe_other = 3;
+    for (int offset = 0; offset < 24; offset++) begin
+      int markers_before[NC];
+      markers_before = markers;
+      for (int n = 0; n < 4; n++) begin
+        send($urandom_range(1100, 1522), 1, -1, '{2}, n % 8, '0, '0);
+        send($urandom_range(1100, 1522), 1, -1, '{3}, n % 8, '0, '0);
+      end
+      while (!(u_sched.u_contexts.st_q[4] == 2'd3 && !u_sched.flush_q[4] &&
+               u_sched.issued_q[4] >= 1 && u_sched.issued_q[4] + 4 < u_sched.cells_q[4])) begin
+        @(negedge clk);
+      end
+      port_up[2] = 1'b0;
+      repeat (offset) @(negedge clk);
+      port_up[3] = 1'b0;
+      repeat (3000) @(negedge clk);
+      for (int c = 4; c < 8; c++) begin
+        if (markers[c] == markers_before[c]) begin
+          fail($sformatf("context %0d got no flush marker at the link loss %0d cycles apart", c,
+                         offset));
+        end
+      end
+      port_up[2] = 1'b1;
+      port_up[3] = 1'b1;
+      drain();
+    end
+    maybe_port = -1;
+    maybe_other = -1;
+    allow_underrun[2] = 0;
+    allow_underrun[3] = 0;
 
     // read slots after a common gate open: equal shares for the 10G ports, the host last
     repeat (2000) @(negedge clk);
