@@ -786,3 +786,37 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-55
+     - A link loss while one context of a port reads the cells of a flushed copy as discards. The
+       flush marker of another context goes out in the cycle in which a discarded cell returns,
+       and the returned cell overwrites the marker in the editor record register. The editor
+       then writes a first beat for the flushed copy, whose cells were all read as discards, and
+       the copy list releases that copy without a report. The MAC's report for the stray frame is
+       left over, every later report of the FIFO is matched with the copy after its own, and the
+       marker of the other context is lost.
+     - critical
+     - A flush marker is sent only in a cycle in which no cell read returns. Assertions check
+       that every editor record of a frame comes from a data read, that every first beat
+       written belongs to a held copy whose cells went to the editor, and the scheduler no longer
+       takes the start of a flush marker for the first beat of a frame.
+     - ``unit-egress`` (two ports lose their link 0 to 23 cycles apart, every context gets its
+       marker), ``top-link_loss_reports``.
+   * - C-56
+     - At a flush the transmit MAC drops the offer of a first word that the MAC merge has not
+       taken, and the assertion that every offer stays until it is taken fires. Keeping the offer
+       would start a frame read before the link loss after its marker.
+     - minor
+     - The MAC still takes the offer back. The assertion states the rule that the MAC merge
+       relies on: the words of a started frame stay offered until they are taken, and a first
+       word is taken back only at a flush or a closed gate.
+     - ``top-link_loss_reports``, ``unit-mac``.
+   * - C-57
+     - A 1G port whose MAC merge has taken the first word of a frame, with its preamble waiting
+       for the inter-packet gap, when a core reset clears the transmit MAC or a flush ends the
+       frame. The frame starts on the MII after the clear and ends with an error, up to nine
+       transmit clock edges after the reset.
+     - major
+     - The MAC merge drops a frame whose error end reaches it before the encoder has taken its
+       preamble, including a preemptable frame whose error end is already in the look-ahead
+       buffer, and the transmit MAC takes the frame's tag out of its queue.
+     - ``top-core_reset_tx_idle``.

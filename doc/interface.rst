@@ -495,7 +495,9 @@ than 9 bytes. On GMII the gap is 12 bytes and the preamble is seven ``0x55`` and
 
 The transmit MAC starts a frame when two cells of it, or the whole frame, are in its FIFO, so a
 frame never underruns unless the core stops supplying beats. An underrun ends the frame with an
-error as above and is counted.
+error as above and is counted. A frame that the transmit MAC ends with an error before the encoder
+has taken its preamble is dropped whole by the MAC merge sublayer, so no part of it reaches the
+MII.
 
 When a port loses its link, the core writes a flush marker into both TX FIFOs of the port behind
 everything it has read for them. The MAC then ends the frame on the wire with an error, discards
@@ -828,9 +830,10 @@ preemptable FIFO. The event of an SFD belongs to the express FIFO while preempti
 otherwise to the FIFO whose waiting frame left first, because a preemptable frame is then sent
 whole with an SFD and frames leave the MAC merge in the order they were taken. The stream bit of
 the event names the FIFO, not the code on the wire. An event that finds the queue of its FIFO
-empty carries the tag of the last frame started from that FIFO. The queues are emptied while the
-port's link is down, so a frame that the MAC merge drops without sending its start cannot shift
-the tags of later frames.
+empty carries the tag of the last frame started from that FIFO. A frame that the MAC merge drops
+before the encoder has taken its preamble takes its tag out of the queue, and the queues are
+emptied while the port's link is down, so a frame dropped without its start cannot shift the tags
+of later frames.
 
 The part of the first crossing period that is not known makes the error of every timestamp lie
 between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds
@@ -972,7 +975,9 @@ Resets of one domain
    * - core
      - every port discards received frames and the transmitters end the frame in progress with an
        error from the third transmit clock edge after the reset is asserted, and then send idle
-       (a frame whose last data word left the transmit MAC before that edge is sent whole);
+       (a frame whose last data word left the transmit MAC before that edge is sent whole, and a
+       frame whose preamble the encoder had not taken when the transmit MAC ended it is not
+       started);
        AXI4-Stream and AXI4-Lite hold their ready signals low; after the reset a hardware walk
        writes every table entry invalid and every word of every buffer RAM (cell data, links,
        release counts, free FIFOs, frame and copy descriptors) with valid check bits, which takes

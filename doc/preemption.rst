@@ -201,6 +201,10 @@ the transmit MAC reports the start to the scheduler. A link loss needs none of t
 because it flushes the port. The rules are checked by ``unit-mac`` (one case for each, on both
 ports).
 
+The transmit MAC can take back the offer of the first word of a frame at a flush or when the gate
+of the frame's class is closed, because the MAC merge keeps nothing of an offer before it takes
+the word. Every later word of a frame stays offered until it is taken, except at an abandon.
+
 Receive
 ~~~~~~~
 

@@ -27,6 +27,8 @@ module tsn_mm_tx #(
     input logic [1:0] in_eof,
     input logic [1:0] in_err,
     output logic abandon,
+    // per FIFO, a frame taken from the MAC was dropped before it reached the encoder
+    output logic [1:0] unsent,
     // to the encoder, the first word of a frame or mPacket is its preamble
     output logic out_valid,
     input logic out_ready,
@@ -155,6 +157,12 @@ module tsn_mm_tx #(
   assign head = ahead_q[rd_ptr_q];
   assign head_valid = count_q != '0;
 
+  // error flags of the frame ends in the buffer, oldest in bit 0
+  logic [AheadDepth-1:0] end_err_q;
+  logic head_aborted;
+
+  assign head_aborted = eof_count_q != '0 && end_err_q[0];
+
   typedef struct packed {
     logic [tsn_pkg::WordBits-1:0] data;
     logic [2:0] last;
@@ -194,6 +202,7 @@ module tsn_mm_tx #(
   logic respond_sent;
   logic continuation_sent;
   logic abandon_d;
+  logic unsent_d;
 
   // packer request
   logic op_valid;
@@ -316,6 +325,7 @@ module tsn_mm_tx #(
     respond_sent = 1'b0;
     verify_sent = 1'b0;
     continuation_sent = 1'b0;
+    unsent_d = 1'b0;
     pop = 1'b0;
     in_ready[0] = 1'b0;
 
@@ -349,6 +359,9 @@ module tsn_mm_tx #(
             verify_op_d = '0;
             state_d = StVerify;
           end
+        end else if (start_ready && head_aborted) begin
+          drop_d   = 1'b1;
+          unsent_d = 1'b1;
         end else if (start_ready && !merged) begin
           // a whole frame already taken from the MAC goes ahead of express, because the SFD
           // events of the transmit MAC are matched to frames in the order they were taken
@@ -586,6 +599,22 @@ module tsn_mm_tx #(
     end
   end
 
+  // end flags shift with the frame ends
+  logic [AheadDepth-1:0] end_err_d;
+
+  always_comb begin
+    logic [PtrW-1:0] ends_kept;
+    end_err_d = end_err_q;
+    ends_kept = PtrW'(eof_count_q);
+    if (pop && head.eof) begin
+      end_err_d = end_err_q >> 1;
+      ends_kept = ends_kept - 1'b1;
+    end
+    if (push && in_eof[1]) begin
+      end_err_d[ends_kept] = in_err[1];
+    end
+  end
+
   // look-ahead buffer, emptied by an abandon since it then holds only the abandoned frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,14 +622,17 @@ module tsn_mm_tx #(
       rd_ptr_q <= '0;
       count_q <= '0;
       eof_count_q <= '0;
+      end_err_q <= '0;
       in_pos_q <= '0;
     end else if (abandon) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q <= '0;
       eof_count_q <= '0;
+      end_err_q <= '0;
       in_pos_q <= '0;
     end else begin
+      end_err_q <= end_err_d;
       if (push) begin
         wr_ptr_q <= wr_ptr_q == PtrW'(AheadDepth - 1) ? '0 : wr_ptr_q + 1'b1;
         in_pos_q <= in_eof[1] ? '0 : in_pos_q + PosW'(WordBytes);
@@ -663,6 +695,53 @@ module tsn_mm_tx #(
 
   assign abandoned = abandon;
 
+  // A frame that is ended with an error while its preamble has not yet been taken by the encoder
+  // is dropped whole at the packer output, because a frame that has not reached the MII must not
+  // be started. Only the newest start can be pending then, so the next preamble is its own.
+  logic pack_valid;
+  logic pack_ready;
+  logic [1:0] starts_q;
+  logic abort_now;
+  logic armed_q;
+  logic armed_fifo_q;
+  logic squash_q;
+  logic squash_start;
+  logic squash;
+
+  assign abort_now = starts_q == 2'd1 &&
+      ((state_q == StExpress && in_valid[0] && in_err[0]) ||
+       ((state_q == StWhole || state_q == StPacket) && head_aborted));
+  assign squash_start = !squash_q && (armed_q || abort_now) && pack_valid && out_start;
+  assign squash = squash_q || squash_start;
+  assign out_valid = pack_valid && !squash;
+  assign pack_ready = out_ready || squash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_q <= '0;
+      armed_q <= 1'b0;
+      armed_fifo_q <= 1'b0;
+      squash_q <= 1'b0;
+      unsent <= '0;
+    end else begin
+      starts_q <= starts_q + 2'(op_valid && op_ready && op_start) -
+          2'(pack_valid && pack_ready && out_start);
+      if (squash_start) begin
+        armed_q <= 1'b0;
+      end else if (abort_now) begin
+        armed_q <= 1'b1;
+        armed_fifo_q <= state_q != StExpress;
+      end
+      if (squash && pack_valid && out_eof) begin
+        squash_q <= 1'b0;
+      end else if (squash_start) begin
+        squash_q <= 1'b1;
+      end
+      unsent[0] <= squash_start && !(armed_q ? armed_fifo_q : state_q != StExpress);
+      unsent[1] <= (squash_start && (armed_q ? armed_fifo_q : state_q != StExpress)) || unsent_d;
+    end
+  end
+
   tsn_mm_tx_pack u_pack (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -685,8 +764,8 @@ module tsn_mm_tx #(
       .op_check_verify(op_check_verify),
       .op_end         (op_end),
       .op_err         (op_err),
-      .out_valid      (out_valid),
-      .out_ready      (out_ready),
+      .out_valid      (pack_valid),
+      .out_ready      (pack_ready),
       .out_data       (out_data),
       .out_last       (out_last),
       .out_sof        (out_sof),
@@ -715,5 +794,8 @@ module tsn_mm_tx #(
                    state_q == StExpress && express_valid_q && !express_q.eof |-> !in_valid[0] ||
                    !in_sof[0]);
   assert property (@(posedge clk) disable iff (!rst_n) state_q != StExpress |-> !express_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid && op_ready && op_start |-> starts_q != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) squash_start |-> starts_q != '0);
 
 endmodule

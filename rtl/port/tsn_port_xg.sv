@@ -277,6 +277,7 @@ module tsn_port_xg (
   logic                                                pre_open_tx;
   logic                                                express_permit_tx;
   logic                                                abandon;
+  logic [                  1:0]                        unsent_tx;
   logic [                  2:0]                        verify_state_tx;
   logic                                                active_tx;
   logic                                                fragment_sent_tx;
@@ -319,6 +320,7 @@ module tsn_port_xg (
       .pre_open_tx    (pre_open_tx),
       .express_permit (express_permit_tx),
       .tx_abandon     (abandon),
+      .tx_unsent      (unsent_tx),
       .out_valid      (frame_valid),
       .out_ready      (frame_ready),
       .out_data       (frame_data),
@@ -376,6 +378,7 @@ module tsn_port_xg (
       .in_eof          (frame_eof),
       .in_err          (frame_err),
       .abandon         (abandon),
+      .unsent          (unsent_tx),
       .out_valid       (line_valid),
       .out_ready       (line_ready),
       .out_data        (line_data),

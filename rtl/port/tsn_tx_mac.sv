@@ -34,6 +34,8 @@ module tsn_tx_mac #(
     output logic                                                                 express_permit,
     // the MAC merge abandons the held remainder of the preemptable frame
     input  logic                                                                 tx_abandon,
+    // the MAC merge dropped a started frame before its preamble left, per FIFO
+    input  logic                [                    1:0]                        tx_unsent = '0,
     output logic                [                    1:0]                        out_valid,
     input  logic                [                    1:0]                        out_ready,
     output logic                [                    1:0][tsn_pkg::WordBits-1:0] out_data,
@@ -594,8 +596,15 @@ module tsn_tx_mac #(
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      pop_end |-> owed_q != '1);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n) state_q == StIdle |-> word_q == '0);
+    // A started frame keeps its word offered until the MAC merge takes it. The first word of a
+    // frame is taken back at a flush or a closed gate, which the MAC merge allows because it
+    // keeps nothing of an offer before the transfer.
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
-                     out_valid[f] && !out_ready[f] |=> out_valid[f] || abandon_now);
+                     state_q != StIdle && out_valid[f] && !out_ready[f] |=>
+                     out_valid[f] || abandon_now);
+    assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
+                     state_q == StIdle && out_valid[f] && !out_ready[f] |=>
+                     out_valid[f] || flushing || refuse);
     assert property (@(posedge clk_core) disable iff (!rst_core_n || tx_in_reset)
                      tx_valid[f] && !tx_ready[f] |=> tx_valid[f] && $stable(
         tx_beat
@@ -640,6 +649,7 @@ module tsn_tx_mac #(
       .merge_active(merge_active),
       .start       (first_word_tx),
       .start_tag   (first_tag_tx),
+      .unsent      (tx_unsent),
       .sfd_valid   (sfd_valid),
       .sfd_preempt (sfd_preempt),
       .event_fifo  (sfd_event.preempt),

@@ -9,6 +9,8 @@ module tsn_tx_tags #(
     // first word of a frame leaving each fifo, with the frame's tag
     input logic [1:0]                    start,
     input logic [1:0][tsn_pkg::TagW-1:0] start_tag,
+    // a started frame that the MAC merge dropped before its preamble left
+    input logic [1:0]                    unsent,
 
     // start delimiter event of the encoder
     input  logic                     sfd_valid,
@@ -22,8 +24,8 @@ module tsn_tx_tags #(
 
   // Tags of started frames wait here for the SFD event of their frame, each with the number of
   // its start among both FIFOs. An event with no tag waiting takes the tag of the last frame
-  // started. The queues are emptied while the link is down, so a frame that the MAC merge drops
-  // unsent cannot shift the later tags.
+  // started. A frame that the MAC merge drops unsent takes its tag with it, and the queues are
+  // emptied while the link is down.
   logic [1:0] waiting;
   logic [1:0][SeqW-1:0] head_seq;
   logic [1:0][tsn_pkg::TagW-1:0] head_tag;
@@ -101,11 +103,14 @@ module tsn_tx_tags #(
     end
   end
 
-  assign pop[0] = sfd_valid && !event_fifo && waiting[0];
-  assign pop[1] = sfd_valid && event_fifo && waiting[1];
+  // an unsent frame is the oldest waiting one of its FIFO, since every frame before it has started
+  assign pop[0] = ((sfd_valid && !event_fifo) || unsent[0]) && waiting[0];
+  assign pop[1] = ((sfd_valid && event_fifo) || unsent[1]) && waiting[1];
   assign event_tag = head_tag[event_fifo];
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) !(start[0] && start[1]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(sfd_valid && !event_fifo && unsent[0]) && !(sfd_valid && event_fifo && unsent[1]));
 
 endmodule
