@@ -445,8 +445,13 @@ module tsn_tx_mac #(
         (!head.sof || head_marker || flushing) && (report_ready || !head.sof || head_marker);
     assign discard_pop = (state_q == StDiscard && head_valid && !head.sof) || idle_pop;
     assign marker_pop = idle_pop && head_marker;
-    assign head_pop = (transfer && !abort && word_is_last) || discard_first || withdraw_first ||
-        refuse || discard_pop;
+    // A frame cut in its first beat leaves that beat at the head, where the discard would take
+    // its start for the next frame and report the frame again, so the cut pops it.
+    logic cut_first;
+
+    assign cut_first = ((transfer && abort) || abandon_now) && head_valid && head.sof;
+    assign head_pop = (transfer && !abort && word_is_last) || cut_first || discard_first ||
+        withdraw_first || refuse || discard_pop;
     assign pop_end = head_pop && head.eof;
 
     always_ff @(posedge clk_tx or negedge rst_tx_n) begin
