@@ -820,3 +820,13 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        preamble, including a preemptable frame whose error end is already in the look-ahead
        buffer, and the transmit MAC takes the frame's tag out of its queue.
      - ``top-core_reset_tx_idle``.
+   * - C-58
+     - A link loss 8 to 88 bytes into a 10G frame, with two frames behind it in the FIFO. The
+       flush cuts the frame while its first beat is still being sent, the discard state stops at
+       the start bit of that beat and returns to idle, and the flush then discards the beat as the
+       start of another frame. The MAC reports the frame aborted and then discarded, so one report
+       of the FIFO is left over and every later report is matched with the copy after its own. A
+       withdrawn frame that is matched with a wrong report then leaves twice.
+     - critical
+     - A cut in the first beat (flush, underrun or abandon) pops that beat with the cut.
+     - ``top-link_loss_reports``.
