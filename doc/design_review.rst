@@ -786,3 +786,11 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-62
+     - A write of a meter configuration with an injected double error was answered with an error,
+       although the entry was stored, because the answer came from the check of the word read
+       back for the restart of the meter.
+     - minor
+     - A write of a meter's configuration or state is answered without an error. Reads keep the
+       check.
+     - ``unit-psfp`` (meter writes with a double and a single error injected, then read back).

@@ -156,7 +156,8 @@ Entries of the stream map, filter and meter configuration and the isolation poli
 with SECDED. A write sets bits 127:126 of the data as the injection field of the tables chapter.
 A write of select 4 with a nonzero injection field flips one copy of the filter's blocked state
 for one cycle. A read of an entry with an
-uncorrectable error gets an error response. An index outside a select gets an error response.
+uncorrectable error gets an error response. A write of a meter's configuration or state is
+answered without an error, also when it injects a double error. An index outside a select gets an error response.
 
 .. list-table:: Selects of table port 8
    :header-rows: 1

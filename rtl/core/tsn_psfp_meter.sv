@@ -502,13 +502,14 @@ module tsn_psfp_meter #(
           table_sent_q <= 1'b1;
         end
       end
+      // a write is stored whatever it injects, so only a read reports the word it found
       if (op4.valid && op4.kind != OpFrame && op4.kind != OpRefresh && op4.kind != OpScrub) begin
         tbl_done <= 1'b1;
         if (tbl_state) begin
-          tbl_error <= state_bad;
+          tbl_error <= state_bad && !tbl_write;
           tbl_rdata <= 128'(table_state);
         end else begin
-          tbl_error <= cfg_bad4;
+          tbl_error <= cfg_bad4 && !tbl_write;
           tbl_rdata <= 128'(cfg4);
         end
       end

@@ -829,10 +829,22 @@ module tb_psfp;
       table_op(SelFilter, 91, 1'b1, {2'b11, 126'h55}, r, error);
       table_op(SelFilter, 91, 1'b0, '0, r, error);
       if (!error) fail("uncorrectable filter entry read without an error");
+
+      // a meter write is answered without an error whatever it injects
+      table_op(SelMeter, 201, 1'b1, {2'b10, 126'h77}, r, error);
+      if (error) fail("meter write with a double error injected answered an error");
+      table_op(SelMeter, 201, 1'b0, '0, r, error);
+      if (!error) fail("uncorrectable meter entry read without an error");
+      table_op(SelMeter, 202, 1'b1, {2'b01, 126'h99}, r, error);
+      if (error) fail("meter write with a single error injected answered an error");
+      table_read(SelMeter, 202, r);
+      if (r[91:0] != 92'h99) fail("corrected meter entry reads wrong");
       repeat (10) @(negedge clk);
-      if (fault_log.size() < faults_before + 2) fail("ECC faults not reported");
+      if (fault_log.size() < faults_before + 4) fail("ECC faults not reported");
       table_write(SelFilter, 90, '0);
       table_write(SelFilter, 91, '0);
+      table_write(SelMeter, 201, '0);
+      table_write(SelMeter, 202, '0);
     endtask
 
     function automatic int records_of(int first, int index);
