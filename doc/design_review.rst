@@ -786,6 +786,17 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-60
+     - A 1G port stopped for good at a two-cell frame that an inserted VLAN tag or R-TAG took past
+       eight beats (253 to 256 bytes with a tag, 251 to 256 with an R-TAG, 247 to 256 with both).
+       Its 8-beat TX FIFO started a frame at 7 beats, and the read arbiter reserved all 5 remaining
+       beats for the last cell, which found only 4 free after the first cell.
+     - critical
+     - The start threshold of a TX FIFO is computed from its depth (``tx_start_beats``) for the MAC
+       and the scheduler, so that it is written before any cell read can wait for room, with bytes
+       added or removed. It is 8 beats at a depth of 16 and 4 beats at a depth of 8.
+     - ``unit-egress`` (a VLAN tag, an R-TAG and both inserted on the 1G ports at 118 to 130, 244
+       to 258, 372 to 386, 1,512 and 1,522 bytes, every copy out).
    * - C-62
      - A write of a meter configuration with an injected double error was answered with an error,
        although the entry was stored, because the answer came from the check of the word read

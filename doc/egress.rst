@@ -77,13 +77,25 @@ where every term is in byte times of the port:
      - 15 at 10G and 2 at 1G, for the six core cycles from the sampled ``gate_left`` to the permit
        leaving the core
    * - *R*
-     - 0 once the MAC's start threshold of the frame is written (two cells, seven beats on 1G
-       ports, or the whole frame), else 640 at 10G and 64 at 1G for the rest of the read path
+     - 0 once the MAC's start threshold of the frame (below) or the whole frame is written, else
+       640 at 10G and 64 at 1G for the rest of the read path
 
 The rule is the same for express frames and for preemptable frames, with or without active
 preemption. A preemptable frame is counted whole, without the holds and express frames that may
 interrupt it. If these leave part of it unsent when its gate closes, the remainder is abandoned as
 described in "Frame preemption".
+
+The start threshold is 8 beats in the 16-beat TX FIFOs of the 10G ports and the host port, and 4
+beats in the 8-beat TX FIFOs of the 1G ports. It follows from the read arbiter, which issues a
+cell read only when the FIFO has room for every beat that the read reserves. A cell that is not
+the last of its frame reserves 4 beats, and the last cell reserves every output beat left, which
+is 5 when an inserted VLAN tag or R-TAG, or both, carries the frame past a beat boundary. The MAC
+frees no room before it starts, so the threshold must be written before a read can wait for room.
+With bytes added, *k* cells write 4\ *k* beats, and the next read can wait once 4\ *k* + 5 > *D*
+for a FIFO of *D* beats. With a tag removed, *k* cells write 4\ *k* - 1 beats and keep one more
+reserved, and the next read can wait once 4\ *k* + 4 > *D*. With *k* counted from 1, the
+threshold is therefore the smallest of 8, of 4\ *k* for the smallest *k* with 4\ *k* + 5 > *D*,
+and of 4\ *k* - 1 for the smallest *k* with 4\ *k* + 4 > *D*.
 
 Permit timing
 ~~~~~~~~~~~~~

@@ -491,8 +491,9 @@ On XGMII a frame starts in lane 0 or lane 4 with ``0xFB``, six ``0x55`` and ``0x
 frames follows the deficit idle count, so that the average gap is 12 bytes and no gap is shorter
 than 9 bytes. On GMII the gap is 12 bytes and the preamble is seven ``0x55`` and ``0xD5``.
 
-The transmit MAC starts a frame when two cells of it, or the whole frame, are in its FIFO, so a
-frame never underruns unless the core stops supplying beats. An underrun ends the frame with an
+The transmit MAC starts a frame when its start threshold (8 beats on the 10G ports, 4 on the 1G
+ports, see "Guard band" under egress scheduling) or the whole frame is in its FIFO, so a frame
+never underruns unless the core stops supplying beats. An underrun ends the frame with an
 error as above and is counted.
 
 When a port loses its link, the core writes a flush marker into both TX FIFOs of the port behind

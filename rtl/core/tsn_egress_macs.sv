@@ -79,10 +79,18 @@ module tsn_egress_macs #(
   localparam int unsigned AheadW = 4;
   localparam int unsigned ResumeWaitW = 4;
 
-  // beats the transmit MAC waits for before it starts a frame, as in tsn_tx_mac
-  function automatic int unsigned start_beats(input int unsigned port);
-    return (port < Cfg.num_xg || port >= NL) ? 2 * CellBeats : 2 * CellBeats - 1;
+  // beats the transmit MAC waits for before it starts a frame, from the depth of its TX FIFO
+  typedef logic [NP-1:0][BeatCountW-1:0] start_beats_t;
+
+  function automatic start_beats_t start_table();
+    start_beats_t beats;
+    for (int unsigned port = 0; port < NP; port++) begin
+      beats[port] = BeatCountW'(tx_start_beats((port < Cfg.num_xg || port >= NL) ? 16 : 8));
+    end
+    return beats;
   endfunction
+
+  localparam start_beats_t StartBeats = start_table();
 
   logic [NP-1:0][1:0] pending_q, pending_d;
   logic [NP-1:0][1:0] pending_sof_q, pending_sof_d;
@@ -372,7 +380,7 @@ module tsn_egress_macs #(
         blocked[p][m] = pending_q[p][m] || recover_q[p][m] || resume_wait_q[p][m] != '0;
         head_waiting[p][m] = pending_q[p][m] && pending_sof_q[p][m];
         head_ready[p][m] = (written_q[p][m] >= pending_beats_q[p][m]) ||
-            (written_q[p][m] >= BeatCountW'(start_beats(p)));
+            (written_q[p][m] >= StartBeats[p]);
       end
     end
     for (int unsigned c = 0; c < NC; c++) begin

@@ -107,6 +107,25 @@ package tsn_pkg;
     return (cfg.num_xg + cfg.num_g + 1) * NumClasses;
   endfunction
 
+  // Beats a TX FIFO of the given depth holds before its MAC starts a frame that is not yet whole.
+  // The MAC frees no room before the start, and a cell read waits for room for all of its beats,
+  // five for the last cell of a frame with added tags. The threshold is therefore met by the cells
+  // that fit ahead of such a read: k cells write 4k beats with tags added and 4k - 1 with a tag
+  // removed, which leaves one beat reserved.
+  function automatic int unsigned tx_start_beats(input int unsigned depth);
+    int unsigned grown;
+    int unsigned shrunk;
+    int unsigned beats;
+    grown = (depth + CellBeats - 1) / CellBeats - 1;
+    shrunk = depth / CellBeats;
+    if (grown < 1) grown = 1;
+    if (shrunk < 1) shrunk = 1;
+    beats = 2 * CellBeats;
+    if (grown * CellBeats < beats) beats = grown * CellBeats;
+    if (shrunk * CellBeats - 1 < beats) beats = shrunk * CellBeats - 1;
+    return beats;
+  endfunction
+
   // sources and read contexts: port p express is 2p, preemptable is 2p+1, host last
   function automatic int unsigned num_sources(cfg_t cfg);
     return 2 * (cfg.num_xg + cfg.num_g) + 1;

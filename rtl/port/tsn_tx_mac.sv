@@ -48,9 +48,7 @@ module tsn_tx_mac #(
 
   localparam int unsigned NumFifos = 2;
   localparam int unsigned AddrW = $clog2(Depth);
-  // an 8-beat FIFO starts one beat short of two cells, because a frame with its tags removed
-  // fills only seven beats from two cells and the next cell would wait for room
-  localparam int unsigned StartBeats = (2 * tsn_pkg::CellBeats < Depth) ? 2 * tsn_pkg::CellBeats : Depth - 1;
+  localparam int unsigned StartBeats = tsn_pkg::tx_start_beats(Depth);
   localparam int unsigned BeatWords = tsn_pkg::BeatBits / tsn_pkg::WordBits;
   localparam int unsigned WordIdxW = $clog2(BeatWords);
   localparam int unsigned LenW = 6;

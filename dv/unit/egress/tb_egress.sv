@@ -11,9 +11,10 @@ module tb_egress;
   localparam int HostCtx = 2 * NL;
   localparam int ReadLatency = 4;
   localparam int WatchdogCycles = 400_000;
-  // a frame whose tags are removed has one beat less than two cells after two cells, so the
-  // start threshold of the MACs must be two cells minus a beat for the 8-beat 1G fifos
-  localparam int StartBeats = 7;
+  // start thresholds of the MACs: two cells, four beats in the 8-beat 1G fifos
+  function automatic int start_beats(input int c);
+    return (c / 2 >= Cfg.num_xg && c / 2 < NL) ? 4 : 8;
+  endfunction
 
   int errors;
   int cycle;
@@ -890,7 +891,7 @@ module tb_egress;
 
       if (!busy[c] && !skip[c] && !recovering[c] && !mac_hold[c] && tokens[c] > 0 &&
           fifo[c].size() > 0 &&
-          (fifo[c].size() >= StartBeats || fifo_has_eof(
+          (fifo[c].size() >= start_beats(c) || fifo_has_eof(
               c
           ))) begin
         if (!fifo[c][0].sof) fail($sformatf("context %0d fifo head is not a start", c));
@@ -1192,6 +1193,35 @@ module tb_egress;
       end
     end
     $display("r-tag edits: %0d frames checked", frames_ok);
+
+    // insertions on the 1G ports at the lengths where the added bytes cross a beat or a cell
+    begin
+      int lengths[$];
+      int good_before;
+      for (int len = 118; len <= 130; len++) lengths.push_back(len);
+      for (int len = 244; len <= 258; len++) lengths.push_back(len);
+      for (int len = 372; len <= 386; len++) lengths.push_back(len);
+      lengths.push_back(1512);
+      lengths.push_back(1522);
+      good_before = frames_ok;
+      foreach (lengths[i]) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          int p;
+          p = Cfg.num_xg + (i + kind) % (NL - Cfg.num_xg);
+          case (kind)
+            0: send(lengths[i], 0, -1, '{p}, 1, '0, '0);
+            1: send(lengths[i], 0, -1, '{p}, 1, bit_of(p), '0, -1, 0, 0, bit_of(p));
+            default: send(lengths[i], 0, -1, '{p}, 1, '0, '0, -1, 0, 0, bit_of(p));
+          endcase
+        end
+      end
+      drain();
+      if (frames_ok - good_before != 3 * lengths.size()) begin
+        fail($sformatf("1G insertions: %0d of %0d frames good", frames_ok - good_before,
+                       3 * lengths.size()));
+      end
+      $display("1G insertions: %0d frames checked", frames_ok - good_before);
+    end
 
     // uncorrectable cells, a bad stored fcs and an upset in the shift register
     send(300, 0, -1, '{2}, 1, '0, '0, 0);
