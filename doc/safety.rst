@@ -471,9 +471,13 @@ Statistics (table port 12)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each of the 13 ports has thirteen 48-bit counters, each with one parity bit. Receive counters
-are taken from the descriptors at the output of the ingress arbiter, transmit counters from the
-sent reports of the scheduler, and underruns from the rising edges of the port's transmit
-underrun flag. Byte counts include the FCS.
+are taken from the descriptors at the output of the ingress arbiter, and underruns from the rising
+edges of the port's transmit underrun flag. For frames and bytes sent (kinds 2 and 3) each frame
+is counted once, at the ``ReportSent`` of its transmit MAC, which comes when the frame's last word
+leaves the TX FIFO, so a frame still in the MAC merge sublayer when the link goes down or the
+transmit domain is reset is counted as sent. A frame that is withdrawn, aborted or discarded is
+not counted. The host port has no transmit MAC and counts a frame when the editor writes its last
+beat without an error. Byte counts are those of the frame as sent, with its tag edits and FCS.
 
 Kinds 9 to 12 count the frames that passed the ingress arbiter and were dropped by a later unit,
 against the port on which the frame was received. A frame dropped there is also counted as

@@ -80,7 +80,10 @@ Unit testbenches
        a tag insertion and an R-TAG insertion (DR-11), strict priority, one permit per frame,
        flush on link down, read-slot order after a common open, an abandon in mid-frame with up
        to two frames behind it (copies returned newest first, each queue sending its frames whole
-       and in order, no permit used and no frame started before the resume)
+       and in order, no permit used and no frame started before the resume), every insertion on
+       the 1G ports at the lengths where the added bytes cross a beat or a cell, with the MAC model
+       starting at the thresholds of the specification (C-60), and the sent events of every port
+       against the sent reports of the MAC model, host frames included (C-61)
    * - ``unit-sched``
      - scheduler permits, hold and shapers
      - the guard band at every boundary for 64 to 1,522-byte frames at 10G and 1G (one ns less

@@ -61,6 +61,7 @@ rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_contexts.sv
 rtl/core/tsn_egress_macs.sv
+rtl/core/tsn_egress_sent.sv
 rtl/core/tsn_egress_sched.sv
 rtl/core/tsn_frer_recover.sv
 rtl/core/tsn_frer_pipe.sv

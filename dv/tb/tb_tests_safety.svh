@@ -558,7 +558,7 @@ task automatic test_safety_stats();
   learn_stations(2);
 
   // the learning floods are still queued on the 1G ports when the senders go idle, and a frame
-  // is counted when the scheduler selects it, so the counters are cleared only once they are out
+  // is counted when its MAC reports it sent, so the counters are cleared only once they are out
   drain(40_000);
   taps_keep(1);
   for (int p = 0; p < NumLine; p++)

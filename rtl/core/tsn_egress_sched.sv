@@ -60,19 +60,19 @@ module tsn_egress_sched #(
     output logic                [NP-1:0]                           port_flush,
 
     // gate engine, shapers and preemption control
-    input  logic                       [                NP-1:0][7:0]                gate_open,
-    input  logic                       [                NP-1:0][7:0][GateLeftW-1:0] gate_left,
-    input  logic                       [                NP-1:0][7:0][GateLeftW-1:0] gate_opens,
-    input  logic                       [                NP-1:0]                     gate_hold,
-    input  tsn_gate_pkg::gate_window_t [                NP-1:0]                     gate_window,
-    input  logic                       [                NP-1:0][7:0]                class_preempt,
-    input  logic                       [                NP-1:0]                     preempt_active,
-    output logic                       [                NP-1:0]                     hold,
-    output logic                       [                NP-1:0]                     pre_open,
-    output logic                                                                    sent_valid,
-    output logic                       [    tsn_pkg::PortW-1:0]                     sent_port,
-    output logic                       [   tsn_pkg::ClassW-1:0]                     sent_class,
-    output logic                       [tsn_pkg::FrameLenW-1:0]                     sent_length,
+    input  logic                       [NP-1:0][7:0]                gate_open,
+    input  logic                       [NP-1:0][7:0][GateLeftW-1:0] gate_left,
+    input  logic                       [NP-1:0][7:0][GateLeftW-1:0] gate_opens,
+    input  logic                       [NP-1:0]                     gate_hold,
+    input  tsn_gate_pkg::gate_window_t [NP-1:0]                     gate_window,
+    input  logic                       [NP-1:0][7:0]                class_preempt,
+    input  logic                       [NP-1:0]                     preempt_active,
+    output logic                       [NP-1:0]                     hold,
+    output logic                       [NP-1:0]                     pre_open,
+
+    // frames and bytes sent per port, for the statistics
+    output logic [NP-1:0][                 1:0] sent_frames,
+    output logic [NP-1:0][tsn_pkg::FrameLenW:0] sent_bytes,
 
     // editor
     output logic                                               edit_valid,
@@ -83,6 +83,9 @@ module tsn_egress_sched #(
     input  logic                                               tx_valid,
     input  logic                       [tsn_pkg::ContextW-1:0] tx_context,
     input  logic                                               tx_sof,
+    input  logic                                               tx_eof,
+    input  logic                                               tx_err,
+    input  logic                       [                  4:0] tx_last,
 
     input  req_t            tbl_req,
     output rsp_t            tbl_rsp,
@@ -594,23 +597,43 @@ module tsn_egress_sched #(
   );
 
   // selection events for the shapers
+  logic sent_valid;
+  logic [PortW-1:0] sent_port;
+  logic [ClassW-1:0] sent_class;
   logic [WireW-1:0] sent_wire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_valid  <= 1'b0;
-      sent_port   <= '0;
-      sent_class  <= '0;
-      sent_length <= '0;
-      sent_wire   <= '0;
+      sent_valid <= 1'b0;
+      sent_port  <= '0;
+      sent_class <= '0;
+      sent_wire  <= '0;
     end else begin
-      sent_valid  <= d5_valid_q && !d5_flush;
-      sent_port   <= d5_port;
-      sent_class  <= class_q[d5_ctx_q];
-      sent_length <= d5_out_len_q;
-      sent_wire   <= d5_wire_q;
+      sent_valid <= d5_valid_q && !d5_flush;
+      sent_port  <= d5_port;
+      sent_class <= class_q[d5_ctx_q];
+      sent_wire  <= d5_wire_q;
     end
   end
+
+  // frames sent, from the reports of the MACs
+  tsn_egress_sent #(
+      .Cfg(Cfg)
+  ) u_sent (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (tx_valid),
+      .beat_context(tx_context),
+      .beat_sof    (tx_sof),
+      .beat_eof    (tx_eof),
+      .beat_err    (tx_err),
+      .beat_last   (tx_last),
+      .report_valid(tx_report_valid),
+      .report      (tx_report),
+      .lost        (tx_lost),
+      .frames      (sent_frames),
+      .bytes       (sent_bytes)
+  );
 
   logic [NP-1:0][1:0] shaper_enable;
   logic [NP-1:0][1:0][ClassW-1:0] shaper_class;

@@ -15,9 +15,9 @@ module tsn_stats #(
     input  logic            [    PortW-1:0]               rx_port,
     input  logic            [     LenW-1:0]               rx_length,
     input  tsn_pkg::drop_e                                rx_drop,
-    input  logic                                          tx_valid,
-    input  logic            [    PortW-1:0]               tx_port,
-    input  logic            [     LenW-1:0]               tx_length,
+    // frames sent per port in a cycle, up to one per MAC, and their bytes
+    input  logic            [ NumPorts-1:0][         1:0] tx_frames,
+    input  logic            [ NumPorts-1:0][      LenW:0] tx_bytes,
     input  logic            [ NumPorts-1:0]               tx_underrun,
     // drops after the ingress arbiter by ingress port: VLAN filter, admission, recovery, fail-safe
     input  logic            [LateKinds-1:0][NumPorts-1:0] late_drop,
@@ -35,6 +35,7 @@ module tsn_stats #(
   localparam int unsigned KindW = 4;
   localparam int unsigned CountW = 48;
   localparam int unsigned InjectLsb = 126;
+  localparam int unsigned AmountW = LenW + 1;
 
   localparam logic [KindW-1:0] KindFramesIn = 4'd0;
   localparam logic [KindW-1:0] KindBytesIn = 4'd1;
@@ -57,9 +58,8 @@ module tsn_stats #(
   logic [PortW-1:0] rx_port_q;
   logic [LenW-1:0] rx_length_q;
   drop_e rx_drop_q;
-  logic tx_valid_q;
-  logic [PortW-1:0] tx_port_q;
-  logic [LenW-1:0] tx_length_q;
+  logic [NumPorts-1:0][1:0] tx_frames_q;
+  logic [NumPorts-1:0][LenW:0] tx_bytes_q;
   logic [NumPorts-1:0] underrun_q;
   logic [NumPorts-1:0] underrun_edge_q;
   logic [LateKinds-1:0][NumPorts-1:0] late_drop_q;
@@ -67,13 +67,13 @@ module tsn_stats #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_valid_q <= 1'b0;
-      tx_valid_q <= 1'b0;
+      tx_frames_q <= '0;
       underrun_q <= '0;
       underrun_edge_q <= '0;
       late_drop_q <= '0;
     end else begin
       rx_valid_q <= rx_valid;
-      tx_valid_q <= tx_valid;
+      tx_frames_q <= tx_frames;
       underrun_q <= tx_underrun;
       underrun_edge_q <= tx_underrun & ~underrun_q;
       late_drop_q <= late_drop;
@@ -84,8 +84,7 @@ module tsn_stats #(
     rx_port_q   <= rx_port;
     rx_length_q <= rx_length;
     rx_drop_q   <= rx_drop;
-    tx_port_q   <= tx_port;
-    tx_length_q <= tx_length;
+    tx_bytes_q  <= tx_bytes;
   end
 
   function automatic logic [KindW-1:0] drop_kind(drop_e drop);
@@ -109,27 +108,28 @@ module tsn_stats #(
 
   // events by counter
   logic [NumPorts-1:0][Kinds-1:0] bump;
-  logic [NumPorts-1:0][Kinds-1:0][LenW-1:0] amount;
+  logic [NumPorts-1:0][Kinds-1:0][AmountW-1:0] amount;
 
   always_comb begin
     bump   = '0;
     amount = '0;
     for (int port = 0; port < NumPorts; port++) begin
       for (int kind = 0; kind < UsedKinds; kind++) begin
-        amount[port][kind] = LenW'(1);
+        amount[port][kind] = AmountW'(1);
       end
       if (rx_valid_q && rx_port_q == PortW'(port)) begin
         bump[port][KindFramesIn]  = 1'b1;
         bump[port][KindBytesIn]   = 1'b1;
-        amount[port][KindBytesIn] = rx_length_q;
+        amount[port][KindBytesIn] = AmountW'(rx_length_q);
         if (rx_drop_q != DropNone) begin
           bump[port][drop_kind(rx_drop_q)] = 1'b1;
         end
       end
-      if (tx_valid_q && tx_port_q == PortW'(port)) begin
-        bump[port][KindFramesOut]  = 1'b1;
-        bump[port][KindBytesOut]   = 1'b1;
-        amount[port][KindBytesOut] = tx_length_q;
+      if (tx_frames_q[port] != '0) begin
+        bump[port][KindFramesOut]   = 1'b1;
+        bump[port][KindBytesOut]    = 1'b1;
+        amount[port][KindFramesOut] = AmountW'(tx_frames_q[port]);
+        amount[port][KindBytesOut]  = tx_bytes_q[port];
       end
       bump[port][KindUnderrun] = underrun_edge_q[port];
       for (int late = 0; late < LateKinds; late++) begin
@@ -138,8 +138,8 @@ module tsn_stats #(
     end
   end
 
-  // Every source gives at most one event per cycle to a counter, so a byte counter takes at
-  // most one longest frame per cycle of the visit interval.
+  // The receive side gives at most one frame per cycle and the transmit side one per MAC, so an
+  // increment register takes at most that many longest frames per cycle of the visit interval.
   typedef logic [Words-1:0][4:0] widths_t;
 
   function automatic widths_t inc_widths();
@@ -147,8 +147,12 @@ module tsn_stats #(
     for (int unsigned address = 0; address < Words; address++) begin
       if (address % Kinds >= UsedKinds) begin
         widths[address] = 5'd1;
-      end else if (address % Kinds == int'(KindBytesIn) || address % Kinds == int'(KindBytesOut)) begin
+      end else if (address % Kinds == int'(KindBytesIn)) begin
         widths[address] = 5'($clog2(Words * ((1 << LenW) - 1) + 1));
+      end else if (address % Kinds == int'(KindBytesOut)) begin
+        widths[address] = 5'($clog2(Words * 2 * ((1 << LenW) - 1) + 1));
+      end else if (address % Kinds == int'(KindFramesOut)) begin
+        widths[address] = 5'($clog2(Words * 2 + 1));
       end else begin
         widths[address] = 5'($clog2(Words + 1));
       end
@@ -167,7 +171,7 @@ module tsn_stats #(
       .IncW     (inc_widths()),
       .FaultUnit(UnitSafety),
       .FaultBase(16'h0400),
-      .AmountW  (LenW)
+      .AmountW  (AmountW)
   ) u_counters (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -207,6 +211,5 @@ module tsn_stats #(
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) tbl_req.valid && !tbl_hit |=> tbl_rsp.valid);
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> 32'(rx_port) < NumPorts);
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> 32'(tx_port) < NumPorts);
 
 endmodule

@@ -383,10 +383,8 @@ module tsn_switch_top
   logic                       [       NumPorts-1:0][         1:0]             sched_tx_resume;
   logic                       [       NumPorts-1:0]                           sched_tx_underrun;
   logic                       [       NumPorts-1:0]                           sched_tx_clear;
-  logic                                                                       sent_valid;
-  logic                       [          PortW-1:0]                           sent_port;
-  logic                       [         ClassW-1:0]                           sent_class;
-  logic                       [      FrameLenW-1:0]                           sent_length;
+  logic                       [       NumPorts-1:0][         1:0]             sent_frames;
+  logic                       [       NumPorts-1:0][ FrameLenW:0]             sent_bytes;
 
   // host port
   logic                                                                       host_cell_valid;
@@ -746,10 +744,8 @@ module tsn_switch_top
       .preempt_active (preempt_active),
       .hold           (hold),
       .pre_open       (pre_open),
-      .sent_valid     (sent_valid),
-      .sent_port      (sent_port),
-      .sent_class     (sent_class),
-      .sent_length    (sent_length),
+      .sent_frames    (sent_frames),
+      .sent_bytes     (sent_bytes),
       .edit_valid     (edit_valid),
       .edit_desc      (edit_desc),
       .edit_credit    (edit_credit),
@@ -758,6 +754,9 @@ module tsn_switch_top
       .tx_valid       (editor_tx_valid),
       .tx_context     (editor_tx_context),
       .tx_sof         (editor_tx_beat.sof),
+      .tx_eof         (editor_tx_beat.eof),
+      .tx_err         (editor_tx_beat.err),
+      .tx_last        (editor_tx_beat.last_byte),
       .tbl_req        (tbl_req[TblSched]),
       .tbl_rsp        (tbl_rsp[TblSched]),
       .fault          (fault[UnitSched])
@@ -974,9 +973,8 @@ module tsn_switch_top
       .rx_port       (arb_desc.in_port),
       .rx_length     (arb_desc.length),
       .rx_drop       (arb_desc.drop),
-      .tx_valid      (sent_valid),
-      .tx_port       (sent_port),
-      .tx_length     (sent_length),
+      .tx_frames     (sent_frames),
+      .tx_bytes      (sent_bytes),
       .tx_underrun   (stats_underrun),
       .late_drop     (stats_late_drop),
       .stats_tbl_req (tbl_req[TblStats]),

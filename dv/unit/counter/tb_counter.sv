@@ -56,9 +56,8 @@ module tb_counter;
   logic [PortW-1:0] rx_port;
   logic [FrameLenW-1:0] rx_length;
   drop_e rx_drop;
-  logic tx_valid;
-  logic [PortW-1:0] tx_port;
-  logic [FrameLenW-1:0] tx_length;
+  logic [NP-1:0][1:0] tx_frames;
+  logic [NP-1:0][FrameLenW:0] tx_bytes;
   logic [NP-1:0] tx_underrun;
   logic [3:0][NP-1:0] late_drop;
   tbl_req_t stats_req;
@@ -74,9 +73,8 @@ module tb_counter;
       .rx_port    (rx_port),
       .rx_length  (rx_length),
       .rx_drop    (rx_drop),
-      .tx_valid   (tx_valid),
-      .tx_port    (tx_port),
-      .tx_length  (tx_length),
+      .tx_frames  (tx_frames),
+      .tx_bytes   (tx_bytes),
       .tx_underrun(tx_underrun),
       .late_drop  (late_drop),
       .tbl_req    (stats_req),
@@ -105,11 +103,9 @@ module tb_counter;
       stats_model[rx_port*StatsKinds+1] += rx_length;
       if (rx_drop != DropNone) stats_model[rx_port*StatsKinds+stats_drop_kind(rx_drop)]++;
     end
-    if (tx_valid) begin
-      stats_model[tx_port*StatsKinds+2]++;
-      stats_model[tx_port*StatsKinds+3] += tx_length;
-    end
     for (int p = 0; p < NP; p++) begin
+      stats_model[p*StatsKinds+2] += tx_frames[p];
+      stats_model[p*StatsKinds+3] += tx_bytes[p];
       if (tx_underrun[p] && !underrun_prev[p]) stats_model[p*StatsKinds+8]++;
       for (int late = 0; late < 4; late++)
       if (late_drop[late][p]) stats_model[p*StatsKinds+9+late]++;
@@ -149,9 +145,8 @@ module tb_counter;
     rx_port = '0;
     rx_length = '0;
     rx_drop = DropNone;
-    tx_valid = 1'b0;
-    tx_port = '0;
-    tx_length = '0;
+    tx_frames = '0;
+    tx_bytes = '0;
     tx_underrun = '0;
     late_drop = '0;
   endtask
@@ -164,9 +159,11 @@ module tb_counter;
           rx_port = PortW'($urandom_range(0, NP - 1));
           rx_length = FrameLenW'($urandom_range(0, MaxLength));
           rx_drop = drop_e'($urandom_range(0, 6));
-          tx_valid = $urandom_range(0, 3) != 0;
-          tx_port = PortW'($urandom_range(0, NP - 1));
-          tx_length = FrameLenW'($urandom_range(0, MaxLength));
+          for (int p = 0; p < NP; p++) begin
+            tx_frames[p] = 2'($urandom_range(0, 2));
+            tx_bytes[p] = '0;
+            for (int m = 0; m < tx_frames[p]; m++) tx_bytes[p] += (FrameLenW + 1)'($urandom_range(0, MaxLength));
+          end
           tx_underrun = NP'($urandom());
           late_drop = {NP'($urandom()), NP'($urandom()), NP'($urandom()), NP'($urandom())};
         end
@@ -176,9 +173,10 @@ module tb_counter;
           rx_port = '0;
           rx_length = FrameLenW'(MaxLength);
           rx_drop = DropRxError;
-          tx_valid = 1'b1;
-          tx_port = '0;
-          tx_length = FrameLenW'(MaxLength);
+          tx_frames = '0;
+          tx_bytes = '0;
+          tx_frames[0] = 2'd2;
+          tx_bytes[0] = (FrameLenW + 1)'(2 * MaxLength);
           tx_underrun = NP'(!tx_underrun[0]);
           late_drop = {4{NP'(1)}};
         end

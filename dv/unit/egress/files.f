@@ -26,5 +26,6 @@ rtl/core/tsn_egress_counters.sv
 rtl/core/tsn_egress_copies.sv
 rtl/core/tsn_egress_contexts.sv
 rtl/core/tsn_egress_macs.sv
+rtl/core/tsn_egress_sent.sv
 rtl/core/tsn_egress_sched.sv
 dv/unit/egress/tb_egress.sv

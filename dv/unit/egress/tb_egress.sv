@@ -80,10 +80,8 @@ module tb_egress;
   logic [NP-1:0] preempt_active;
   logic [NP-1:0] hold;
   logic [NP-1:0] pre_open;
-  logic sent_valid;
-  logic [PortW-1:0] sent_port;
-  logic [ClassW-1:0] sent_class;
-  logic [FrameLenW-1:0] sent_length;
+  logic [NP-1:0][1:0] sent_frames;
+  logic [NP-1:0][FrameLenW:0] sent_bytes;
   logic edit_valid;
   edit_desc_t edit_desc;
   logic edit_credit;
@@ -143,10 +141,8 @@ module tb_egress;
       .preempt_active (preempt_active),
       .hold           (hold),
       .pre_open       (pre_open),
-      .sent_valid     (sent_valid),
-      .sent_port      (sent_port),
-      .sent_class     (sent_class),
-      .sent_length    (sent_length),
+      .sent_frames    (sent_frames),
+      .sent_bytes     (sent_bytes),
       .edit_valid     (edit_valid),
       .edit_desc      (edit_desc),
       .edit_credit    (edit_credit),
@@ -155,6 +151,9 @@ module tb_egress;
       .tx_valid       (tx_valid),
       .tx_context     (tx_context),
       .tx_sof         (tx_beat.sof),
+      .tx_eof         (tx_beat.eof),
+      .tx_err         (tx_beat.err),
+      .tx_last        (tx_beat.last_byte),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp),
       .fault          (sched_fault)
@@ -592,7 +591,13 @@ module tb_egress;
   bit port_up_q[NP];
   bit tx_clear_q[NP];
   tx_report_e report_queue[NC][$];
+  int report_bytes[NC][$];
   int report_count[4];
+  int mac_bytes[NC];
+  int want_sent_frames[NP];
+  longint want_sent_bytes[NP];
+  int got_sent_frames[NP];
+  longint got_sent_bytes[NP];
   bit abandon_armed[NC];
   bit recovering[NC];
   int abandons[NC];
@@ -619,8 +624,9 @@ module tb_egress;
     fail($sformatf("context %0d start without a copy", c));
   endtask
 
-  task automatic frame_ended(input int c, input tx_report_e kind);
+  task automatic frame_ended(input int c, input tx_report_e kind, input int bytes = 0);
     report_queue[c].push_back(kind);
+    report_bytes[c].push_back(bytes);
     report_count[kind]++;
     foreach (ctx_held[c][i]) begin
       if (ctx_held[c][i].in_mac) begin
@@ -760,6 +766,7 @@ module tb_egress;
         for (int c = 2 * p; c < 2 * p + 2 && c < NC; c++) begin
           tx_lost[p][c%2] = 1'b1;
           report_queue[c] = {};
+          report_bytes[c] = {};
           foreach (ctx_held[c][i]) begin
             if (ctx_held[c][i].in_mac) ctx_held[c][i].mac_done = 1;
             ctx_held[c][i].in_mac = 0;
@@ -898,6 +905,7 @@ module tb_egress;
         tokens[c]--;
         busy[c]  = 1;
         timer[c] = 0;
+        mac_bytes[c] = 0;
         starts[c]++;
         tx_started[p][c%2] = 1'b1;
       end else if (busy[c]) begin
@@ -916,9 +924,15 @@ module tb_egress;
           end else begin
             tx_beat_t b;
             b = fifo[c].pop_front();
+            mac_bytes[c] += b.eof ? int'(b.last_byte) + 1 : 32;
             if (b.eof) begin
               busy[c] = 0;
-              if (c != HostCtx) frame_ended(c, ReportSent);
+              if (c != HostCtx) begin
+                frame_ended(c, b.err ? ReportAborted : ReportSent, mac_bytes[c]);
+              end else if (!b.err) begin
+                want_sent_frames[p]++;
+                want_sent_bytes[p] += mac_bytes[c];
+              end
             end
           end
         end
@@ -932,8 +946,14 @@ module tb_egress;
     // reports reach the core one a cycle per MAC
     for (int c = 0; c < NC; c++) begin
       if (report_queue[c].size() != 0 && $urandom_range(0, 3) != 0) begin
+        int bytes;
         tx_report_valid[port_of(c)][c%2] = 1'b1;
         tx_report[port_of(c)][c%2] = report_queue[c].pop_front();
+        bytes = report_bytes[c].pop_front();
+        if (tx_report[port_of(c)][c%2] == ReportSent) begin
+          want_sent_frames[port_of(c)]++;
+          want_sent_bytes[port_of(c)] += bytes;
+        end
       end
     end
   endtask
@@ -996,6 +1016,16 @@ module tb_egress;
       buffer_step();
       tx_step();
       upset_step();
+    end
+  end
+
+  // sent events of the statistics
+  always @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      if (rst_n) begin
+        got_sent_frames[p] += sent_frames[p];
+        got_sent_bytes[p] += sent_bytes[p];
+      end
     end
   end
 
@@ -1435,6 +1465,14 @@ module tb_egress;
       if (counters[63:32] != 32'(underruns[p])) fail($sformatf("port %0d underrun count", p));
       if (counters[95:64] != 32'(expect_drops[p])) begin
         fail($sformatf("port %0d drops %0d, expected %0d", p, counters[95:64], expect_drops[p]));
+      end
+    end
+    repeat (10) @(negedge clk);
+    for (int p = 0; p < NP; p++) begin
+      if (got_sent_frames[p] != want_sent_frames[p] || got_sent_bytes[p] != want_sent_bytes[p]) begin
+        fail($sformatf("port %0d sent events %0d frames %0d bytes, reports %0d frames %0d bytes", p,
+                       got_sent_frames[p], got_sent_bytes[p], want_sent_frames[p],
+                       want_sent_bytes[p]));
       end
     end
     if (mem_data.size() != 0) fail($sformatf("%0d cells never released", mem_data.size()));
