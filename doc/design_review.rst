@@ -795,8 +795,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - The start threshold of a TX FIFO is computed from its depth (``tx_start_beats``) for the MAC
        and the scheduler, so that it is written before any cell read can wait for room, with bytes
        added or removed. It is 8 beats at a depth of 16 and 4 beats at a depth of 8.
-     - ``unit-egress`` (a VLAN tag, an R-TAG and both inserted on the 1G ports at 118 to 130, 244
-       to 258, 372 to 386, 1,512 and 1,522 bytes, every copy out).
+     - ``top-gig_tag_insert``, ``unit-egress`` (a VLAN tag, an R-TAG and both inserted on the 1G
+       ports at 118 to 130, 244 to 258, 372 to 386, 1,512 and 1,522 bytes, every copy out).
    * - C-61
      - Statistics kinds 2 and 3 counted a copy when the scheduler selected it for a MAC, so a copy
        withdrawn at a gate close counted at every selection and an aborted copy counted as well
@@ -805,8 +805,9 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - ``tsn_egress_sent`` keeps the length of every frame whose first beat was written to a TX
        FIFO, in the order of the reports, and counts it at its ``ReportSent``. The host port
        counts a frame at its last beat without an error. The shapers keep the selection event.
-     - ``unit-egress`` (sent events against the reports of the MAC model, with withdrawals,
-       abandons, link losses and transmit resets), ``unit-counter`` (two frames a cycle on a port).
+     - ``top-stats_sent_withdrawn``, ``unit-egress`` (sent events against the reports of the MAC
+       model, with withdrawals, abandons, link losses and transmit resets), ``unit-counter`` (two
+       frames a cycle on a port).
    * - C-62
      - A write of a meter configuration with an injected double error was answered with an error,
        although the entry was stored, because the answer came from the check of the word read
