@@ -861,3 +861,33 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - critical
      - A cut in the first beat (flush, underrun or abandon) pops that beat with the cut.
      - ``top-link_loss_reports``.
+   * - C-60
+     - A 1G port stopped for good at a two-cell frame that an inserted VLAN tag or R-TAG took past
+       eight beats (253 to 256 bytes with a tag, 251 to 256 with an R-TAG, 247 to 256 with both).
+       Its 8-beat TX FIFO started a frame at 7 beats, and the read arbiter reserved all 5 remaining
+       beats for the last cell, which found only 4 free after the first cell.
+     - critical
+     - The start threshold of a TX FIFO is computed from its depth (``tx_start_beats``) for the MAC
+       and the scheduler, so that it is written before any cell read can wait for room, with bytes
+       added or removed. It is 8 beats at a depth of 16 and 4 beats at a depth of 8.
+     - ``top-gig_tag_insert``, ``unit-egress`` (a VLAN tag, an R-TAG and both inserted on the 1G
+       ports at 118 to 130, 244 to 258, 372 to 386, 1,512 and 1,522 bytes, every copy out).
+   * - C-61
+     - Statistics kinds 2 and 3 counted a copy when the scheduler selected it for a MAC, so a copy
+       withdrawn at a gate close counted at every selection and an aborted copy counted as well
+       (11 frames for 8 on the wire in eight cycles of a 1,000 ns window).
+     - major
+     - ``tsn_egress_sent`` keeps the length of every frame whose first beat was written to a TX
+       FIFO, in the order of the reports, and counts it at its ``ReportSent``. The host port
+       counts a frame at its last beat without an error. The shapers keep the selection event.
+     - ``top-stats_sent_withdrawn``, ``unit-egress`` (sent events against the reports of the MAC
+       model, with withdrawals, abandons, link losses and transmit resets), ``unit-counter`` (two
+       frames a cycle on a port).
+   * - C-62
+     - A write of a meter configuration with an injected double error was answered with an error,
+       although the entry was stored, because the answer came from the check of the word read
+       back for the restart of the meter.
+     - minor
+     - A write of a meter's configuration or state is answered without an error. Reads keep the
+       check.
+     - ``unit-psfp`` (meter writes with a double and a single error injected, then read back).
