@@ -118,14 +118,32 @@ A permit stops counting when its start event arrives, or when a flush or the end
 drops it from the FIFO. When both MACs of a port could be permitted in the same cycle, only the
 express MAC is, so that each permit is counted by the other MAC.
 
+A start event comes when the MAC merge sublayer takes the first word of the frame, which can be
+well before its first byte reaches the MII. The sublayer takes a frame while the words ahead of it
+are still in its packer and encoder, and a preemptable frame while an express frame or the end of
+the previous preemptable frame is still on the wire. Under active preemption it starts a
+preemptable frame only once its look-ahead buffer has filled. The unit therefore also keeps a line
+time, the remaining time until every frame whose start event has come has left the wire, and sets
+the remaining time at a start event as follows:
+
+* express frame: its wire time (*L* + 20) plus the line time, at most 80 bytes. The line time
+  grows by the same wire time, and by 24 bytes more while a preemptable frame is counted.
+* preemptable frame: its wire time plus the larger of the line time and the look-ahead fill (96
+  bytes at 10G, 16 at 1G). The line time takes the same value.
+
+While preemption is active, the latest start *A* of the preemptable MAC is at least the look-ahead
+fill.
+
 An express frame that starts while a preemptable frame is still counted adds its own wire time
 and 24 bytes of resume overhead to the preemptable frame's remaining time. This is done whatever
 the preemption status, because the MAC merge sublayer acts on a status change before the core
-sees it. That remaining time saturates at 16,383 bytes, which is far above the real remainder of a
-preemptable frame with an express frame ahead of it. Remaining times fall by 600/256 bytes per
-core cycle at 10G and 60/256 at 1G, slightly slower than the wire, so they are never
-underestimated. A start event reaches the core after the start itself, which errs on the same
-side. The check is pipelined over three cycles, and its result is used three cycles after the
+sees it. That remaining time and the line time saturate at 16,383 bytes, which is far above the
+real remainder of a preemptable frame with an express frame ahead of it. While hold is asserted
+for the gate engine or ahead of an express window, and for 32 core cycles after, neither the
+preemptable remaining time nor the line time falls, because a held preemptable frame does not move
+and the release reaches the MAC merge sublayer after it leaves the core. Remaining times fall by
+600/256 bytes per core cycle at 10G and 60/256 at 1G, slightly slower than the wire, so they are
+never underestimated. The check is pipelined over three cycles, and its result is used three cycles after the
 head frame changed, a permit was sent on the port, a start event arrived or the preemption status
 of the port changed. A permit is therefore never computed from a status that has since changed.
 
@@ -222,8 +240,9 @@ The first case does not end when the express window opens. An express frame wait
 gets its permit a few core cycles after its gate opens, and its permit needs about 40 ns more to
 reach the MAC merge sublayer. Released at the open, hold would let the preemptable frame resume
 for at least one more fragment ahead of the express frame. Hold therefore stays asserted for 16
-core cycles after the lead ends while the express MAC has a frame waiting for its permit, and
-from the permit until the start event of that frame.
+core cycles after the lead ends while the express MAC has a frame waiting for its permit. An
+express frame permitted during the lead or these 16 cycles keeps hold asserted until its start
+event. An express permit at any other time does not assert hold.
 
 ``pre_open`` is the state of the gate of the class of the last preemptable frame started on the
 port, taken from ``gate_open`` and registered, so it reaches the port one core cycle after the

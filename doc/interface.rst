@@ -519,8 +519,9 @@ frame that reaches the head of the FIFO, which is the withdrawn one, and reports
 the copy is away. Frames of other classes can be selected for the MAC in the meantime. They wait
 behind the withdrawn frame and get their permits once it has been reported.
 
-A preempted remainder that cannot be finished before the gate of its class closes is abandoned.
-The MAC merge sublayer signals the abandon to the transmit MAC while the frame is held. The MAC
+A preempted remainder that cannot be finished before the gate of its class closes is abandoned,
+and so is a preemptable frame that the MAC merge sublayer has taken but not started when its gate
+closes. The MAC merge sublayer signals the abandon to the transmit MAC while the frame is held. The MAC
 drops the rest of the frame and reports it ``ReportWithdrawn``. From then on it withdraws every
 frame that reaches the head of that FIFO, whether or not it has a permit, and drops every permit
 it receives, until the core resumes the FIFO. Reports arrive in FIFO order and a withdrawn frame
@@ -558,7 +559,7 @@ an abandon, and the frames concerned are discarded and released like every other
      - MAC merge, transmit MAC
      - 1 per line port
      - one-cycle pulse in the transmit clock domain while the preemptable frame is held between
-       mPackets: abandon the rest of it
+       mPackets, or taken but not started: abandon the rest of it
    * - ``tx_resume``
      - scheduler, transmit MAC
      - 2 per line port

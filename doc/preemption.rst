@@ -119,6 +119,13 @@ abandoned:
 3. The abandon is counted, and the cells of the copy stay allocated until the resent copy is
    complete.
 
+A preemptable frame that the MAC merge has taken under active preemption but not yet started when
+the gate of its class closes, for example while it waits behind hold or express frames, is
+abandoned as well. Nothing of it has been sent, so no errored final fragment follows and it is
+not counted as an abandoned remainder. Its copy returns to its queue as in step 2. To keep the
+rest of such a frame in the transmit MAC, the MAC merge takes the end word of a frame under active
+preemption only once the frame has started.
+
 The errored final fragment is required. Without it a receiver that misses the SMD-S of the resent
 copy joins the resent bytes to the partial first attempt, because the first continuation of the
 resent copy carries the fragment count that the receiver expects.

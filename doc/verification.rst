@@ -392,6 +392,15 @@ violations, and each violation fails the test with its port, class, PTP times an
        frame waits for each of eight express windows: the express frame starts no later than one
        fragment boundary (148 byte times) after the open, and where a preemptable frame was
        preempted for it the line was idle for no more than the hold lead before it
+   * - ``top-preempt_gate_close_gig``
+     - 1G port 8 with preemption active and class 0 preemptable, a list with classes 0 and 7 open
+       for 12,000 ns and class 7 alone for 4,000 ns: 30 class-0 frames of 300 to 1,000 bytes sent
+       back to back and 90 class-7 frames of 64 to 200 bytes 1 to 4 us apart. No byte crosses a
+       close, every held remainder is abandoned with an errored final fragment and sent again,
+       and the MAC merge counters agree with the line
+   * - ``top-preempt_gate_close_10g``
+     - the same on 10G port 1 with class 0 open for 3,000 ns of 4,000 ns: 80 class-0 frames of
+       800 to 1,522 bytes and 150 class-7 frames of 64 to 200 bytes 200 to 1,200 ns apart
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,188-byte frame leaves,
        the 1,189-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -919,14 +928,18 @@ of ticks.
 Every ``gate_left`` sample is taken as a promise that the class stays open that long at the MAC
 for a permit that leaves the core in that cycle. The promise of a class is the largest of these,
 and it is aged every cycle by 1.9 ns at 10G and 2.0 ns at 1G, which is more than the 1.876 ns
-cycle of 533 MHz. A closed class has a ``gate_left`` of 0 and therefore no promise. The wire time
-left of each MAC is set at its start event to the frame's length plus 20 bytes of preamble and gap
-and falls by 1.875 ns every cycle. An express start while a preemptable frame is counted adds the
-express frame's wire time and 24 bytes to that frame, up to 16,383 bytes.
+cycle of 533 MHz. A closed class has a ``gate_left`` of 0 and therefore no promise. The checker
+keeps the wire time left of each MAC and of the whole line, each falling by 1.875 ns every cycle.
+At a start event an express frame gets its length plus 20 bytes of preamble and gap, plus the
+line time up to 80 bytes, and the line grows by the same wire time. A preemptable frame gets its
+wire time after the larger of the line time and the look-ahead fill (96 bytes at 10G, 16 at 1G),
+and the line takes that value. An express start while a preemptable frame is counted adds the
+express frame's wire time and 24 bytes to that frame and to the line, up to 16,383 bytes.
 
-The latest start of a frame permitted in a cycle is the larger wire time left of the two MACs
-plus the whole wire time of the other MAC's unused permit, and 24 bytes more for the preemptable
-MAC when there is such a permit. Under the fragment limit the express MAC takes the smaller of
+The latest start of a frame permitted in a cycle is the larger wire time left of the two MACs,
+for the preemptable MAC under active preemption at least the look-ahead fill, plus the whole wire
+time of the other MAC's unused permit, and 24 bytes more for the preemptable MAC when there is
+such a permit. Under the fragment limit the express MAC takes the smaller of
 that start and the start with the preemptable frame cut at 148 bytes, because sending every frame
 whole is always an upper bound. The latest end adds the preamble, the length and the read slack
 *R* while the start threshold is not written. The margin *M* and the stage term *S* are not
@@ -975,7 +988,7 @@ concurrent assertion in ``unit-sched``.
      - Lemmas
      - Assumes
    * - ``state``
-     - the unit's remaining times (1/256 byte times) cover the model's wire times, the unused
+     - the unit's remaining times and line time (1/256 byte times) cover the model's, the unused
        permits, their lengths and the fragment limit counters agree, each sampled time left stays
        within the promise aged by the cycles since it was sampled, and the stages stay inside
        their ranges

@@ -144,6 +144,7 @@ module tsn_formal_gate #(
       .granted       (granted_all),
       .revoke        (revoke_all),
       .run           (u_permit.run_q),
+      .line          (u_permit.line_q),
       .granted_length(u_permit.granted_length_q),
       .owed          (u_permit.owed_q),
       .rise          (u_permit.rise_q),

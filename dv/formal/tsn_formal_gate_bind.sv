@@ -15,6 +15,7 @@ bind tsn_egress_permit tsn_formal_gate_rule #(
     .granted       (granted),
     .revoke        (revoke),
     .run           (run_q),
+    .line          (line_q),
     .granted_length(granted_length_q),
     .owed          (owed_q),
     .rise          (rise_q),

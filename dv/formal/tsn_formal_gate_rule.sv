@@ -30,6 +30,7 @@ module tsn_formal_gate_rule #(
 
     // state of the permit unit, read only by the invariants that close the induction
     input logic [NP-1:0][      1:0][              RunW-1:0] run,
+    input logic [NP-1:0][                         RunW-1:0] line,
     input logic [NP-1:0][      1:0][tsn_pkg::FrameLenW-1:0] granted_length,
     input logic [NP-1:0][      1:0]                         owed,
     input logic [NP-1:0][RiseW-1:0]                         rise,
@@ -72,6 +73,9 @@ module tsn_formal_gate_rule #(
   localparam int unsigned GapBytes = 12;
   localparam int unsigned ResumeBytes = 24;
   localparam int unsigned FragBytes = 148;
+  localparam int unsigned TailBytes = 80;
+  localparam int unsigned FillFast = 96;
+  localparam int unsigned FillSlow = 16;
   localparam int unsigned ReadSlackFast = 640;
   localparam int unsigned ReadSlackSlow = 64;
   localparam int unsigned RemainMaxBytes = 16383;
@@ -104,6 +108,7 @@ module tsn_formal_gate_rule #(
       localparam int unsigned RunShift = (p < NumXg) ? 3 : 2;
       localparam int unsigned ReadSlack = (p < NumXg) ? ReadSlackFast : ReadSlackSlow;
       localparam int unsigned Stage = (p < NumXg) ? StageFast : StageSlow;
+      localparam int unsigned Fill = (p < NumXg) ? FillFast : FillSlow;
 
       // promised open time of each class, at the MAC, for a permit leaving the core now
       logic [7:0][TimeW-1:0] promise_q;
@@ -139,35 +144,56 @@ module tsn_formal_gate_rule #(
         end
       end
 
-      // wire time left of the frame each MAC started last, gap included
+      // Wire time left of the frame each MAC started last, gap included, and of every frame
+      // started on the line. A start event comes when the MAC merge takes the first word, so an
+      // express frame can wait for the tail of the packer and encoder, and a preemptable frame
+      // for the whole line and the fill of the look-ahead buffer.
       logic [1:0][TimeW-1:0] wire_q;
       logic [1:0][TimeW-1:0] wire_d;
+      logic [TimeW-1:0] line_q;
+      logic [TimeW-1:0] line_d;
 
       always_comb begin
+        logic [TimeW-1:0] line_left;
         for (int unsigned m = 0; m < 2; m++) begin
           wire_d[m] = (wire_q[m] > Drain) ? wire_q[m] - Drain : '0;
-          if (started[p][m]) begin
-            wire_d[m] = ticks(int'(length_q[m]) + HeadBytes + GapBytes, p);
+        end
+        line_left = (line_q > Drain) ? line_q - Drain : '0;
+        line_d = line_left;
+
+        // an express start pushes the preemptable frame back by its own wire time and one resume
+        if (started[p][0]) begin
+          wire_d[0] = min2(line_left, ticks(TailBytes, p)) +
+              ticks(int'(length_q[0]) + HeadBytes + GapBytes, p);
+          line_d = min2(line_left + ticks(int'(length_q[0]) + HeadBytes + GapBytes, p) +
+                            ((wire_q[1] != '0) ? ticks(ResumeBytes, p) : '0),
+                        ticks(RemainMaxBytes, p));
+          if (wire_q[1] != '0) begin
+            wire_d[1] = min2(
+              wire_d[1] + ticks(
+                int'(length_q[0]) + HeadBytes + GapBytes + ResumeBytes, p
+              ),
+              ticks(
+                RemainMaxBytes, p)
+            );
           end
         end
 
-        // an express start pushes the preemptable frame back by its own wire time and one resume
-        if (started[p][0] && wire_q[1] != '0) begin
-          wire_d[1] = min2(
-            wire_d[1] + ticks(
-              int'(length_q[0]) + HeadBytes + GapBytes + ResumeBytes, p
-            ),
-            ticks(
-              RemainMaxBytes, p)
-          );
+        if (started[p][1]) begin
+          wire_d[1] = min2(max2(line_d, ticks(Fill, p)) +
+                               ticks(int'(length_q[1]) + HeadBytes + GapBytes, p),
+                           ticks(RemainMaxBytes, p));
+          line_d = wire_d[1];
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wire_q <= '0;
+          line_q <= '0;
         end else begin
           wire_q <= wire_d;
+          line_q <= line_d;
         end
       end
 
@@ -229,8 +255,8 @@ module tsn_formal_gate_rule #(
               wire_q[1], ticks(FragBytes, p))
           );
           start[0] = limit ? min2(whole, cut_start) : whole;
-          start[1] = max2(wire_q[0], wire_q[1]) + queued[1] +
-              ((queued[1] != '0) ? ticks(ResumeBytes, p) : '0);
+          start[1] = max2(max2(wire_q[0], wire_q[1]), active[p] ? ticks(Fill, p) : '0) +
+              queued[1] + ((queued[1] != '0) ? ticks(ResumeBytes, p) : '0);
         end
 
         for (int unsigned m = 0; m < 2; m++) begin
@@ -246,6 +272,7 @@ module tsn_formal_gate_rule #(
       // State of the unit against the model. Its remaining times cover the wire and its sampled
       // times left stay within the promises they were taken from.
       logic [1:0] run_covered;
+      logic line_covered;
       logic [1:0] permit_same;
       logic limit_same;
       logic [7:0] left_covered;
@@ -255,6 +282,7 @@ module tsn_formal_gate_rule #(
           run_covered[m] = (WideW'(wire_q[m]) << RunShift) <= WideW'(run[p][m]);
           permit_same[m] = owed_q[m] == owed[p][m] && length_q[m] == granted_length[p][m];
         end
+        line_covered = (WideW'(line_q) << RunShift) <= WideW'(line[p]);
         limit_same = rise_q == rise[p] && cut_q == cut_ok[p];
         for (int unsigned k = 0; k < 8; k++) begin
           left_covered[k] = TimeW'(left_ns[p][k]) * TicksPerNs <= promise_q[k] + Age &&
@@ -321,7 +349,7 @@ module tsn_formal_gate_rule #(
 
       always_comb begin
         group = '1;
-        group[0][0] = limit_same;
+        group[0][0] = limit_same && line_covered;
         group[0][9:2] = left_covered;
         for (int unsigned m = 0; m < 2; m++) begin
           group[0][1]   = group[0][1] && run_covered[m] && permit_same[m] && stage_bounded[m];
@@ -348,6 +376,7 @@ module tsn_formal_gate_rule #(
       end
 `else
       assert property (@(posedge clk) disable iff (!rst_n) limit_same);
+      assert property (@(posedge clk) disable iff (!rst_n) line_covered);
       for (genvar k = 0; k < 8; k++) begin : g_class
         assert property (@(posedge clk) disable iff (!rst_n) left_covered[k]);
       end

@@ -383,6 +383,8 @@ task automatic run_test(string name);
     "phase_sweep": test_phase_sweep();
     "latency": test_latency();
     "pcap_cases": test_pcap_cases();
+    "preempt_gate_close_gig": test_preempt_gate_close_gig();
+    "preempt_gate_close_10g": test_preempt_gate_close_10g();
     default: begin
       bit handled;
       run_corner_test(name, handled);

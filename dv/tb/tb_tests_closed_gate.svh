@@ -355,6 +355,115 @@ task automatic test_preempt_window_open();
                         at_open, preempted));
 endtask
 
+
+// start events of the permit unit of one port, by MAC, for the delays to the first byte at the MII
+realtime closed_start_events[2][$];
+
+task automatic closed_watch_starts(int port);
+  foreach (closed_start_events[m]) closed_start_events[m].delete();
+  forever begin
+    @(posedge clk_core);
+    for (int m = 0; m < 2; m++)
+      if (dut.u_egress_sched.u_permit.started[port][m]) closed_start_events[m].push_back($realtime);
+  end
+endtask
+
+// Largest delay from a start event to the first byte of its frame at the MII, after an idle line
+// and behind other frames, matched in order per MAC. Each SMD-S, abandoned or not, has its own
+// start event.
+function automatic string closed_start_delays(int port);
+  int next[2] = '{0, 0};
+  realtime line_free = 0;
+  real worst[2][2];
+  foreach (gate_check.line[port][i]) begin
+    line_item_t x = gate_check.line[port][i];
+    int m;
+    bit idle;
+    real delay;
+    if (x.code == Sfd) m = 0;
+    else if (smd_start_index(x.code) >= 0) m = 1;
+    else begin
+      line_free = x.last_at;
+      continue;
+    end
+    if (next[m] >= closed_start_events[m].size()) break;
+    delay = (x.first_at - closed_start_events[m][next[m]]) / 1000.0;
+    idle = line_free + 12.0 * gate_check.byte_ps(port) < closed_start_events[m][next[m]];
+    if (delay > worst[m][idle]) worst[m][idle] = delay;
+    if ($test$plusargs("show_starts"))
+      $display("MAC %0d, %0d bytes: start event at %0.1f ns, first byte %0.1f ns later%s", m,
+               x.length, closed_start_events[m][next[m]] / 1000.0, delay, idle ? ", idle line" : "");
+    next[m]++;
+    line_free = x.last_at;
+  end
+  return $sformatf("start event to MII up to %0.1f ns express and %0.1f ns preemptable from an idle line, %0.1f and %0.1f ns behind other frames",
+                   worst[0][1], worst[1][1], worst[0][0], worst[1][0]);
+endfunction
+
+// Random preemptable class-0 frames and express class-7 frames to one port with preemption
+// active. Class 0 shares the first part of the cycle with class 7, which then runs alone. A
+// preemptable frame can be taken by the MAC merge while an express frame is on the wire, and the
+// frames permitted after it must still end by the class-0 close or be held and abandoned there.
+task automatic preempt_gate_close(int egress, longint cycle, longint shared, int frames,
+                                  int min_len, int max_len, int express_frames,
+                                  int express_min, int express_max, real gap_min, real gap_max);
+  int class0_src = 0;
+  int express_src = 2;
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{egress};
+  int state;
+  int checked_from;
+  bit active;
+  bit ok;
+  closed_start((1 << egress) | (1 << class0_src) | (1 << express_src));
+  merge_attach();
+  regs_merge_configure(egress, 1, 1, 1, 0, PreemptableClasses, ok);
+  if (!ok) core_finish(", MAC merge configuration refused");
+  e.push_back(closed_entry(8'h81, shared));
+  e.push_back(closed_entry(8'h80, cycle - shared));
+  closed_lists(list_ports, cycle, e, base);
+  regs_merge_status(egress, state, active, ok);
+  if (!active) sb.fail($sformatf("port %0d preemption not active (state %0d)", egress, state));
+  checked_from = gate_check.checked[egress];
+  gate_check.keep_line = 1;
+  gate_check.line[egress].delete();
+  fork
+    closed_watch_starts(egress);
+  join_none
+
+  stream_frames(class0_src, egress, frames, min_len, max_len, 0, 0, 0);
+  stream_frames(express_src, egress, express_frames, express_min, express_max, ExpressPcp, gap_min,
+                gap_max);
+  wait (senders == 0);
+  drain(real'(cycle) * real'(frames));
+
+  gate_check.keep_line = 0;
+  if (gate_check.checked[egress] - checked_from < frames + express_frames)
+    sb.fail($sformatf("port %0d: %0d frames and mPackets checked at the MII, %0d frames sent",
+                      egress, gate_check.checked[egress] - checked_from, frames + express_frames));
+  if (mm_tx[egress].preempted == 0) sb.fail("no class-0 frame preempted, the case is void");
+  merge_check_resent(egress);
+  merge_check_sent(egress);
+  merge_protocol_checks();
+  final_checks();
+  core_finish($sformatf(", %0d preempted, %0d fragments, %0d abandons; %s", mm_tx[egress].preempted,
+                        mm_tx[egress].fragments, mm_tx[egress].errored_finals,
+                        closed_start_delays(egress)));
+endtask
+
+// 1G: classes 0 and 7 for 12,000 ns, class 7 alone for 4,000 ns
+task automatic test_preempt_gate_close_gig();
+  max_cycles = core_cycles + 600_000;
+  preempt_gate_close(NumXg, 16_000, 12_000, 30, 300, 1000, 90, 64, 200, 1_000.0, 4_000.0);
+endtask
+
+// 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns
+task automatic test_preempt_gate_close_10g();
+  max_cycles = core_cycles + 600_000;
+  preempt_gate_close(1, 4_000, 3_000, 80, 800, 1522, 150, 64, 200, 200.0, 1_200.0);
+endtask
+
 // frames too long for their windows
 
 // Copies the design discards are not known to the model, so their ports are optional there and

@@ -75,6 +75,13 @@ module tsn_egress_permit #(
   // express frames wait for the next fragment boundary of a preemptable frame
   localparam int unsigned FragBytes = 148;
 
+  // The MAC merge takes the first word of a frame while the words ahead of it are still in its
+  // packer and encoder, and it starts a preemptable frame under active preemption only once its
+  // look-ahead buffer has filled. Both delays follow the start event, in byte times.
+  localparam int unsigned TailBytes = 80;
+  localparam int unsigned FillFast = 96;
+  localparam int unsigned FillSlow = 16;
+
   // the check sees gate_left about six core cycles before the permit reaches the crossing
   localparam int unsigned StageFast = 15;
   localparam int unsigned StageSlow = 2;
@@ -89,6 +96,10 @@ module tsn_egress_permit #(
   // longer than the permit takes after the gate opens
   localparam int unsigned LingerCycles = 16;
   localparam int unsigned LingerW = 5;
+
+  // cycles that a release of hold takes to reach the MAC merge, rounded up
+  localparam int unsigned ReleaseCycles = 32;
+  localparam int unsigned ReleaseW = 6;
 
   // permit delay from the open of an express window to its first byte at the MII, less the
   // delay of hold to the MAC merge, in byte times
@@ -108,6 +119,10 @@ module tsn_egress_permit #(
       return RateHost;
     end
     return (port < NumXg) ? RateFast : RateSlow;
+  endfunction
+
+  function automatic logic [RunW-1:0] fill_of(input int unsigned port);
+    return RunW'((port < NumXg || port >= NL) ? FillFast : FillSlow) << FracW;
   endfunction
 
   // time left and time to open in byte times
@@ -142,33 +157,62 @@ module tsn_egress_permit #(
     end
   end
 
-  // frames on the wire: remaining byte times until each MAC may start again
+  logic [NP-1:0][ReleaseW-1:0] stall_q;
+
+  // frames on the wire: remaining byte times until each MAC may start again, and until the line
+  // is free of every frame whose start event has come
   logic [NP-1:0][1:0][RunW-1:0] run_q;
+  logic [NP-1:0][RunW-1:0] line_q;
   logic [NP-1:0][1:0][FrameLenW-1:0] granted_length_q;
   logic [NP-1:0][ClassW-1:0] granted_class_q;
   logic [NP-1:0][ClassW-1:0] sending_class_q;
   logic [NP-1:0][1:0][RunW-1:0] run_d;
+  logic [NP-1:0][RunW-1:0] line_d;
 
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
+      logic [1:0][RunW-1:0] frame_time;
+      logic [RunW-1:0] line_left;
+      logic [RunW-1:0] tail;
+      logic [RunW-1:0] ahead;
+      logic [RunW:0] sum;
       for (int unsigned m = 0; m < 2; m++) begin
-        logic [RunW:0] pushed;
+        frame_time[m] = (RunW'(granted_length_q[p][m]) + RunW'(HeadBytes + GapBytes)) << FracW;
         run_d[p][m] = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
-        if (started[p][m]) begin
-          run_d[p][m] = (RunW'(granted_length_q[p][m]) + RunW'(HeadBytes + GapBytes)) << FracW;
-        end
+      end
+      line_left = (line_q[p] > rate_of(p)) ? line_q[p] - rate_of(p) : '0;
 
-        // An express frame that starts while a preemptable frame is counted pushes that frame
-        // back, whatever the preemption status, because the status reaches the core later than
-        // the MAC merge acts on it. Each push adds 24 bytes that the wire does not take, so the
-        // sum saturates, and the ceiling is far above the real remainder of any preemptable frame.
-        pushed = '0;
-        if (m == 1 && started[p][0] && run_q[p][1] != '0) begin
-          pushed = {1'b0, run_d[p][m]} +
-              ({1'b0, RunW'(granted_length_q[p][0]) + RunW'(HeadBytes + GapBytes + ResumeBytes)} <<
-               FracW);
-          run_d[p][m] = pushed[RunW] ? RunMax : pushed[RunW-1:0];
+      // a held preemptable frame does not move
+      if (stall_q[p] != '0) begin
+        run_d[p][1] = run_q[p][1];
+        line_left   = line_q[p];
+      end
+      line_d[p] = line_left;
+
+      // An express frame leaves behind what the MAC merge has already passed on, at most the
+      // tail of its packer and encoder. It pushes the rest of a preemptable frame back,
+      // whatever the preemption status, because the status reaches the core later than the MAC
+      // merge acts on it. Each push adds 24 bytes that the wire does not take, so the sums
+      // saturate, and the ceiling is far above the real remainder of any preemptable frame.
+      tail = (line_left > RunW'(TailBytes << FracW)) ? RunW'(TailBytes << FracW) : line_left;
+      if (started[p][0]) begin
+        run_d[p][0] = tail + frame_time[0];
+        sum = {1'b0, line_left} + {1'b0, frame_time[0]} +
+            ((run_q[p][1] != '0) ? (RunW + 1)'(ResumeBytes << FracW) : '0);
+        line_d[p] = sum[RunW] ? RunMax : sum[RunW-1:0];
+        if (run_q[p][1] != '0) begin
+          sum = {1'b0, run_d[p][1]} + {1'b0, frame_time[0]} + (RunW + 1)'(ResumeBytes << FracW);
+          run_d[p][1] = sum[RunW] ? RunMax : sum[RunW-1:0];
         end
+      end
+
+      // A preemptable frame follows everything on the line, and at least the fill of the
+      // look-ahead buffer.
+      if (started[p][1]) begin
+        ahead = (line_d[p] > fill_of(p)) ? line_d[p] : fill_of(p);
+        sum = {1'b0, ahead} + {1'b0, frame_time[1]};
+        run_d[p][1] = sum[RunW] ? RunMax : sum[RunW-1:0];
+        line_d[p] = run_d[p][1];
       end
     end
   end
@@ -212,12 +256,14 @@ module tsn_egress_permit #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= '0;
+      line_q <= '0;
       owed_q <= '0;
       granted_length_q <= '0;
       granted_class_q <= '0;
       sending_class_q <= '0;
     end else begin
       run_q <= run_d;
+      line_q <= line_d;
       for (int unsigned p = 0; p < NP; p++) begin
         for (int unsigned m = 0; m < 2; m++) begin
           if (granted[p][m]) begin
@@ -269,6 +315,9 @@ module tsn_egress_permit #(
         end
         if (other > own) begin
           own = other;
+        end
+        if (m == 1 && active[p] && fill_of(p) > own) begin
+          own = fill_of(p);
         end
         // round the fraction up
         ahead_d[p][m] = ByteW'(own >> FracW) + ByteW'(own[FracW-1:0] != '0);
@@ -351,8 +400,10 @@ module tsn_egress_permit #(
   // transmission when its remainder would not end before it; the gate states are delayed to
   // match the times
   logic [NP-1:0] hold_d;
+  logic [NP-1:0] stall_d;
   logic [NP-1:0] express_soon;
   logic [NP-1:0][LingerW-1:0] linger_q;
+  logic [NP-1:0] window_owed_q;
   logic [NP-1:0][LeadW-1:0] express_lead_q;
 
   // The hold lead is counted back from the first express byte, which comes later than the
@@ -389,8 +440,9 @@ module tsn_egress_permit #(
       // opens and reaches the MAC merge later still. Hold therefore stays on until that frame
       // has started, because a release at the open lets the preemptable frame resume for at
       // least one more fragment ahead of it.
-      hold_d[p] = gate_hold[p] || (active[p] && (express_soon[p] || close_soon ||
-          (linger_q[p] != '0 && pending[p][0]) || owed_q[p][0]));
+      stall_d[p] = gate_hold[p] || (active[p] && (express_soon[p] ||
+          (linger_q[p] != '0 && pending[p][0]) || window_owed_q[p]));
+      hold_d[p] = stall_d[p] || (active[p] && close_soon);
     end
   end
 
@@ -398,6 +450,8 @@ module tsn_egress_permit #(
     if (!rst_n) begin
       hold <= '0;
       linger_q <= '0;
+      window_owed_q <= '0;
+      stall_q <= '0;
     end else begin
       hold <= hold_d;
       for (int unsigned p = 0; p < NP; p++) begin
@@ -405,6 +459,19 @@ module tsn_egress_permit #(
           linger_q[p] <= LingerW'(LingerCycles);
         end else if (linger_q[p] != '0) begin
           linger_q[p] <= linger_q[p] - LingerW'(1);
+        end
+
+        // only the express frame permitted at the window's open keeps hold on
+        if (granted[p][0] && (express_soon[p] || linger_q[p] != '0)) begin
+          window_owed_q[p] <= 1'b1;
+        end else if (started[p][0] || revoke[p][0]) begin
+          window_owed_q[p] <= 1'b0;
+        end
+
+        if (stall_d[p]) begin
+          stall_q[p] <= ReleaseW'(ReleaseCycles);
+        end else if (stall_q[p] != '0) begin
+          stall_q[p] <= stall_q[p] - ReleaseW'(1);
         end
       end
     end

@@ -261,7 +261,15 @@ module tsn_mm_tx #(
   assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
       (!merged || (!hold && lookahead_ready));
   assign resume_ready = remainder_q && !hold && pre_open && link_up;
-  assign abandon_d = remainder_q && !pre_open && link_up && !abandon;
+
+  // A frame taken under active preemption but not yet started can wait behind hold and express
+  // frames. It is abandoned like a held remainder when its gate closes, because its first byte
+  // would then leave with the gate closed. Its end word stays in the MAC until it starts.
+  logic waiting_start;
+
+  assign waiting_start = head_valid && head.sof && eof_count_q == '0 && merged && !drop_q &&
+      !errored_q && !remainder_q && state_q != StPacket && state_q != StWhole;
+  assign abandon_d = (remainder_q || waiting_start) && !pre_open && link_up && !abandon;
 
   // An end word leaves the MAC only once the frame is in transmission and no cut can fall before
   // it, because the MAC then reports the frame sent and an abandon would no longer reach it.
@@ -284,7 +292,7 @@ module tsn_mm_tx #(
     end else if (state_q == StPacket) begin
       eof_ok = in_total < floor_now + PosW'(MinFinal);
     end else begin
-      eof_ok = short_frame;
+      eof_ok = short_frame && !merged;
     end
   end
 
@@ -522,7 +530,7 @@ module tsn_mm_tx #(
     // held remainder: abandoned at a gate close, dropped at a link loss
     if (abandon_d) begin
       remainder_d = 1'b0;
-      errored_d   = 1'b1;
+      errored_d   = remainder_q;
     end
     if (!link_up) begin
       errored_d = 1'b0;
@@ -654,14 +662,14 @@ module tsn_mm_tx #(
       hold_q <= 1'b0;
       hold_rise <= 1'b0;
       frag_sent <= 1'b0;
+      abandoned <= 1'b0;
     end else begin
       hold_q <= hold;
       hold_rise <= hold && !hold_q;
       frag_sent <= continuation_sent;
+      abandoned <= abandon_d && remainder_q;
     end
   end
-
-  assign abandoned = abandon;
 
   tsn_mm_tx_pack u_pack (
       .clk            (clk),
