@@ -313,7 +313,7 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, and C-45 to C-49 from preemption at the top level.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-65 to C-69 from the closed-gate check with preemption active and the hold count of the MAC merge.
 
 .. list-table::
    :header-rows: 1
@@ -786,3 +786,55 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-65
+     - The permit unit set a MAC's remaining time to the frame's own wire time at its start event,
+       which comes when the MAC merge sublayer takes the first word. A preemptable frame taken
+       while an express frame is on the wire, or behind the end of the previous preemptable
+       frame, starts later, and under active preemption it also waits for its look-ahead buffer.
+       On a 1G port an 895-byte class-0 frame was taken about 700 ns before its first byte
+       reached the GMII, and the next class-0 frame, permitted on the short estimate, ended 67 ns
+       after the class-0 close, neither held nor abandoned.
+     - major
+     - The unit keeps a line time of every started frame. A preemptable frame's remaining time is
+       its wire time after the larger of the line time and the look-ahead fill (96 bytes at 10G,
+       16 at 1G), and the latest start of the preemptable MAC is at least the fill under active
+       preemption. The closed-gate rule of the proofs models the line and the fill.
+     - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g``, ``formal-gate-port0`` to
+       ``formal-gate-port2``.
+   * - C-66
+     - An express frame is taken when the MAC merge sublayer has passed on the mPacket or frame
+       ahead of it, which is then still in the packer and encoder. Its remaining time left out
+       that tail, so the permit of the next frame could count it as ending early.
+     - major
+     - An express frame's remaining time adds the line time, at most 80 bytes.
+     - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g`` (start event to MII delays
+       in the result line), ``formal-gate-port0`` to ``formal-gate-port2``.
+   * - C-67
+     - The remaining time of a preemptable frame kept falling while hold stopped it, so a frame
+       held ahead of an express window or by a set-and-hold list ended later than counted.
+     - major
+     - The preemptable remaining time and the line time stand still while hold is asserted for
+       the gate engine or an express window, and for 32 core cycles after its release.
+     - None fails without it. ``top-preempt_window_open`` and ``top-preempt_counters`` run with
+       it.
+   * - C-68
+     - A preemptable frame taken by the MAC merge sublayer under active preemption but held or
+       queued behind express frames when its gate closes was started after the close, because
+       only a remainder between mPackets was abandoned.
+     - major
+     - Such a frame is abandoned without an errored final fragment and is not counted as an
+       abandoned remainder. The MAC merge keeps the end word of a frame in the transmit MAC until
+       the frame has started, so that the abandon still reaches it.
+     - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g``.
+   * - C-69
+     - Hold was asserted from every express permit to its start event while preemption was
+       active, not only for the express frame waiting at the open of an express window, so the
+       hold count of table port 13 grew by one for every express frame permitted while hold was
+       low (99 against 35 on 10G port 0 and 19 against 7 on 1G port 8 in
+       ``top-preempt_counters``). The hold counter counts every rise of the hold request, as
+       aMACMergeHoldCount of IEEE 802.3 does, so the count followed the signal and the signal
+       broke the hold rules of egress scheduling.
+     - minor
+     - Hold stays on until the start event only for an express frame permitted during the lead
+       of an express window or the 16 cycles after it.
+     - ``top-preempt_counters``.

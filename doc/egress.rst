@@ -369,11 +369,11 @@ passed in a run by hand.
      - 0.5041
      - 0.5041
    * - hold ahead of an express window, 10G, lead 160 and 400 bytes
-     - 122.6 and 314.6 ns
-     - 128 and 320 ns
+     - 98.6 and 290.6 ns
+     - 104 and 296 ns
    * - hold ahead of an express window, 1G, lead 160 and 400 bytes
-     - 1,282.1 and 3,202.1 ns
-     - 1,280 and 3,200 ns
+     - 1,250.1 and 3,170.1 ns
+     - 1,248 and 3,168 ns
    * - frames started in 20 random gate cycles, 10G and 1G
      - 66 and 29, none past its close
      - no frame past its close

@@ -143,7 +143,7 @@ print `KNOWN` and do not fail the suite.
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
-| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 47 to 61 ns after the open and can end after the close (`top-gate_too_long_wrap`), and a frame permitted in the last cycles before a clock step can start after the gates close for the realignment (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
+| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 47 to 61 ns after the open and can end after the close (`top-gate_too_long_wrap`), and a frame permitted in the last cycles before a clock step can start after the gates close for the realignment (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; of the top-level tests of that rule `top-gate_too_long_wrap` is listed as a known issue and the other seven pass. A dequeue in the cycle after an abandon report can still take a copy of the abandoned class ahead of the returned copy when that class is eligible again at once (design review C-48, not fixed, no test) |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit and host timestamp records are written before they are read and are not walked, so a scrubber must skip their unwritten entries; the counter RAMs are written from zero by the first pass of their own visit pipeline, which reads no word |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
