@@ -140,7 +140,7 @@ TOP_ARGS_fault_campaign := +upsets=1000
 # one hung test delays CI by minutes only.
 top-preempt_reassembly top-preempt_timestamp top-preempt_latency top-gate_step_permit \
 top-frer_streams top-release_abandon top-preempt_rx_errors top-preempt_counters \
-top-release_abandon_gig unit-gate: \
+top-release_abandon_gig top-preempt_gate_close_gig top-preempt_gate_close_10g unit-gate: \
 	export TEST_TIMEOUT := 900
 
 # the two longest tests took 880 s to 900 s of processor time with every core busy

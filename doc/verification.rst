@@ -453,6 +453,11 @@ Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
    * - ``top-gate_too_long_fits_new``
      - passes: the 1,400-byte frame leaves after the change time, no overrun counted, 23 frames
        judged without a violation
+   * - ``top-preempt_gate_close_10g``
+     - passes: 55 class-0 frames preempted in 90 fragments, 4 remainders abandoned, no violation
+       among 353 frames and mPackets. A start event comes up to 62.7 ns before the first byte of a
+       preemptable frame on an idle line and up to 211.9 ns before it behind other frames, and up
+       to 30.8 ns before an express frame behind other frames (343 s of processor time)
    * - ``top-gate_too_long_edge``
      - fails: the usable-time read is refused and the frames behind the 1,189-byte frame never
        leave, because the discard is not built. The check also finds the 1,188-byte frame,
