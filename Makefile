@@ -27,7 +27,9 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 	gate_too_long_rtag gate_too_long_mass gate_too_long_fits_new \
 	release_abandon_gig preempt_counters preempt_rx_errors \
 	gig_tag_insert link_loss_reports stats_sent_withdrawn meter_write_inject \
-	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control
+	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control \
+	preempt_gate_close_gig \
+	preempt_gate_close_10g
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -141,7 +143,7 @@ TOP_ARGS_fault_campaign := +upsets=1000
 # one hung test delays CI by minutes only.
 top-preempt_reassembly top-preempt_timestamp top-preempt_latency top-gate_step_permit \
 top-frer_streams top-release_abandon top-preempt_rx_errors top-preempt_counters \
-top-release_abandon_gig unit-gate: \
+top-release_abandon_gig top-preempt_gate_close_gig top-preempt_gate_close_10g unit-gate: \
 	export TEST_TIMEOUT := 900
 
 # the two longest tests took 880 s to 900 s of processor time with every core busy
