@@ -564,6 +564,120 @@ task automatic test_gate_step_back_1s();
   gate_step_test(-GateNsPerSec);
 endtask
 
+// window rule terms of the egress scheduling specification
+localparam int GateSelTiming = 2;
+localparam int GateStageXg = 15;
+localparam int GateStageG = 2;
+
+// longest egress length that the window rule keeps in a usable time of u ns
+function automatic int gate_longest_kept(int port, longint u, int margin);
+  longint t = u - 18;
+  longint b = port < NumXg ? t + t / 4 : t / 8;
+  return int'(b) - 8 - margin - (port < NumXg ? GateStageXg : GateStageG);
+endfunction
+
+// One class-0 copy at a time waits at an idle port for a short window of its class, at lengths up
+// to the longest that the window rule keeps and one byte more. Every copy kept must start in the
+// window it waited for and end by its close, and the longer one is discarded and counted.
+task automatic gate_open_start(int port, int src, longint cycle, longint open_ns, int margin,
+                               int rounds);
+  gate_entry_t e[$];
+  entry_t timing;
+  longint base;
+  int longest;
+  int lengths[$];
+  longint serials[$];
+  longint opens[$];
+  int kept = 0;
+  int dropped = 0;
+  int overruns;
+  real first_delay = 1.0e9;
+  real last_delay = -1.0e9;
+  real byte_ns = port < NumXg ? 0.8 : 8.0;
+  gate_start((1 << port) | (1 << src));
+  tsn_dpi_set_optional_mask(1 << port);
+  tbl_read(TblSched, GateSelTiming, port, timing);
+  timing[7:0] = 8'(margin);
+  tbl_write(TblSched, GateSelTiming, port, timing);
+  longest = gate_longest_kept(port, open_ns, margin);
+  for (int k = 0; k < rounds; k++) lengths.push_back(longest - 4 + k % 5);
+  lengths.push_back(longest + 1);
+
+  base = gate_next_base(3_000);
+  e.push_back('{states: 8'h01, interval: open_ns});
+  e.push_back('{states: 8'hFE, interval: cycle - open_ns});
+  gate_setup_port(port, base, cycle, e);
+  gate_wait_running(base + cycle);
+
+  // each copy is queued while the gate is closed, so it waits for the next open, and the next
+  // copy follows once it has left or two cycles have passed
+  foreach (lengths[k]) begin
+    bytes_t f = make_frame(src, 0, port, lengths[k], 1, 0, 1);
+    longint now;
+    realtime at;
+    gate_wait_phase(base, cycle, open_ns + 300);
+    now = gate_ptp_ns();
+    opens.push_back(base + ((now - base) / cycle + 1) * cycle);
+    serials.push_back(frame_serial(f));
+    send_frame(src, f);
+    while (gate_ptp_ns() < opens[k] + 2 * cycle && closed_copies(port, serials[k], at) == 0)
+      wait_ns(200);
+  end
+  wait_ns(cycle);
+
+  foreach (lengths[k]) begin
+    realtime at;
+    int n = 0;
+    tb_frame sent;
+    foreach (tx_tap[port].frames[i]) begin
+      if (frame_serial(tx_tap[port].frames[i].data) != serials[k]) continue;
+      sent = tx_tap[port].frames[i];
+      n++;
+    end
+    if (lengths[k] > longest) begin
+      dropped++;
+      if (n != 0)
+        sb.fail($sformatf("port %0d: the %0d-byte copy, longer than the %0d bytes kept, left %0d times",
+                          port, lengths[k], longest, n));
+    end else if (n != 1) begin
+      sb.fail($sformatf("port %0d: the %0d-byte copy left %0d times", port, lengths[k], n));
+    end else begin
+      real first;
+      real last;
+      real open = real'(opens[k]);
+      at = sent.t_start + (port < NumXg ? real'(sent.start_lane) * 800.0 : 0.0);
+      first = gate_check.ptp_at(at);
+      last = first + real'(7 + sent.wire_len) * byte_ns;
+      kept++;
+      if (first - open < first_delay) first_delay = first - open;
+      if (first - open > last_delay) last_delay = first - open;
+      $display("gate: port %0d copy of %0d bytes on the MII from %0.1f to %0.1f ns after the open",
+               port, lengths[k], first - open, last - open);
+      if (first < open - 2.0 * 1.875 || first >= open + real'(open_ns))
+        sb.fail($sformatf("port %0d: the %0d-byte copy started %0.1f ns after the open it waited for, outside its window of %0d ns",
+                          port, lengths[k], first - open, open_ns));
+    end
+  end
+  tbl_read(TblSched, 0, port, timing);
+  overruns = int'(timing[127:96]);
+  if (overruns != dropped)
+    sb.fail($sformatf("port %0d: %0d overruns counted, expected %0d", port, overruns, dropped));
+  gate_finish($sformatf("window of %0d ns, margin %0d, %0d copies kept up to %0d bytes starting %0.1f to %0.1f ns after the open, %0d discarded",
+                        open_ns, margin, kept, longest, first_delay, last_delay, dropped));
+endtask
+
+// class 0 open 400 ns of 4,000 at 10G with the reset margin, copies of 434 to 438 bytes
+task automatic test_gate_open_start_10g();
+  max_cycles = core_cycles + 160_000;
+  gate_open_start(1, 0, 4_000, 400, 16, 10);
+endtask
+
+// class 0 open 2,000 ns of 8,000 at 1G with no margin, copies of 233 to 237 bytes
+task automatic test_gate_open_start_gig();
+  max_cycles = core_cycles + 200_000;
+  gate_open_start(NumXg, 0, 8_000, 2_000, 0, 5);
+endtask
+
 task automatic run_gate_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
@@ -575,6 +689,8 @@ task automatic run_gate_test(string name, output bit handled);
     "gate_step_back_30us": test_gate_step_back_30us();
     "gate_step_1s": test_gate_step_1s();
     "gate_step_back_1s": test_gate_step_back_1s();
+    "gate_open_start_10g": test_gate_open_start_10g();
+    "gate_open_start_gig": test_gate_open_start_gig();
     default: handled = 1'b0;
   endcase
 endtask
