@@ -656,8 +656,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - The permit carries its class. A frame whose class gate the MAC sees closed at the start is
        withdrawn unstarted like one that missed its window.
      - ``unit-mac`` (each FIFO of both ports, permit granted and gate closed before the start).
-       ``top-gate_step_permit`` still finds a 1G frame started 42 ns after a step write and is
-       listed as a known issue.
+       The start check met the MII too early for a step until C-71.
    * - C-38
      - A shaper kept counting a frame on the wire after it was disabled or moved to another class,
        so the new class was charged the send slope (``unit-sched`` seed 2: credit 17.9 where the
@@ -690,13 +689,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        which the permit margin does not cover, so a frame that just fits ends after the close
        (10G port 1, class 7: a 1,188-byte frame in a 1,000 ns window ended 12.4 ns late).
      - major
-     - Not fixed. The permit of the 1,438-byte frame of the window across the cycle end leaves
-       the scheduler 13 ns after ``gate_open`` of its class rises, because ``gate_left`` stays 0
-       for three core cycles after it, and the frame starts at the MII 47.6 ns after the open.
-       Letting ``gate_left`` open with ``gate_open`` did not move that start, so the change was
-       not kept.
-     - ``top-gate_too_long_wrap`` (listed as a known issue). ``top-gate_too_long_edge`` passes
-       since its count waits three gate cycles for the last frame behind the discarded one.
+     - Fixed as C-70 gives.
+     - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge``.
    * - C-42
      - With preemption active, an express frame started 145 ns after the scheduled open of its
        window, more than one fragment boundary (118.4 ns at 10G), after a preempted frame.
@@ -786,3 +780,29 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-70
+     - A frame permitted at the open of its window started 47 to 61 ns after the open at the MII,
+       more than the 18 ns, the permit margin and the stage term of the window rule allow, so a
+       copy of the longest length kept ended after the close (10G, class 0 open 400 ns of
+       4,000 ns: a 435-byte copy ended 2.8 ns late, and a 1,438-byte copy in a window across the
+       cycle end 3.6 ns late).
+     - major
+     - The port lists ran ahead of the PTP time by 13 ns at 10G and 16 ns at 1G, which covered
+       the gate state synchronizer of the transmit MAC only. The permit takes a longer crossing
+       (a toggle and three synchronizer stages, then the token register) and its frame then
+       passes the output pipeline of the MAC and the MAC merge sublayer. The lead is now 44 ns at
+       10G and 60 ns at 1G, shorter than a permit sent at an open takes to the MII and longer
+       than the synchronizer and the output pipeline, and the terms of the window rule are
+       unchanged.
+     - ``top-gate_open_start_10g``, ``top-gate_open_start_gig``, ``top-gate_too_long_wrap``.
+   * - C-71
+     - A permit sent 28 ns before the gate unit closed every gate for a clock step started a
+       64-byte frame on a 1G port 41.7 ns after the write of the step, after its gate had closed
+       at the MII.
+     - major
+     - The MAC checked the gate state at the start of the frame, but that state led the MII by
+       its synchronizer only, and the first byte reaches the MII several transmit cycles after
+       the start. The lead of C-70 also covers the output pipeline, so the MAC never starts a
+       frame whose gate is closed at the MII when its first byte gets there.
+     - ``top-gate_step_permit`` (steps of +30 µs and -30 µs with permits in the last cycles
+       before each), ``unit-gate`` (transitions at the new leads).

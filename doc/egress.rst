@@ -4,8 +4,8 @@ Egress scheduling
 Gates are enforced at the MAC. The scheduler keeps a shadow of the frames in each TX FIFO and
 sends a start permit for the frame at the head only when that frame can start and end inside the
 window of its class. A permit is a token for one frame. The gate engine drives the gate states
-ahead of the MII by the fixed latency of the permit crossing, so a time that the scheduler reads
-refers to the moment its permit arrives at the MAC. Selection keeps strict priority between the
+ahead of the MII by a lead that covers most of the delay from a permit to the first byte of its
+frame at the MII (see "Timing" under gate control lists), and the guard band covers the rest. Selection keeps strict priority between the
 eligible classes. A class is eligible when it has a queued copy, its gate is open or opens within
 1,024 ns, and its credit-based shapers allow it.
 

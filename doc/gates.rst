@@ -191,9 +191,12 @@ the class can never be missed.
 Timing
 ~~~~~~
 
-Gate states reach the MII of a line port through the two-stage synchronizer of the transmit MAC.
-To make up for it the port lists run ahead of the PTP time by a lead, and the engine also makes up
-its own four-cycle pipeline from the programmed clock increment.
+A line port acts on its gate states later than the core. The transmit MAC sees them through its
+two-stage synchronizer and checks the gate of a frame's class when it starts the frame, whose first
+byte then passes the output pipeline of the MAC and the MAC merge sublayer. A start permit sent
+when a gate opens reaches the MAC through a longer crossing. The port lists therefore run ahead of
+the PTP time by a lead, and the engine also makes up its own four-cycle pipeline from the
+programmed clock increment.
 
 .. list-table::
    :header-rows: 1
@@ -201,11 +204,19 @@ its own four-cycle pipeline from the programmed clock increment.
    * - Lists
      - Lead
    * - 10G ports
-     - 13 ns
+     - 44 ns
    * - 1G ports
-     - 16 ns
+     - 60 ns
    * - host port, stream gates
      - 0
+
+The lead is longer than the synchronizer and the output pipeline together (at most 27 ns at 10G
+and 40 ns at 1G), so the state that the MAC reads when it starts a frame is the state at the MII
+when the frame's first byte arrives there. It is shorter than the delay from a gate opening in the
+core to the first byte of a frame permitted for it (at least about 57 ns at 10G and 76 ns at 1G),
+so no frame starts before its open. A frame that waits at an idle port starts at the MII about 13
+to 21 ns after the open at 10G and 16 to 24 ns at 1G, which the 18 ns and the stage term of the
+window rule cover.
 
 An output of a list changes in the first core cycle whose PTP time plus the lead is at or past the
 scheduled time of the transition. The difference between the PTP time plus lead in that cycle and

@@ -535,7 +535,12 @@ sends the class of the permitted frame with each permit (``tx_permit_class``), a
 when the permit arrives. If the MAC's synchronized gate state of that class is closed at the start,
 for example because a clock step has closed every gate after the permit was sent, the frame is not
 started. The MAC sends its start event, reports it ``ReportWithdrawn`` and then behaves as after an
-abandon, so the scheduler returns the copy and resumes the FIFO.
+abandon, so the scheduler returns the copy and resumes the FIFO. The port lists run ahead of the
+MII by a lead that covers the synchronizer and the output pipeline of the MAC (see "Timing" under
+gate control lists), so the state that the MAC reads at the start is the state of the gate at the
+MII when the frame's first byte arrives there. A frame permitted just before a clock step
+therefore starts at the MII no later than the lead after the gate unit has closed its gate for
+the realignment.
 
 A returned copy keeps its cells, its copy descriptor and its share of the queue and port cell
 counts, and is read again from its head cell in a later window of its class. It is released once,

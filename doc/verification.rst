@@ -387,6 +387,16 @@ violations, and each violation fails the test with its port, class, PTP times an
        step of +30 us or -30 us written 60 to 460 ns after the frames have arrived, twelve steps
        in all: no frame starts while the lists realign, every frame leaves once, and on each port
        some frames start before the step and some after the lists resume
+   * - ``top-gate_open_start_10g``
+     - class 0 of 10G port 1 open for 400 ns of a 4,000 ns cycle at the reset margin, one copy at
+       a time queued while the gate is closed, two copies of each length from 434 bytes to the
+       longest that the window rule keeps (438 bytes), then one of 439 bytes: every copy kept
+       leaves once, starts in the window it waited for and ends by its close, and the longer copy
+       is discarded and counted as an overrun
+   * - ``top-gate_open_start_gig``
+     - the same on 1G port 8 with class 0 open for 2,000 ns of 8,000 ns and a permit margin of 0,
+       so that copies of 233 to 237 bytes, the longest kept, depend on the fixed terms of the
+       window rule alone
    * - ``top-preempt_window_open``
      - 1,500-byte class-0 frames fill 10G port 1 with preemption active while a 200-byte class-7
        frame waits for each of eight express windows: the express frame starts no later than one

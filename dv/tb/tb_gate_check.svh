@@ -141,7 +141,7 @@ class closed_gate_check;
   endfunction
 
   function real lead_ns(int port);
-    return port < NumXg ? 13.0 : 16.0;
+    return port < NumXg ? 44.0 : 60.0;
   endfunction
 
   function real byte_ps(int port);

@@ -8,8 +8,8 @@ localparam int GateSelCycle = 3;
 localparam int GateSelSwap = 4;
 localparam int GateStreamLists = 64;
 localparam longint GateLookaheadNs = 16_384;
-localparam longint GateLeadXgNs = 13;
-localparam longint GateLeadGNs = 16;
+localparam longint GateLeadXgNs = 44;
+localparam longint GateLeadGNs = 60;
 localparam longint GateQueueNs = 2 * (NumLine + 1 + GateStreamLists) * 200;
 localparam longint GateNsPerSec = 1_000_000_000;
 

@@ -46,10 +46,12 @@ module tsn_gate
   localparam int unsigned InjectLsb = 126;
   localparam int unsigned PortIdxW = $clog2(NP);
 
-  // Gate states reach the MII through the two-stage synchronizer of the transmit MAC, so the
-  // port lists run that far ahead of the PTP time.
-  localparam logic [31:0] LeadXgNs = 32'd13;
-  localparam logic [31:0] LeadGNs = 32'd16;
+  // The port lists run ahead of the PTP time by more than the gate synchronizer and output
+  // pipeline of the transmit MAC (27 ns at 10G, 40 ns at 1G), so that its start check sees the
+  // state at the MII, and by less than a permit sent at an open takes to the MII (about 57 and
+  // 76 ns).
+  localparam logic [31:0] LeadXgNs = 32'd44;
+  localparam logic [31:0] LeadGNs = 32'd60;
 
   // ptp_now to the gate outputs, in core cycles
   localparam int unsigned PipeCycles = 4;

@@ -12,8 +12,8 @@ module tb_gate;
 
   // figures from the specification
   localparam longint LookaheadNs = 16_384;
-  localparam longint LeadXgNs = 13;
-  localparam longint LeadGNs = 16;
+  localparam longint LeadXgNs = 44;
+  localparam longint LeadGNs = 60;
   localparam longint MinIntervalNs = 64;
 
   // clock of the testbench time unit, 1.875 ns a cycle

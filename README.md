@@ -39,7 +39,7 @@ checked again on the way out.
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
 | Frame preemption (802.3br/802.1Qbu): MAC merge sublayer in both directions on every line port, verify with three voted copies, configuration and 802.3br counters on table port 13 | built; preemption and verify are off at reset. With preemption on, an uncorrectable error in the copy being preempted is not ended with an error (`top-corner_ue_replicated`, listed) |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
-| Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate`, `unit-sched` and seven `top-gate_too_long_*` tests; `top-gate_too_long_wrap` is listed as a known issue |
+| Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate`, `unit-sched` and eight `top-gate_too_long_*` tests |
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
 | Per-stream filtering and policing (802.1Qci): 256 filters, 256 two-rate meters, babbling-port isolation | built |
 | FRER (802.1CB): sequence generation, replication lists, vector and match recovery in 1,024 instances with a duplicated pipeline, latent-error detection | built |
@@ -143,8 +143,8 @@ print `KNOWN` and do not fail the suite.
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
-| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The closed-gate check at the MII finds two faults that are not fixed: a frame permitted at the open of its window starts 47 to 61 ns after the open and can end after the close (`top-gate_too_long_wrap`), and a frame permitted in the last cycles before a clock step can start after the gates close for the realignment (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
-| Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; of the top-level tests of that rule `top-gate_too_long_wrap` is listed as a known issue and the other seven pass. A dequeue in the cycle after an abandon report can still take a copy of the abandoned class ahead of the returned copy when that class is eligible again at once (design review C-48, not fixed, no test) |
+| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, and pushes back the preemptable estimate, which saturates, on every express start; an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open (`top-gate_open_start_10g`, `top-gate_open_start_gig`), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
+| Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the eight top-level tests of that rule pass. A dequeue in the cycle after an abandon report can still take a copy of the abandoned class ahead of the returned copy when that class is eligible again at once (design review C-48, not fixed, no test) |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit and host timestamp records are written before they are read and are not walked, so a scrubber must skip their unwritten entries; the counter RAMs are written from zero by the first pass of their own visit pipeline, which reads no word |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor of the top-level tests checks that no gap is shorter than the deficit idle count allows; a frame that starts late because it was not ready pays the deficit back, so the monitor cannot tell a late start from a ready one, and the 12-byte average of back-to-back frames is measured by `unit-mac` only |
