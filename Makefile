@@ -61,7 +61,7 @@ cov_file = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 $(shell mkdir -p $(COV_DIR))
 endif
 
-.PHONY: all lint elab test unit top model mutants formal coverage clean pnr measure measure-throughput measure-upsets measure-timestamps \
+.PHONY: all lint elab test unit top topf model mutants formal coverage clean pnr measure measure-throughput measure-upsets measure-timestamps \
 	$(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 
 all: lint test elab
@@ -126,6 +126,24 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 
 top: $(addprefix top-,$(TOP_TESTS))
 
+# The same testbench on the formal build (two 10G ports, one 1G port, 16 cells), for cases that
+# need its small buffer. It builds in a fraction of the time of the full one.
+TOPF_TESTS ?= two_long_frames
+TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
+
+$(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/formal.f rtl/full.f dv/tb/tb_top.f
+	mkdir -p $(BUILD)/top-formal
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f \
+		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
+		>$(BUILD)/top-formal/build.log 2>&1 || \
+		(tail -30 $(BUILD)/top-formal/build.log; echo "FAIL  top-formal (build)"; exit 1)
+
+topf: $(addprefix topf-,$(TOPF_TESTS))
+
+topf-%: $(TOPF_BIN)
+	$(RUN) topf-$* $(BUILD)/top-formal/$*.log $(TOPF_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
+		+out=$(BUILD)/top-formal/$* $(call cov_file,topf-$*)
+
 # The throughput tests run a shorter window in the suite and the upset campaign fewer upsets.
 # Both check the same rules there, and the measure-* targets below run them at full length.
 TOP_ARGS_all_ports_uniform := +run_us=30 +warm_us=10
@@ -188,11 +206,11 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 		+seed=$$(( $(SEED) + $* - 1 )) +out=$(BUILD)/measure/upsets-$*
 
 # Make starts the jobs of make test in this order. The longest jobs on two cores come first, and
-# the unit benches, whose builds take one to five minutes, start after the longest top-level tests,
-# so that the last jobs to start are short ones.
+# the unit benches and the tests on the formal build, whose builds take one to five minutes, start
+# after the longest top-level tests, so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
 	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
-	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) top
+	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf top
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first

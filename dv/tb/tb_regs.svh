@@ -73,6 +73,8 @@ task automatic regs_configure();
   csr_expect(CsrPortCtrl + 16'(4 * HostPort), 32'h0001_0002, "host port control reset value");
   for (int p = 0; p < NumLine; p++) tsn_dpi_set_port(p, 1, 1, 0, 1, 0);
   tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);
+  // the model has the ports of the full build, and those that this build lacks are down
+  for (int p = HostPort + 1; p < MaxPorts; p++) tsn_dpi_set_link(p, 0);
   if (host_enable != 0) csr_write(CsrPortCtrl + 16'(4 * HostPort), csr_port_ctrl(1, 1, 0, 0, 1));
   tsn_dpi_set_aging(1, CsrAgePeriodReset);
   for (int pcp = 0; pcp < 8; pcp++) tsn_dpi_set_pcp_class(pcp, pcp);

@@ -1389,6 +1389,77 @@ task automatic test_copy_exhaustion();
 endtask
 
 // a 1G port goes down while it holds copies of broadcasts that the other 1G ports hold too
+// Two 1522-byte broadcasts start together on the two 10G ports with every register at its reset
+// value, then a 64-byte broadcast follows. In the formal build the two long frames need more
+// cells than the buffer has, and each needs more than the total cell limit, so neither may be
+// forwarded. A long frame cut for want of a cell is counted as abandoned at its port.
+task automatic test_two_long_frames();
+  int long_len = 1522;
+  int frame_cells = (long_len + CellBytes - 1) / CellBytes;
+  bytes_t long_frames[2];
+  bytes_t short_frame;
+  bit [31:0] total_limit;
+  int drops0[8], drops1[8];
+  int refused;
+  int cut = 0;
+  entry_t e;
+  max_cycles = core_cycles + 200_000;
+  core_setup();
+  taps_keep(1);
+  read_drops(drops0);
+
+  // a frame is admitted only if the cells in use, its own included, stay within the limit
+  core_read(CoreRegTotalCellLimit, total_limit);
+  refused = frame_cells > int'(total_limit) ? 2 : 0;
+  tsn_dpi_set_admission_closed(refused != 0);
+  for (int p = 0; p < 2; p++) long_frames[p] = make_frame(p, 2, 0, long_len);
+  fork
+    send_frame(0, long_frames[0]);
+    send_frame(1, long_frames[1]);
+  join
+  wait_port_idle(0);
+  wait_port_idle(1);
+  wait_ns(300);
+  tsn_dpi_set_admission_closed(0);
+
+  short_frame = make_frame(0, 2, 0, 64);
+  send_frame(0, short_frame);
+  wait_port_idle(0);
+  // no limit of its own: a switch that stops is caught by the cycle watchdog
+  while (tsn_dpi_pending_all() > 0) wait_ns(500);
+  wait_idle_buffer("after the long frames");
+
+  expect_ports("later frame", short_frame, all_line_ports() & ~1);
+  for (int p = 0; p < 2; p++)
+    expect_ports($sformatf("long frame of port %0d", p), long_frames[p],
+                 refused != 0 ? 0 : all_line_ports() & ~(1 << p));
+  read_drops(drops1);
+  if (drops1[RegsDropAdmission] - drops0[RegsDropAdmission] != refused)
+    sb.fail($sformatf("%0d admission drops counted, %0d long frames refused",
+                      drops1[RegsDropAdmission] - drops0[RegsDropAdmission], refused));
+
+  // a cut frame leaves the frames passed on for the abandoned ones, with none of its bytes
+  for (int p = 0; p < NumLine; p++) begin
+    longint passed = tsn_dpi_counter(p, CntRxOk) + tsn_dpi_counter(p, CntRxFilter) +
+        tsn_dpi_counter(p, CntRxAdmission);
+    int abandoned;
+    tbl_read(TblArb, 0, p, e);
+    abandoned = int'(e[127:112]);
+    cut += abandoned;
+    if (abandoned > (p < 2 && refused != 0) || e[31:0] + abandoned != 32'(passed) ||
+        e[63:32] + abandoned * long_len != 32'(sb.rx_passed_bytes[p]) || e[95:64] != 0 ||
+        e[111:96] != 0)
+      sb.fail($sformatf({"port %0d receive counters: %0d frames, %0d bytes, %0d abandoned, ",
+                         "%0d errors and length; model %0d frames, %0d bytes"}, p, e[31:0],
+                        e[63:32], abandoned, e[79:64] + e[95:80], passed,
+                        sb.rx_passed_bytes[p]));
+  end
+  tx_counters_check();
+  final_checks();
+  regs_check_no_loss();
+  core_finish($sformatf(", %0d of 2 long frames cut", cut));
+endtask
+
 task automatic test_link_down_shared();
   int down = NumXg + 1;
   int others = all_line_ports() & ~1;
@@ -1748,6 +1819,7 @@ task automatic run_core_test(string name);
     "vlan_filter": test_vlan_filter();
     "admission_limits": test_admission_limits();
     "copy_exhaustion": test_copy_exhaustion();
+    "two_long_frames": test_two_long_frames();
     "link_down_shared": test_link_down_shared();
     "timestamp_sweep": test_timestamp_sweep();
     default: sb.fail({"unknown test ", name});

@@ -63,7 +63,7 @@ make mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds |
 | `make elab` | Yosys (read_slang) elaborates each build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches (`dv/unit/*`) and the top-level tests (`dv/tb`) |
+| `make test` | unit testbenches (`dv/unit/*`) and the top-level tests (`dv/tb`), on the full build and (`topf-*`) on the formal build |
 | `make formal` | SymbiYosys proofs of the free cell pool, of FRER vector recovery and of the closed-gate rule of the permit unit (`dv/formal`), each task a pass or a failure |
 | `make coverage` | line and branch coverage of the RTL merged from a test run with `COVERAGE=1` in the same build folder, against 90% (outside CI) |
 | `make model` | Murphi models of the buffer release path, the MAC merge link and the FRER recovery pipeline (outside CI) |
