@@ -786,3 +786,17 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        receive MAC does for its open frames.
      - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
        after the reset are SMD errors. No test checks the core count.
+   * - C-75
+     - In the formal build with every register at its reset value, two 1,522-byte broadcasts
+       that start together on ports 0 and 1 take eight cells each, which are all 16 cells. Each
+       then waits at the write slot for its ninth cell, and no queued copy exists to free one, so
+       the switch stops for good with every cell in use.
+     - critical
+     - A cell that arrives while every cell is owned is not stored. Its frame is cut and dropped
+       with the cells it has written, counted under admission in the buffer's drop counters and as
+       abandoned at its port, and the rest of the frame is discarded, so a frame in progress never
+       waits for a cell.
+     - ``topf-two_long_frames`` (the case, then a 64-byte frame: both long frames dropped and
+       counted, every cell and copy free again, the later frame forwarded) and ``unit-ingress``
+       (cuts at the third cell and at the first cell of a long and of a one-cell frame, the next
+       frames of the source whole).

@@ -32,7 +32,8 @@ response until the port is written.
    * - 111:96
      - frames dropped because the port is disabled
    * - 127:112
-     - frames abandoned (receive reset in mid-frame, a start without the previous end)
+     - frames abandoned (receive reset in mid-frame, a start without the previous end, a frame
+       cut because no buffer cell was free)
 
 .. list-table:: Receive reset counters, select 1, index = port 0 to 11
    :header-rows: 1
@@ -144,7 +145,7 @@ All buffer tables are read only. A write gets an error response.
    * - 3
      - filtered
    * - 4
-     - admission
+     - admission, including frames cut because no buffer cell was free
    * - 5
      - recovery discard
    * - 6

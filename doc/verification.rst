@@ -55,8 +55,9 @@ Unit testbenches
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
-       testbench, express-first priority, discard until a start after a receive reset, stream
-       lookups with set overflow into the CAM, injected single and double errors
+       testbench, express-first priority, discard until a start after a receive reset, frames
+       cut when every buffer cell is owned, stream lookups with set overflow into the CAM,
+       injected single and double errors
    * - ``unit-fwd``
      - forwarding
      - learning, moves, static entries, aging, an aging period lowered while aging is off and
@@ -123,6 +124,11 @@ descriptors) with all 25 clock domains, their phases drawn from the seed. The la
 cells) is not used for them because it is not faster. Its generated C++ is as large as that of the
 full build, since the RAM depth only sets array sizes, and the figures of the README are measured
 on the full build.
+
+Cases that need a small buffer run the same testbench on the formal build (two 10G ports, one 1G
+port, 16 cells and 32 copy descriptors) as ``make topf-<name>``. The testbench takes its port
+counts from the build, and the reference model, which has the ports of the full build, keeps the
+ports that the build lacks with their links down.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +229,13 @@ on the full build.
      - each admission limit binding in turn
    * - ``top-copy_exhaustion``
      - copy descriptor admission (DR-3)
+   * - ``topf-two_long_frames``
+     - formal build with every register at its reset value: two 1,522-byte broadcasts that start
+       together on the two 10G ports need 24 of the 16 cells, then a 64-byte broadcast follows.
+       Neither long frame is forwarded (each is over the total cell limit) and both are counted
+       under admission, a cut frame is counted as abandoned at its port without its bytes, every
+       cell and copy is free again and the later frame is forwarded. Without the cut the switch
+       stops and the cycle watchdog ends the run (C-75)
    * - ``top-psfp_shared_meter``
      - two filters on two 10G ports share one meter, 384 frame pairs with the second frame 0 to
        15 lane pairs behind the first and random pauses between pairs: every even spacing from

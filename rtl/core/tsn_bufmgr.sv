@@ -50,6 +50,7 @@ module tsn_bufmgr #(
     input  tsn_pkg::release_req_t                         requeue_req,
     output logic                  [   tsn_pkg::CellIdW:0] free_cells,
     output logic                  [   tsn_pkg::CopyIdW:0] free_copies,
+    output logic                                          cells_full,
     // tables and faults
     input  req_t                                          tbl_req,
     output rsp_t                                          tbl_rsp,
@@ -177,6 +178,7 @@ module tsn_bufmgr #(
       .scrub_cancel      (scrub_cancel[ScrubCellBase+:4]),
       .free_cells        (free_cells),
       .owned_cells       (owned_cells),
+      .cells_full        (cells_full),
       .err_single        (err_single[NumCellRams-1:0]),
       .err_double        (err_double[NumCellRams-1:0]),
       .err_index         (err_index[NumCellRams-1:0])

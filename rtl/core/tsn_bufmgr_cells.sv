@@ -44,6 +44,7 @@ module tsn_bufmgr_cells #(
     // counts and RAM errors (banks 0 to 3, link, release count, free FIFO) with their words
     output logic                  [   tsn_pkg::CellIdW:0]       free_cells,
     output logic                  [   tsn_pkg::CellIdW:0]       owned_cells,
+    output logic                                                cells_full,
     output logic                  [      NumCellRams-1:0]       err_single,
     output logic                  [      NumCellRams-1:0]       err_double,
     output logic                  [      NumCellRams-1:0][15:0] err_index
@@ -445,19 +446,26 @@ module tsn_bufmgr_cells #(
     err_index[RamFree]  = 16'(free_err_addr);
   end
 
-  // owned cells
+  // owned cells, and a registered flag for every cell owned
   logic [CountW-1:0] owned_q;
+  logic [CountW-1:0] owned_next;
+  logic full_q;
+
+  assign owned_next = owned_q + CountW'(wr_fire) - CountW'(push_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
+      full_q  <= 1'b0;
     end else begin
-      owned_q <= owned_q + CountW'(wr_fire) - CountW'(push_valid);
+      owned_q <= owned_next;
+      full_q  <= owned_next == CountW'(NumCells);
     end
   end
 
   assign free_cells  = (CellIdW + 1)'(pool_free);
   assign owned_cells = (CellIdW + 1)'(owned_q);
+  assign cells_full  = full_q;
 
   // checks
   logic unused;
@@ -469,6 +477,7 @@ module tsn_bufmgr_cells #(
   assert property (@(posedge clk) disable iff (!rst_n) walk |-> !push_valid && !stage1_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n) CountW'(pool_free) + owned_q ==
                    CountW'(NumCells));
+  assert property (@(posedge clk) disable iff (!rst_n) cells_full == (pool_free == '0));
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> alloc_valid);
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> owned_q != '0);
   assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q |-> phase_q == ReadSlot);

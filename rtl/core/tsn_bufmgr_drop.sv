@@ -44,11 +44,11 @@ module tsn_bufmgr_drop #(
   logic pop;
   drop_entry_t head;
 
-  // the enqueue stage has priority
+  // The enqueue stage has priority. A frame cut at its first cell has no cell to return.
   assign full = count_q == (PtrW + 1)'(Depth);
   assign enq_ready = !full;
   assign adm_ready = !full && !enq_valid;
-  assign write = (enq_valid && enq_ready) || (adm_valid && adm_ready);
+  assign write = (enq_valid && enq_ready) || (adm_valid && adm_ready && adm_num_cells != '0);
 
   always_ff @(posedge clk) begin
     if (write) begin
@@ -92,8 +92,7 @@ module tsn_bufmgr_drop #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   adm_valid && adm_ready |-> adm_num_cells != '0 &&
-                   adm_num_cells <= 4'(MaxFrameCells));
+                   adm_valid && adm_ready |-> adm_num_cells <= 4'(MaxFrameCells));
   assert property (@(posedge clk) disable iff (!rst_n)
                    enq_valid && enq_ready |-> enq_num_cells != '0 &&
                    enq_num_cells <= 4'(MaxFrameCells));

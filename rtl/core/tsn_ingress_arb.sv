@@ -34,6 +34,7 @@ module tsn_ingress_arb #(
     // buffer write slot
     input  logic                                                 alloc_valid,
     input  logic                   [ tsn_pkg::CellIdW-1:0]       alloc_cell,
+    input  logic                                                 cells_full,
     output logic                                                 cell_wr_valid,
     input  logic                                                 cell_wr_ready,
     output logic                   [tsn_pkg::CellBits-1:0]       cell_wr_data,
@@ -539,10 +540,16 @@ module tsn_ingress_arb #(
   logic [$clog2(StageDepth+1)-1:0] stage_count_q;
   logic [$clog2(OutDepth+1)-1:0] out_credit_q;
   stage_t head;
+  logic [NS-1:0] cut_q;
   logic head_valid;
   logic head_finish_ok;
+  logic head_cut;
+  logic head_abort_prev;
+  logic head_write;
   logic write_fire;
   logic abort_fire;
+  logic cut_fire;
+  logic skip_fire;
   logic retire;
   logic grant_any;
   logic commit_release;
@@ -551,13 +558,22 @@ module tsn_ingress_arb #(
   assign head_valid = stage_count_q != '0;
   assign head_finish_ok = out_credit_q != '0;
 
-  assign cell_wr_valid = head_valid && head.is_cell && !head.abort_prev &&
+  // A cell that finds every cell of the buffer owned is not written. Its frame is cut and
+  // dropped with the cells written so far, because a frame in progress that waits for a cell
+  // can hold the last ones for good. The rest of a cut frame is discarded at the head.
+  assign head_cut = cut_q[head.src];
+  assign head_abort_prev = head.abort_prev && !head_cut;
+  assign skip_fire = head_valid && head_cut && !head.sof;
+  assign head_write = head_valid && head.is_cell && !head_abort_prev && !skip_fire &&
       (!head.eof || (head_finish_ok && stage_wait_q[stage_rd_q] == 2'd0));
+  assign cell_wr_valid = head_write && !cells_full;
   assign cell_wr_data = head.data;
   assign cell_wr_link_valid = cell_wr_valid && !head.sof;
   assign write_fire = cell_wr_valid && cell_wr_ready;
-  assign abort_fire = head_valid && (!head.is_cell || head.abort_prev) && head_finish_ok;
-  assign retire = write_fire || (abort_fire && !head.is_cell);
+  assign cut_fire = head_write && cells_full && head_finish_ok;
+  assign abort_fire = head_valid && !skip_fire && (!head.is_cell || head_abort_prev) &&
+      head_finish_ok;
+  assign retire = write_fire || (abort_fire && !head.is_cell) || cut_fire || skip_fire;
   assign grant_any = |grant_src;
   assign commit_release = c_valid_q && !c_push;
 
@@ -611,8 +627,19 @@ module tsn_ingress_arb #(
     end else if (write_fire) begin
       written_q[head.src]   <= write_index + CountW'(1);
       last_cell_q[head.src] <= alloc_cell;
-    end else if (abort_fire) begin
+    end else if (abort_fire || cut_fire) begin
       written_q[head.src] <= '0;
+    end
+  end
+
+  // cut frames still to be discarded, cleared by their end or by the next start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else if (cut_fire) begin
+      cut_q[head.src] <= !head.eof;
+    end else if ((write_fire && head.sof) || (skip_fire && (!head.is_cell || head.eof))) begin
+      cut_q[head.src] <= 1'b0;
     end
   end
 
@@ -626,13 +653,14 @@ module tsn_ingress_arb #(
   logic fin_valid;
   logic f1_valid_q;
   logic f1_abort_q;
+  logic f1_cut_q;
   logic [SourceW-1:0] f1_src_q;
   logic [CountW-1:0] f1_cells_q;
   logic [FrameLenW-1:0] f1_length_q;
   logic f1_err_q;
   logic [RecAddrW-1:0] f1_rec_addr_q;
 
-  assign fin_valid = (write_fire && head.eof) || abort_fire;
+  assign fin_valid = (write_fire && head.eof) || abort_fire || cut_fire;
   assign rec_re = write_fire && head.eof;
   assign rec_raddr = RecAddrW'({head.src, head.parity});
 
@@ -640,6 +668,7 @@ module tsn_ingress_arb #(
     if (!rst_n) begin
       f1_valid_q <= 1'b0;
       f1_abort_q <= 1'b0;
+      f1_cut_q <= 1'b0;
       f1_src_q <= '0;
       f1_cells_q <= '0;
       f1_length_q <= '0;
@@ -647,10 +676,18 @@ module tsn_ingress_arb #(
       f1_rec_addr_q <= '0;
     end else begin
       f1_valid_q <= fin_valid;
-      f1_abort_q <= abort_fire;
+      f1_abort_q <= abort_fire || cut_fire;
+      f1_cut_q <= cut_fire;
       f1_src_q <= head.src;
-      f1_cells_q <= abort_fire ? written_q[head.src] : write_index + CountW'(1);
       f1_length_q <= (abort_fire && head.is_cell) ? head.prev_length : head.length;
+      if (abort_fire) begin
+        f1_cells_q <= written_q[head.src];
+      end else if (cut_fire) begin
+        f1_cells_q  <= write_index;
+        f1_length_q <= FrameLenW'(32'(write_index) * CellBytes);
+      end else begin
+        f1_cells_q <= write_index + CountW'(1);
+      end
       f1_err_q <= head.err;
       f1_rec_addr_q <= rec_raddr;
     end
@@ -662,7 +699,9 @@ module tsn_ingress_arb #(
 
   always_comb begin
     f1_port = (32'(f1_src_q) == HostSrc) ? PortW'(HostFifo) : PortW'(f1_src_q[SourceW-1:1]);
-    if (f1_abort_q) begin
+    if (f1_cut_q) begin
+      f1_drop = DropAdmission;
+    end else if (f1_abort_q) begin
       f1_drop = DropAbort;
     end else if (f1_err_q) begin
       f1_drop = DropRxError;
@@ -875,6 +914,9 @@ module tsn_ingress_arb #(
                    c_valid_q && c_present_q && !c_cell_q.eof |-> c_cell_q.last_byte == 7'(CellBytes - 1));
   assert property (@(posedge clk) disable iff (!rst_n) !c_overflow);
   assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> write_index < CountW'(MaxFrameCells));
+  assert property (@(posedge clk) disable iff (!rst_n) cell_wr_valid |-> !cells_full);
+  assert property (@(posedge clk) disable iff (!rst_n) !(cut_fire && (write_fire || abort_fire)));
+  assert property (@(posedge clk) disable iff (!rst_n) skip_fire |-> !write_fire && !abort_fire);
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid_q[2] |-> parse_valid);
   assert property (@(posedge clk) disable iff (!rst_n) ts_query_valid |=> ##1 ts_result_valid);
   assert property (@(posedge clk) disable iff (!rst_n) f2_valid_q && !f2_abort_q |-> rec_rd_valid);

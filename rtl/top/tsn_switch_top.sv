@@ -315,6 +315,7 @@ module tsn_switch_top
   // cell writes
   logic                                                                       alloc_valid;
   logic                       [        CellIdW-1:0]                           alloc_cell;
+  logic                                                                       cells_full;
   logic                                                                       cell_wr_valid;
   logic                                                                       cell_wr_ready;
   logic                       [       CellBits-1:0]                           cell_wr_data;
@@ -516,6 +517,7 @@ module tsn_switch_top
       .ts_result         (ts_result),
       .alloc_valid       (alloc_valid),
       .alloc_cell        (alloc_cell),
+      .cells_full        (cells_full),
       .cell_wr_valid     (cell_wr_valid),
       .cell_wr_ready     (cell_wr_ready),
       .cell_wr_data      (cell_wr_data),
@@ -645,6 +647,7 @@ module tsn_switch_top
       .requeue_req       (requeue_req),
       .free_cells        (free_cells),
       .free_copies       (free_copies),
+      .cells_full        (cells_full),
       .tbl_req           (tbl_req[TblBufmgr]),
       .tbl_rsp           (tbl_rsp[TblBufmgr]),
       .fault             (fault[UnitBufmgr]),

@@ -60,6 +60,7 @@ module tb_bufmgr_env #(
   logic requeue_ready;
   release_req_t requeue_req;
   logic [CellIdW:0] free_cells;
+  logic cells_full;
   logic [CopyIdW:0] free_copies;
   tbl_req_t tbl_req;
   tbl_rsp_t tbl_rsp;
@@ -108,6 +109,7 @@ module tb_bufmgr_env #(
       .requeue_ready     (requeue_ready),
       .requeue_req       (requeue_req),
       .free_cells        (free_cells),
+      .cells_full        (cells_full),
       .free_copies       (free_copies),
       .tbl_req           (tbl_req),
       .tbl_rsp           (tbl_rsp),

@@ -72,6 +72,7 @@ module tb_ingress;
   logic [PtpW-1:0] ts_result;
   logic alloc_valid;
   logic [CellIdW-1:0] alloc_cell;
+  logic cells_full;
   logic cell_wr_valid;
   logic cell_wr_ready;
   logic [CellBits-1:0] cell_wr_data;
@@ -122,6 +123,7 @@ module tb_ingress;
       .ts_result         (ts_result),
       .alloc_valid       (alloc_valid),
       .alloc_cell        (alloc_cell),
+      .cells_full        (cells_full),
       .cell_wr_valid     (cell_wr_valid),
       .cell_wr_ready     (cell_wr_ready),
       .cell_wr_data      (cell_wr_data),
@@ -189,6 +191,7 @@ module tb_ingress;
     host_rx_user_t user;
     parse_t exp;
     bit abort;
+    bit cut;
     int abort_cells;
     int length;
     logic [CellBits-1:0] cell_data[$];
@@ -239,6 +242,7 @@ module tb_ingress;
   logic [47:0] forced_smac;
 
   function automatic drop_e model_drop(input frame_c f);
+    if (f.cut) return DropAdmission;
     if (f.abort) return DropAbort;
     if (f.status != RxOk) return DropRxError;
     if (f.length < 64 || f.length > 1522) return DropLength;
@@ -454,12 +458,12 @@ module tb_ingress;
     if (int'(d.in_port) != f.port) fail($sformatf("%s: in_port %0d", id, d.in_port));
     if (d.preempt != f.preempt) fail($sformatf("%s: preempt %0d", id, d.preempt));
     bytes = 0;
-    for (int c = 0; c < (f.abort ? f.abort_cells : f.cell_data.size()); c++) begin
+    for (int c = 0; c < (f.abort || f.cut ? f.abort_cells : f.cell_data.size()); c++) begin
       bytes += f.cell_bytes[c];
     end
     if (int'(d.length) != bytes)
       fail($sformatf("%s: length %0d, expected %0d", id, d.length, bytes));
-    if (int'(d.num_cells) != (f.abort ? f.abort_cells : f.cell_data.size()))
+    if (int'(d.num_cells) != (f.abort || f.cut ? f.abort_cells : f.cell_data.size()))
       fail($sformatf("%s: num_cells %0d", id, d.num_cells));
     for (int c = 0; c < MaxFrameCells; c++) begin
       int cell_v;
@@ -475,7 +479,7 @@ module tb_ingress;
         outstanding.delete(cell_v);
       end
     end
-    if (f.abort) begin
+    if (f.abort || f.cut) begin
       if (d.ts_valid || d.parse != '0) fail($sformatf("%s: abort carries parse or time", id));
     end else begin
       tally(f.exp);
@@ -1165,6 +1169,51 @@ module tb_ingress;
         fail($sformatf("%0d written cells not in any descriptor", outstanding.size()));
     endtask
 
+    task automatic cut_frames();
+      frame_c a;
+      frame_c b;
+      int writes;
+
+      // a cell that finds every buffer cell owned cuts its frame, and the rest is discarded
+      a = make_frame(4, 600, 0, 1'b0);
+      a.cut = 1'b1;
+      a.abort_cells = 2;
+      expect_q[4].push_back(a);
+      writes = writes_total;
+      for (int i = 0; i < 2; i++) fifo_q[2].push_back(make_cell(a, i));
+      while (writes_total != writes + 2) @(posedge clk);
+      cells_full <= 1'b1;
+      @(posedge clk);
+      for (int i = 2; i < a.cell_data.size(); i++) fifo_q[2].push_back(make_cell(a, i));
+
+      // cut at the first cell, a long frame and a one-cell frame
+      a = make_frame(4, 400, 1, 1'b0);
+      a.cut = 1'b1;
+      a.abort_cells = 0;
+      expect_q[4].push_back(a);
+      for (int i = 0; i < a.cell_data.size(); i++) fifo_q[2].push_back(make_cell(a, i));
+      a = make_frame(4, 64, 2, 1'b0);
+      a.cut = 1'b1;
+      a.abort_cells = 0;
+      expect_q[4].push_back(a);
+      fifo_q[2].push_back(make_cell(a, 0));
+      drain(5000);
+      if (writes_total != writes + 2) fail("cells written while every cell was owned");
+
+      // the next frames of the source are whole again
+      cells_full <= 1'b0;
+      a = make_frame(4, 500, 0, 1'b0);
+      b = make_frame(4, 90, 2, 1'b0);
+      expect_q[4].push_back(a);
+      expect_q[4].push_back(b);
+      for (int i = 0; i < a.cell_data.size(); i++) fifo_q[2].push_back(make_cell(a, i));
+      for (int i = 0; i < b.cell_data.size(); i++) fifo_q[2].push_back(make_cell(b, i));
+      drain(5000);
+      repeat (50) @(posedge clk);
+      if (outstanding.size() != 0)
+        fail($sformatf("%0d written cells not in any descriptor", outstanding.size()));
+    endtask
+
     task automatic express_probes();
       // express probes on one port against preemptable and host load on all others
       slot_skip_pct = 0;
@@ -1525,7 +1574,7 @@ module tb_ingress;
             rsp.rdata[79:64] != 16'(model_drops[p][DropRxError]) ||
             rsp.rdata[95:80] != 16'(model_drops[p][DropLength]) ||
             rsp.rdata[111:96] != 16'(model_drops[p][DropFilter]) ||
-            rsp.rdata[127:112] != 16'(model_drops[p][DropAbort]))
+            rsp.rdata[127:112] != 16'(model_drops[p][DropAbort] + model_drops[p][DropAdmission]))
           fail($sformatf("counters of port %0d: %h", p, rsp.rdata));
       end
       // a write sets the counters of a port
@@ -1548,6 +1597,7 @@ module tb_ingress;
     csr_cfg.port_enable = '1;
     csr_cfg.port_enable[DisabledPort] = 1'b0;
     rx_in_reset = '0;
+    cells_full = 1'b0;
     buf_init_done = 1'b0;
     pops_total = 0;
     fifo_hold = '0;
@@ -1570,6 +1620,7 @@ module tb_ingress;
     tests.load_table();
     tests.random_traffic();
     tests.abandon();
+    tests.cut_frames();
     tests.express_probes();
     tests.lookup_order();
     tests.injected_errors();
