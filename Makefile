@@ -127,7 +127,7 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*
 top: $(addprefix top-,$(TOP_TESTS))
 
 # The same testbench on the formal build (two 10G ports, one 1G port, 16 cells), for cases that
-# need its small buffer. It builds in a fraction of the time of the full one.
+# need its small buffer. Its generated C++ is about 60% of that of the full build.
 TOPF_TESTS ?= two_long_frames
 TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
 
@@ -206,7 +206,7 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 		+seed=$$(( $(SEED) + $* - 1 )) +out=$(BUILD)/measure/upsets-$*
 
 # Make starts the jobs of make test in this order. The longest jobs on two cores come first, and
-# the unit benches and the tests on the formal build, whose builds take one to five minutes, start
+# the unit benches, whose builds take one to five minutes, and the tests on the formal build start
 # after the longest top-level tests, so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
 	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
