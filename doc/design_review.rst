@@ -794,8 +794,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - critical
      - A cell that arrives while every cell is owned is not stored. Its frame is cut and dropped
        with the cells it has written, counted under admission in the buffer's drop counters and as
-       abandoned at its port, and the rest of the frame is discarded, so a frame in progress never
-       waits for a cell.
+       abandoned at its port, and the rest of the frame is discarded, so no frame in progress waits
+       while every cell is owned.
      - ``topf-two_long_frames`` (the case, then a 64-byte frame: both long frames dropped and
        counted, every cell and copy free again, the later frame forwarded) and ``unit-ingress``
        (cuts at the third cell and at the first cell of a long and of a one-cell frame, the next

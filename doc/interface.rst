@@ -307,9 +307,9 @@ others are is not counted.
 
 A frame takes its cells as it arrives, before admission. A cell that arrives while every cell of
 the buffer is owned is not stored, and its frame is cut there and dropped. The cells the frame has
-written return to the free pool, and the rest of the frame is discarded up to its end, so a frame
-in progress never waits for a cell. A cut frame is counted under admission in the buffer's drop
-counters and as abandoned at its port (receive counters and statistics).
+written return to the free pool, and the rest of the frame is discarded up to its end. A cut frame
+is counted under admission in the buffer's drop counters and as abandoned at its port (receive
+counters and statistics).
 
 Release of cells
 ~~~~~~~~~~~~~~~~
