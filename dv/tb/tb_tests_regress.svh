@@ -478,6 +478,112 @@ task automatic test_meter_write_inject();
   core_finish($sformatf(", meter %0d, filter %0d", meter, filter));
 endtask
 
+// broadcast frames of 64 to 128 bytes from every line port, sent back to back
+task automatic regress_broadcast_burst(int frames_xg, int frames_g);
+  for (int p = 0; p < NumLine; p++) begin
+    automatic int port = p;
+    senders++;
+    fork
+      begin
+        repeat (port < NumXg ? frames_xg : frames_g)
+          send_frame(port, make_frame(port, 2, 0, 64 + rand_below(65)));
+        wait_port_idle(port);
+        senders--;
+      end
+    join_none
+  end
+  wait (senders == 0);
+endtask
+
+realtime regress_third_edge[NumLine];
+
+task automatic regress_third_edge_watch(int port);
+  repeat (3) tx_edge(port);
+  regress_third_edge[port] = $realtime;
+endtask
+
+// A core reset 0 to 80 ns after 1G port gig has ended a frame, while its next frame waits out the
+// gap. No port may start a frame that its monitor samples after the third transmit clock edge of
+// the reset, since that frame was launched at or after that edge.
+task automatic regress_core_reset_round(input int round, input int gig, output bit xg_sending);
+  realtime t0;
+  realtime limit = $realtime + 20_000_000.0;
+  regress_broadcast_burst(12, 2);
+  while (!g_tx_mon[gig-NumXg].in_frame && $realtime < limit) @(posedge g_tx_clk[gig-NumXg]);
+  while (g_tx_mon[gig-NumXg].in_frame && $realtime < limit) @(posedge g_tx_clk[gig-NumXg]);
+  wait_ns(rand_below(81));
+  xg_sending = 0;
+  for (int p = 0; p < NumXg; p++) xg_sending |= xg_tx_mon[p].in_frame;
+
+  t0 = $realtime;
+  core_reset_tails(t0);
+  rst_core_n = 0;
+  tsn_dpi_core_reset();
+  tsn_dpi_set_port(HostPort, host_enable, 1, 0, 1, 0);
+  foreach (sb.rx_passed_bytes[p]) sb.rx_passed_bytes[p] = 0;
+  sb.core_reset_from = t0;
+  sb.core_reset_to = 0;
+  sb.core_accept_from = t0 + 1.0e12;
+  for (int p = 0; p < NumLine; p++) begin
+    sb.err_ok_from[p] = t0 - 20_000_000.0;
+    sb.err_ok_to[p] = t0 + 1_000_000.0;
+    regress_third_edge[p] = 0;
+    begin
+      automatic int port = p;
+      fork
+        regress_third_edge_watch(port);
+      join_none
+    end
+  end
+  wait_ns(100);
+  @(posedge clk_core);
+  #1 rst_core_n = 1;
+  sb.core_reset_to = $realtime;
+  regs_wait_ready();
+  regs_configure();
+  for (int p = 0; p < NumLine; p++) wait_port_idle(p);
+  wait_ns(2_000);
+
+  for (int p = 0; p < NumLine; p++) begin
+    int late = starts_between(p, regress_third_edge[p], $realtime);
+    if (regress_third_edge[p] == 0) sb.fail($sformatf("port %0d: no transmit clock edge", p));
+    else if (late != 0) begin
+      realtime first = 0;
+      foreach (start_tap[p].frames[i])
+        if (start_tap[p].frames[i].t_start > regress_third_edge[p]) begin
+          first = start_tap[p].frames[i].t_start;
+          break;
+        end
+      sb.fail($sformatf("core reset %0d at %0t: port %0d started %0d frames after the third transmit edge, the first %0.1f ns after the assertion",
+                        round, t0, p, late, (first - t0) / 1000.0));
+    end
+  end
+  clear_monitor_stats();
+  sb.core_accept_from = $realtime;
+endtask
+
+task automatic test_core_reset_tx_idle();
+  int rounds = 3;
+  int with_xg = 0;
+  max_cycles = core_cycles + 400_000;
+  core_setup();
+  taps_keep(1);
+  for (int r = 0; r < rounds; r++) begin
+    bit xg_sending;
+    regress_core_reset_round(r, NumXg + r % NumG, xg_sending);
+    with_xg += xg_sending;
+  end
+  if (with_xg == 0) sb.fail("no core reset came while a 10G port was sending, the case is void");
+
+  // the switch forwards again after the last reset
+  regress_broadcast_burst(1, 1);
+  drain(30_000);
+  wait_idle_buffer("after the core resets");
+  final_checks(0);
+  core_finish($sformatf(", %0d core resets, %0d of them while a 10G port was sending", rounds,
+                        with_xg));
+endtask
+
 task automatic run_regress_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
@@ -485,6 +591,7 @@ task automatic run_regress_test(string name, output bit handled);
     "link_loss_reports": test_link_loss_reports();
     "stats_sent_withdrawn": test_stats_sent_withdrawn();
     "meter_write_inject": test_meter_write_inject();
+    "core_reset_tx_idle": test_core_reset_tx_idle();
     default: handled = 1'b0;
   endcase
 endtask
