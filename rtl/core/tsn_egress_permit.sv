@@ -181,6 +181,8 @@ module tsn_egress_permit #(
         run_d[p][m] = (run_q[p][m] > rate_of(p)) ? run_q[p][m] - rate_of(p) : '0;
       end
       line_left = (line_q[p] > rate_of(p)) ? line_q[p] - rate_of(p) : '0;
+      ahead = '0;
+      sum = '0;
 
       // a held preemptable frame does not move
       if (stall_q[p] != '0) begin

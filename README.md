@@ -131,7 +131,7 @@ print `KNOWN` and do not fail the suite.
 
 | Item | Reason |
 |---|---|
-| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the preempted copy of a frame with an uncorrectable cell is neither ended with an error nor counted as an egress drop (`top-corner_ue_replicated`, listed), a receive reset with a frame in assembly is not counted as an assembly error (design review C-49), and the hold count on table port 13 grows by more than one a cycle since hold is kept for the waiting express frame (`top-preempt_counters`, listed); the MAC merge link is specified and model-checked (`make model`). |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the preempted copy of a frame with an uncorrectable cell is neither ended with an error nor counted as an egress drop (`top-corner_ue_replicated`, listed), a receive reset with a frame in assembly is not counted as an assembly error (design review C-49); the MAC merge link is specified and model-checked (`make model`). |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
