@@ -26,12 +26,9 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 	gate_too_long_wrap gate_too_long_swap gate_too_long_hold gate_too_long_hold_past \
 	gate_too_long_rtag gate_too_long_mass gate_too_long_fits_new \
 	release_abandon_gig preempt_counters preempt_rx_errors \
-	gig_tag_insert link_loss_reports stats_sent_withdrawn meter_write_inject \
-	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control \
-	preempt_gate_close_gig \
-	preempt_gate_close_10g \
-	gate_open_start_10g gate_open_start_gig \
-	gig_tag_insert link_loss_reports stats_sent_withdrawn meter_write_inject core_reset_tx_idle
+	gig_tag_insert link_loss_reports stats_sent_withdrawn meter_write_inject core_reset_tx_idle \
+	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control preempt_gate_close_gig \
+	preempt_gate_close_10g gate_open_start_10g gate_open_start_gig
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per

@@ -54,7 +54,7 @@ checked again on the way out.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -j$(nproc) build/top/obj/Vtb_top
+make -j$(nproc) build/top/obj/Vtb_top build/top-formal/obj/Vtb_top
 make -j$(nproc) JOBS=2 elab test formal lint
 make mutants
 ```
