@@ -10,17 +10,11 @@ lint_off -rule SYMRSVDWORD -file "*" -match "*'queue'*"
 // the synchronized reset is by design both the last data stage and the released asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*" -match "*stage_q*"
 
-// the host port adapters and shaper accounting are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*host_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'sent_*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*host_cell_ready*"
-lint_off -rule UNUSEDPARAM -file "*rtl/top/tsn_switch_top.sv" -match "*HostPort*"
-
-// gate hold, next states, time until open and the stream gates wait for preemption hold and PSFP
+// the next gate states serve the gate unit's own testbench, and the scheduler reads the time left instead
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_next'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_hold'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_until_open'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'stream_gate_*"
+
+// the class of a selected copy is part of the scheduler's sent event, which the statistics read only for port and length
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'sent_class'*"
 
 // AXI4-Lite protection bits carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*_axil_*prot*"

@@ -540,6 +540,8 @@ module tsn_ingress_arb #(
   logic [$clog2(StageDepth+1)-1:0] stage_count_q;
   logic [$clog2(OutDepth+1)-1:0] out_credit_q;
   stage_t head;
+  localparam int unsigned CutW = $clog2(NS);
+
   logic [NS-1:0] cut_q;
   logic head_valid;
   logic head_finish_ok;
@@ -561,7 +563,7 @@ module tsn_ingress_arb #(
   // A cell that finds every cell of the buffer owned is not written. Its frame is cut and
   // dropped with the cells written so far, because a frame in progress that waits for a cell
   // can hold the last ones for good. The rest of a cut frame is discarded at the head.
-  assign head_cut = cut_q[head.src];
+  assign head_cut = cut_q[CutW'(head.src)];
   assign head_abort_prev = head.abort_prev && !head_cut;
   assign skip_fire = head_valid && head_cut && !head.sof;
   assign head_write = head_valid && head.is_cell && !head_abort_prev && !skip_fire &&
@@ -637,9 +639,9 @@ module tsn_ingress_arb #(
     if (!rst_n) begin
       cut_q <= '0;
     end else if (cut_fire) begin
-      cut_q[head.src] <= !head.eof;
+      cut_q[CutW'(head.src)] <= !head.eof;
     end else if ((write_fire && head.sof) || (skip_fire && (!head.is_cell || head.eof))) begin
-      cut_q[head.src] <= 1'b0;
+      cut_q[CutW'(head.src)] <= 1'b0;
     end
   end
 
