@@ -314,7 +314,7 @@ A code review of the landed gates, policing, FRER, safety unit and host port, wi
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
 of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-50 to C-52 from the wire formats of the port MACs against the MAC Merge sublayer clause and the XGMII receive rules.
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-65 to C-69 from the closed-gate check with preemption active and the hold count of the MAC merge.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-60 to C-64 from the closed-gate check with preemption active and the hold count of the MAC merge.
 
 .. list-table::
    :header-rows: 1
@@ -657,7 +657,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - The permit carries its class. A frame whose class gate the MAC sees closed at the start is
        withdrawn unstarted like one that missed its window.
      - ``unit-mac`` (each FIFO of both ports, permit granted and gate closed before the start).
-       The start check met the MII too early for a step until C-71.
+       The start check met the MII too early for a step until C-66.
    * - C-38
      - A shaper kept counting a frame on the wire after it was disabled or moved to another class,
        so the new class was charged the send slope (``unit-sched`` seed 2: credit 17.9 where the
@@ -690,7 +690,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        which the permit margin does not cover, so a frame that just fits ends after the close
        (10G port 1, class 7: a 1,188-byte frame in a 1,000 ns window ended 12.4 ns late).
      - major
-     - Fixed as C-70 gives.
+     - Fixed as C-65 gives.
      - ``top-gate_too_long_wrap``, ``top-gate_too_long_edge``.
    * - C-42
      - With preemption active, an express frame started 145 ns after the scheduled open of its
@@ -812,7 +812,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        error.
      - ``top-xgmii_rx_first_control``, ``unit-mac`` (0x9C and a terminate in place of data byte 0,
        start in lane 0 and in lane 4).
-   * - C-55
+   * - C-53
      - A link loss while one context of a port reads the cells of a flushed copy as discards. The
        flush marker of another context goes out in the cycle in which a discarded cell returns,
        and the returned cell overwrites the marker in the editor record register. The editor
@@ -827,7 +827,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        takes the start of a flush marker for the first beat of a frame.
      - ``unit-egress`` (two ports lose their link 0 to 23 cycles apart, every context gets its
        marker), ``top-link_loss_reports``.
-   * - C-56
+   * - C-54
      - At a flush the transmit MAC drops the offer of a first word that the MAC merge has not
        taken, and the assertion that every offer stays until it is taken fires. Keeping the offer
        would start a frame read before the link loss after its marker.
@@ -836,7 +836,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        relies on: the words of a started frame stay offered until they are taken, and a first
        word is taken back only at a flush or a closed gate.
      - ``top-link_loss_reports``, ``unit-mac``.
-   * - C-57
+   * - C-55
      - A 1G port whose MAC merge has taken the first word of a frame, with its preamble waiting
        for the inter-packet gap, when a core reset clears the transmit MAC or a flush ends the
        frame. The frame starts on the MII after the clear and ends with an error, up to nine
@@ -846,7 +846,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        preamble, including a preemptable frame whose error end is already in the look-ahead
        buffer, and the transmit MAC takes the frame's tag out of its queue.
      - ``top-core_reset_tx_idle``.
-   * - C-58
+   * - C-56
      - A link loss 8 to 88 bytes into a 10G frame, with two frames behind it in the FIFO. The
        flush cuts the frame while its first beat is still being sent, the discard state stops at
        the start bit of that beat and returns to idle, and the flush then discards the beat as the
@@ -856,7 +856,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - critical
      - A cut in the first beat (flush, underrun or abandon) pops that beat with the cut.
      - ``top-link_loss_reports``.
-   * - C-60
+   * - C-57
      - A 1G port stopped for good at a two-cell frame that an inserted VLAN tag or R-TAG took past
        eight beats (253 to 256 bytes with a tag, 251 to 256 with an R-TAG, 247 to 256 with both).
        Its 8-beat TX FIFO started a frame at 7 beats, and the read arbiter reserved all 5 remaining
@@ -867,7 +867,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        added or removed. It is 8 beats at a depth of 16 and 4 beats at a depth of 8.
      - ``top-gig_tag_insert``, ``unit-egress`` (a VLAN tag, an R-TAG and both inserted on the 1G
        ports at 118 to 130, 244 to 258, 372 to 386, 1,512 and 1,522 bytes, every copy out).
-   * - C-61
+   * - C-58
      - Statistics kinds 2 and 3 counted a copy when the scheduler selected it for a MAC, so a copy
        withdrawn at a gate close counted at every selection and an aborted copy counted as well
        (11 frames for 8 on the wire in eight cycles of a 1,000 ns window).
@@ -878,7 +878,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - ``top-stats_sent_withdrawn``, ``unit-egress`` (sent events against the reports of the MAC
        model, with withdrawals, abandons, link losses and transmit resets), ``unit-counter`` (two
        frames a cycle on a port).
-   * - C-62
+   * - C-59
      - A write of a meter configuration with an injected double error was answered with an error,
        although the entry was stored, because the answer came from the check of the word read
        back for the restart of the meter.
@@ -886,7 +886,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - A write of a meter's configuration or state is answered without an error. Reads keep the
        check.
      - ``unit-psfp`` (meter writes with a double and a single error injected, then read back).
-   * - C-65
+   * - C-60
      - The permit unit set a MAC's remaining time to the frame's own wire time at its start event,
        which comes when the MAC merge sublayer takes the first word. A preemptable frame taken
        while an express frame is on the wire, or behind the end of the previous preemptable
@@ -901,7 +901,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        preemption. The closed-gate rule of the proofs models the line and the fill.
      - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g``, ``formal-gate-port0`` to
        ``formal-gate-port2``.
-   * - C-66
+   * - C-61
      - An express frame is taken when the MAC merge sublayer has passed on the mPacket or frame
        ahead of it, which is then still in the packer and encoder. Its remaining time left out
        that tail, so the permit of the next frame could count it as ending early.
@@ -909,7 +909,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - An express frame's remaining time adds the line time, at most 80 bytes.
      - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g`` (start event to MII delays
        in the result line), ``formal-gate-port0`` to ``formal-gate-port2``.
-   * - C-67
+   * - C-62
      - The remaining time of a preemptable frame kept falling while hold stopped it, so a frame
        held ahead of an express window or by a set-and-hold list ended later than counted.
      - major
@@ -917,7 +917,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        the gate engine or an express window, and for 32 core cycles after its release.
      - None fails without it. ``top-preempt_window_open`` and ``top-preempt_counters`` run with
        it.
-   * - C-68
+   * - C-63
      - A preemptable frame taken by the MAC merge sublayer under active preemption but held or
        queued behind express frames when its gate closes was started after the close, because
        only a remainder between mPackets was abandoned.
@@ -926,7 +926,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        abandoned remainder. The MAC merge keeps the end word of a frame in the transmit MAC until
        the frame has started, so that the abandon still reaches it.
      - ``top-preempt_gate_close_gig``, ``top-preempt_gate_close_10g``.
-   * - C-69
+   * - C-64
      - Hold was asserted from every express permit to its start event while preemption was
        active, not only for the express frame waiting at the open of an express window, so the
        hold count of table port 13 grew by one for every express frame permitted while hold was
@@ -938,7 +938,7 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - Hold stays on until the start event only for an express frame permitted during the lead
        of an express window or the 16 cycles after it.
      - ``top-preempt_counters``.
-   * - C-70
+   * - C-65
      - A frame permitted at the open of its window started 47 to 61 ns after the open at the MII,
        more than the 18 ns, the permit margin and the stage term of the window rule allow, so a
        copy of the longest length kept ended after the close (10G, class 0 open 400 ns of
@@ -953,18 +953,18 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        than the synchronizer and the output pipeline, and the terms of the window rule are
        unchanged.
      - ``top-gate_open_start_10g``, ``top-gate_open_start_gig``, ``top-gate_too_long_wrap``.
-   * - C-71
+   * - C-66
      - A permit sent 28 ns before the gate unit closed every gate for a clock step started a
        64-byte frame on a 1G port 41.7 ns after the write of the step, after its gate had closed
        at the MII.
      - major
      - The MAC checked the gate state at the start of the frame, but that state led the MII by
        its synchronizer only, and the first byte reaches the MII several transmit cycles after
-       the start. The lead of C-70 also covers the output pipeline, so the MAC never starts a
+       the start. The lead of C-65 also covers the output pipeline, so the MAC never starts a
        frame whose gate is closed at the MII when its first byte gets there.
      - ``top-gate_step_permit`` (steps of +30 µs and -30 µs with permits in the last cycles
        before each), ``unit-gate`` (transitions at the new leads).
-   * - C-75
+   * - C-67
      - In the formal build with every register at its reset value, two 1,522-byte broadcasts
        that start together on ports 0 and 1 take eight cells each, which are all 16 cells. Each
        then waits at the write slot for its ninth cell, and no queued copy exists to free one, so

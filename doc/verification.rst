@@ -86,8 +86,8 @@ Unit testbenches
        to two frames behind it (copies returned newest first, each queue sending its frames whole
        and in order, no permit used and no frame started before the resume), every insertion on
        the 1G ports at the lengths where the added bytes cross a beat or a cell, with the MAC model
-       starting at the thresholds of the specification (C-60), and the sent events of every port
-       against the sent reports of the MAC model, host frames included (C-61)
+       starting at the thresholds of the specification (C-57), and the sent events of every port
+       against the sent reports of the MAC model, host frames included (C-58)
    * - ``unit-sched``
      - scheduler permits, hold and shapers
      - the guard band at every boundary for 64 to 1,522-byte frames at 10G and 1G (one ns less
@@ -241,7 +241,7 @@ ports that the build lacks with their links down.
        Neither long frame is forwarded (each is over the total cell limit) and both are counted
        under admission, a cut frame is counted as abandoned at its port without its bytes, every
        cell and copy is free again and the later frame is forwarded. Without the cut the switch
-       stops and the cycle watchdog ends the run (C-75)
+       stops and the cycle watchdog ends the run (C-67)
    * - ``top-psfp_shared_meter``
      - two filters on two 10G ports share one meter, 384 frame pairs with the second frame 0 to
        15 lane pairs behind the first and random pauses between pairs: every even spacing from
