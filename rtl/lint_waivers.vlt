@@ -13,9 +13,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*stage_q*"
 // the next gate states serve the gate unit's own testbench, and the scheduler reads the time left instead
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/tsn_switch_top.sv" -match "*'gate_next'*"
 
-// the class of a selected copy is part of the scheduler's sent event, which the statistics read only for port and length
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*'sent_class'*"
-
 // AXI4-Lite protection bits carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tsn_switch_top.sv" -match "*_axil_*prot*"
 
