@@ -242,6 +242,35 @@ ports that the build lacks with their links down.
        under admission, a cut frame is counted as abandoned at its port without its bytes, every
        cell and copy is free again and the later frame is forwarded. Without the cut the switch
        stops and the cycle watchdog ends the run (C-67)
+   * - ``top-gig_tag_insert``
+     - a VLAN tag, an R-TAG and both inserted on 1G port 8, frames of 64 to 1,522 bytes that
+       step over every beat boundary up to 544 bytes and the cell boundaries the edits cross,
+       every copy out on every member port with its edited bytes and the port still sending
+       afterwards (C-57)
+   * - ``top-link_loss_reports``
+     - nine link losses of a 10G port 8 to 88 bytes into the first of three queued frames, then
+       16 cycles of a class-0 frame arriving too late for its window beside a class-7 frame.
+       Every frame leaves exactly once and no assertion fires (C-53, C-54, C-56)
+   * - ``top-stats_sent_withdrawn``
+     - eight class-0 frames withdrawn at the close of a 1,000 ns window and sent in a later one,
+       statistics kinds 2 and 3 equal to the frames and bytes counted at the XGMII (C-58)
+   * - ``top-meter_write_inject``
+     - a meter configuration write with an injected double and single error is answered without
+       an error, and the fault on the next use follows the specification (C-59)
+   * - ``top-core_reset_tx_idle``
+     - core resets while every port sends broadcasts, every transmitter idle from the third
+       transmit clock edge after the assertion apart from a frame ended with an error (C-55)
+   * - ``top-preempt_wire_format``
+     - the octets of every mPacket on the transmit lines of 10G port 0 and 1G port 8 compared
+       with the MAC Merge sublayer form of IEEE Std 802.3, and a partner's preempted frames in
+       that form received on a 10G and a 1G port (C-50)
+   * - ``top-xgmii_rx_lane4``
+     - starts in lane 4 of the word of a terminate in lanes 0 to 3, and after 200 to 207 bytes
+       without a terminate, every good frame forwarded and the receive counters as specified
+       (C-51)
+   * - ``top-xgmii_rx_first_control``
+     - a control character in place of data byte 0, start in lane 0 and lane 4, counted as one
+       receive error each (C-52)
    * - ``top-psfp_shared_meter``
      - two filters on two 10G ports share one meter, 384 frame pairs with the second frame 0 to
        15 lane pairs behind the first and random pauses between pairs: every even spacing from
