@@ -516,8 +516,8 @@ task automatic test_gate_too_long_edge();
     send_frame(src, behind[$]);
   end
   drain(30_000);
-  // the last frame behind can take the third window, so wait three cycles
-  wait_ns(12_000);
+  // the last frame behind can take the third window and still be on the line at its end
+  wait_ns(16_000);
   closed_expect_sent(egress, frame_serial(kept), 1, "the 1,188-byte frame");
   closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,189-byte frame");
   foreach (behind[k]) closed_expect_sent(egress, frame_serial(behind[k]), 1, "a frame behind it");
