@@ -786,6 +786,9 @@ module tb_mac;
   // frames cut on the wire by a core reset, which the port never reports
   int tx_unreported[NumPorts] = '{default: 0};
 
+  // frames ended with an error before their preamble was taken, which the MAC merge drops whole
+  int tx_dropped_whole[NumPorts] = '{default: 0};
+
   // one report per frame: sent and aborted ones match the wire, and every start has a report
   task automatic check_reports(input int p);
     int sent = 0;
@@ -804,7 +807,7 @@ module tb_mac;
       starts += tx_started_count[p][c];
     end
     if (sent != tx_frames[p] || cut < tx_aborts[p] - tx_unreported[p] ||
-        cut > tx_aborts[p] - tx_unreported[p] + tx_flexible[p])
+        cut > tx_aborts[p] - tx_unreported[p] + tx_flexible[p] + tx_dropped_whole[p])
       fail($sformatf("port %0d: %0d sent and %0d aborted reports for %0d and %0d on the wire", p,
                      sent, cut, tx_frames[p], tx_aborts[p]));
     if (starts < sent + cut || starts > sent + cut + dropped + withdrawn + tx_flexible[p])
@@ -991,6 +994,23 @@ module tb_mac;
   time tx_first_start[NumPorts] = '{default: 0};
   time tx_last_end[NumPorts] = '{default: 0};
 
+  function automatic bit tx_match(tx_frame e, bytes_t got, bit aborted);
+    int n;
+    bit [31:0] crc;
+    bit ok;
+    if (!aborted) return e.kind == TxNormal && got.size() == e.data.size() &&
+        bytes_equal(got, e.data, got.size());
+    if (got.size() < 4) return 0;
+    n = got.size() - 4;
+    crc = crc_of(got, n);
+    ok = bytes_equal(got, e.data, n);
+    for (int i = 0; i < 4; i++) ok &= got[n+i] == crc[8*i+:8];
+    if (e.kind == TxErrMid) ok &= n == e.err_beat * BeatBytes;
+    else if (e.kind == TxUnderrun) ok &= n % BeatBytes == 0 && n < e.data.size();
+    else ok &= e.stale;
+    return ok;
+  endfunction
+
   function automatic void tx_check(int port, bytes_t got, bit aborted, int sfd_lane, time sfd_time);
     int cls = -1;
     bit stale = 0;
@@ -1003,29 +1023,18 @@ module tb_mac;
       end
     end
     for (int c = 0; c < 2 && cls < 0; c++) begin
-      tx_frame e;
       if (tx_exp[port][c].size() == 0) continue;
-      e = tx_exp[port][c][0];
-      if (!aborted) begin
-        if (e.kind == TxNormal && got.size() == e.data.size() && bytes_equal(
-                got, e.data, got.size()
-            )) begin
-          if (crc_of(got, got.size()) != Residue) fail($sformatf("port %0d: bad fcs", port));
-          cls   = c;
-          stale = e.stale;
-        end
-      end else if (got.size() >= 4) begin
-        int n = got.size() - 4;
-        bit [31:0] crc = crc_of(got, n);
-        bit ok = bytes_equal(got, e.data, n);
-        for (int i = 0; i < 4; i++) ok &= got[n+i] == crc[8*i+:8];
-        if (e.kind == TxErrMid) ok &= n == e.err_beat * BeatBytes;
-        else if (e.kind == TxUnderrun) ok &= n % BeatBytes == 0 && n < e.data.size();
-        else ok &= e.stale;
-        if (ok) begin
-          cls   = c;
-          stale = e.stale;
-        end
+      // a frame ended with an error before the encoder took its preamble is dropped whole
+      if (!tx_match(tx_exp[port][c][0], got, aborted) && tx_exp[port][c].size() > 1 &&
+          !tx_exp[port][c][0].stale && tx_exp[port][c][0].kind inside {TxErrMid, TxUnderrun} &&
+          tx_match(tx_exp[port][c][1], got, aborted)) begin
+        tx_dropped_whole[port]++;
+        void'(tx_exp[port][c].pop_front());
+      end
+      if (tx_match(tx_exp[port][c][0], got, aborted)) begin
+        if (!aborted && crc_of(got, got.size()) != Residue) fail($sformatf("port %0d: bad fcs", port));
+        cls   = c;
+        stale = tx_exp[port][c][0].stale;
       end
     end
     if (cls < 0) begin
@@ -2814,9 +2823,9 @@ module tb_mac;
         rx_status_count[PortXg][2], rx_status_count[PortXg][3], rx_preemptable[PortXg],
         rx_delivered[PortG], rx_preemptable[PortG]);
     $display(
-        "transmit: 10G %0d frames %0d aborts %0d discards, 1G %0d frames %0d aborts %0d discards",
-        tx_frames[PortXg], tx_aborts[PortXg], tx_discards[PortXg], tx_frames[PortG],
-        tx_aborts[PortG], tx_discards[PortG]);
+        "transmit: 10G %0d frames %0d aborts %0d discards %0d dropped whole, 1G %0d frames %0d aborts %0d discards %0d dropped whole",
+        tx_frames[PortXg], tx_aborts[PortXg], tx_discards[PortXg], tx_dropped_whole[PortXg],
+        tx_frames[PortG], tx_aborts[PortG], tx_discards[PortG], tx_dropped_whole[PortG]);
     for (int p = 0; p < NumPorts; p++)
       $display("port %0d MAC merge: %0d assembly, %0d SMD, %0d reassembled, %0d fragments received, %0d sent, %0d holds, %0d abandoned",
                p, mm_count[p][EvAssembly], mm_count[p][EvSmd], mm_count[p][EvReassembled],
