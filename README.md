@@ -105,7 +105,7 @@ measured it.
 |---|---|---|---|
 | Egress utilization, every line port at line rate | at least 99.5% | 99.998% (port 3, worst of uniform and hot-spot) | `make measure-all_ports_uniform`, `make measure-all_ports_hotspot` |
 | Egress utilization, 1G ports | at least 99.5% | 100.0% (every 1G port) | `make measure-gig_ports` |
-| Egress utilization, 10G and 1G ports mixed, a quarter of the streams on two ports, frames marked for preemption | at least 99.5% | 99.645% worst (port 4), 99.871% mean, in the 30 us CI window with preemption active on every line port, no drop (seed 1); the full-length run was not made on this tree | `make top-all_ports_mixed`, `make measure-all_ports_mixed` |
+| Egress utilization, 10G and 1G ports mixed, a quarter of the streams on two ports, frames marked for preemption | at least 99.5% | 100.000% worst (port 8), 100.018% mean, in the 30 us CI window with preemption active on every line port, no drop (seed 1); the full-length run was not made on this tree | `make top-all_ports_mixed`, `make measure-all_ports_mixed` |
 | Latency, 64-byte frame 10G to 10G, idle | at most 400 ns | 250.7 ns max, 247.8 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports loaded | at most 400 ns | 257.1 ns max, 249.2 ns mean | `make top-latency` |
 | Latency, 64-byte frame 10G to 10G, other line ports and the host port loaded | at most 400 ns | 269.9 ns max, 252.0 ns mean | `make top-latency_host_load` |
@@ -138,7 +138,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
 | Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
 | Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 99.90% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
-| Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (99.645% worst), and the full-length run with preemption active has not been made |
+| Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (100.000% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone FRER misses the core period after two attempts, and the scheduler's copy list release pick misses it and was not worked on again (figures in the measured results, `make synth-<unit>`). The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
