@@ -15,9 +15,6 @@ typedef struct packed {
   int fragments_received;
 } merge_rx_counts_t;
 
-localparam int GateOpSetAndHold = 1;
-localparam int GateOpSetAndRelease = 2;
-
 function automatic merge_rx_counts_t merge_rx_of(merge_counters_t c);
   merge_rx_counts_t r;
   r.assembly_errors = c.assembly_errors;

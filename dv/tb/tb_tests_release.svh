@@ -25,12 +25,23 @@ task automatic release_gate_lists(int ports[$], longint cycle, longint open6, lo
   release_lists(ports, cycle, e);
 endtask
 
-task automatic release_lists(int ports[$], longint cycle, gate_entry_t e[$]);
+// Entry k of a list with bit k of held set sets and holds. With any bit set, every other entry
+// sets and releases.
+task automatic release_lists(int ports[$], longint cycle, gate_entry_t e[$],
+                             bit [7:0] held = '0);
   longint now = gate_ptp_ns();
   longint base = (now / cycle) * cycle;
   longint start = 0;
   foreach (ports[i]) begin
     gate_write_list(ports[i], base, cycle, e);
+    if (held != 0)
+      foreach (e[k]) begin
+        entry_t w = '0;
+        w[31:0] = 32'(e[k].interval);
+        w[39:32] = e[k].states;
+        w[41:40] = 2'(held[k] ? GateOpSetAndHold : GateOpSetAndRelease);
+        tbl_write(GateTable, GateSelEntry, (ports[i] << 8) | k, w);
+      end
     tbl_write(GateTable, GateSelSwap, ports[i] << 8, '0);
     gate_accept(ports[i], base, cycle, e, now);
     if (gate_segs[ports[i]].size() > 0 && gate_segs[ports[i]][$].start > start)
@@ -136,17 +147,21 @@ task automatic test_release_withdraw_load();
 endtask
 
 // Abandons with preemption active on ports 1 and 2, while ports 4 and 6 load port 5 as in
-// release_withdraw_load. Class-6 frames alternate between a long one and a short one of growing
-// length, so that in some class-6 window the second frame gets its permit and is still on the
-// wire when the hold ahead of the class-7 window stops it, and its remainder is abandoned at the
-// close. Every class-6 frame stays below 1,004 bytes, the longest preemptable frame that the
-// window rule keeps in a 1,000 ns window at the reset hold lead and permit margin, since a longer
-// one is discarded at the queue head. Every frame must still leave once with its own bytes, no
-// preemptable byte in a closed window, and every cell must come back.
+// release_withdraw_load. Class 6 is open for 1,200 ns, and its last 500 ns set and hold up to the
+// class-7 window. Two class-6 frames of 500 to 590 bytes fit the window counted whole, and the
+// second one is on the wire when hold comes, so its remainder is held until the close and
+// abandoned in every class-6 window with a backlog. Every class-6 frame stays below 629 bytes,
+// the longest preemptable frame that the window rule keeps for the 700 ns released part at the
+// reset hold lead and permit margin, since a longer one is discarded at the queue head. Every
+// frame must still leave once with its own bytes, no preemptable byte in a closed window, and
+// every cell must come back.
 task automatic test_release_abandon();
   int ports[$] = '{1, 2};
+  longint cycle = 3_200;
+  gate_entry_t e[$];
   int abandons = 0;
   int violations = 0;
+  int faults = 0;
   max_cycles = core_cycles + 500_000;
   release_start('b111_1111);
   merge_attach();
@@ -156,11 +171,15 @@ task automatic test_release_abandon();
     if (!ok) core_finish(", MAC merge configuration refused");
     mm_tx[ports[i]].keep_packets = 1;
   end
-  release_gate_lists(ports, 3_000, 1_000, 1_000);
+  e.push_back('{states: 8'h40, interval: 700});
+  e.push_back('{states: 8'h40, interval: 500});
+  e.push_back('{states: 8'h80, interval: 1_000});
+  e.push_back('{states: 8'h3F, interval: cycle - 2_200});
+  release_lists(ports, cycle, e, 8'b0010);
   fork
-    for (int k = 0; k < 16; k++) gate_send(0, 1, 1, (k % 2 == 0) ? 760 : 200 + 20 * k, 6);
+    for (int k = 0; k < 16; k++) gate_send(0, 1, 1, 500 + 6 * k, 6);
     for (int k = 0; k < 24; k++) gate_send(0, 1, 1, 64 + 45 * k, 7);
-    for (int k = 0; k < 16; k++) gate_send(3, 2, 1, (k % 2 == 0) ? 740 : 210 + 20 * k, 6);
+    for (int k = 0; k < 16; k++) gate_send(3, 2, 1, 590 - 6 * k, 6);
     for (int k = 0; k < 24; k++) gate_send(3, 2, 1, 100 + 30 * k, 7);
     for (int k = 0; k < 60; k++) gate_send(4, 5, 1, (k % 2 == 0) ? 64 : 1500, k % 8);
     for (int k = 0; k < 60; k++) gate_send(6, 5, 1, 64 + 23 * k, 0);
@@ -168,19 +187,34 @@ task automatic test_release_abandon();
   drain(150_000);
   release_count_on = 0;
   release_check_capacity();
+
+  // an express frame already waiting at the close can go ahead of the errored final fragment
   foreach (ports[i]) begin
-    abandons += mm_tx[ports[i]].errored_finals;
-    violations += merge_gate_violations(ports[i]);
-    merge_check_resent(ports[i]);
-    merge_check_sent(ports[i]);
+    merge_counters_t c;
+    bit ok;
+    int port = ports[i];
+    if (mm_tx[port].errored_finals == 0)
+      sb.fail($sformatf("no remainder abandoned on port %0d, the case is void", port));
+    abandons += mm_tx[port].errored_finals;
+    violations += merge_gate_violations(port);
+    faults += merge_abandon_faults(port, 6, cycle, 1_000);
+    merge_check_resent(port);
+    merge_check_sent(port);
+    regs_merge_counters(port, c, ok);
+    if (ok && c.holds < mm_tx[port].errored_finals)
+      sb.fail($sformatf("port %0d: %0d holds counted for %0d abandons", port, c.holds,
+                        mm_tx[port].errored_finals));
   end
-  if (abandons == 0) sb.fail("no remainder abandoned on ports 1 and 2, the case is void");
   if (violations != 0)
     sb.fail($sformatf("%0d mPackets on the MII of a closed class", violations));
+  if (faults != 0)
+    sb.fail($sformatf({"%0d errored final fragments away from their close or without a resend ",
+                       "in a later window"}, faults));
   if (release_withdrawals[1] + release_withdrawals[2] == 0)
     sb.fail("no withdrawal on ports 1 and 2");
   merge_protocol_checks();
-  gate_finish($sformatf("%0d abandons, %0d withdrawals", abandons,
+  gate_finish($sformatf("%0d abandons (%0d and %0d), %0d withdrawals", abandons,
+                        mm_tx[1].errored_finals, mm_tx[2].errored_finals,
                         release_withdrawals[1] + release_withdrawals[2]));
 endtask
 
