@@ -160,11 +160,12 @@ TOP_ARGS_fault_campaign := +upsets=1000
 # one hung test delays CI by minutes only.
 top-preempt_reassembly top-preempt_timestamp top-preempt_latency top-gate_step_permit \
 top-frer_streams top-release_abandon top-preempt_rx_errors top-preempt_counters \
-top-release_abandon_gig top-preempt_gate_close_gig top-preempt_gate_close_10g unit-gate: \
+top-release_abandon_gig top-preempt_gate_close_10g unit-gate: \
 	export TEST_TIMEOUT := 900
 
-# the two longest tests took 880 s to 900 s of processor time with every core busy
-top-fault_campaign top-safety_scrub_pass: export TEST_TIMEOUT := 1500
+# the two longest tests took 880 s to 900 s of processor time with every core busy, and
+# top-preempt_gate_close_gig about 690 s on a loaded machine
+top-fault_campaign top-safety_scrub_pass top-preempt_gate_close_gig: export TEST_TIMEOUT := 1500
 
 top-%: $(TOP_BIN)
 	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \

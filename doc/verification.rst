@@ -177,13 +177,17 @@ ports that the build lacks with their links down.
        at least four withdrawals, every frame delivered once with its own bytes and in order,
        free cells and copies back to capacity (R-8)
    * - ``top-release_abandon``
-     - the lists and the port-5 load of ``top-release_withdraw_load`` with preemption active on
-       ports 1 and 2, and class-6 frames in pairs of a long frame and a short one of growing
-       length, all within the preemptable window limit, so that the hold ahead of a class-7
-       window stops the second frame of a class-6 window: at least one abandon and one
-       withdrawal, every abandoned attempt followed by a new SMD-S, no mPacket in a closed window,
-       every frame delivered once with its own bytes and in order, the transmit counters against
-       the line, free cells and copies back to capacity
+     - the port-5 load of ``top-release_withdraw_load`` with preemption active on ports 1 and 2,
+       and a 3,200 ns cycle on both: class 6 open for 1,200 ns, of which the last 500 ns set and
+       hold, then class 7 alone for 1,000 ns and classes 0 to 5 for 1,000 ns. Two class-6 frames
+       of 500 to 590 bytes fit a window counted whole, and the hold stops the second one on the
+       wire, while every frame stays within the 629 bytes that the window rule keeps for the
+       700 ns released part. At least one abandon on each port, every errored final fragment
+       within 1,000 ns of the close and followed by an SMD-S after the next open, every abandoned
+       attempt followed by a new SMD-S, no mPacket in a closed window, at least as many holds as
+       abandons on each port, at least one withdrawal, every frame delivered once with its own
+       bytes and in order, the transmit counters against the line, free cells and copies back to
+       capacity
    * - ``top-release_abandon_gig``
      - the 1G form of the abandon on port 9 with preemption active: class 6 open for 12 us of a
        24 us cycle, three 1,100-byte class-6 frames and 64-byte express frames every 1.5 us for
@@ -455,10 +459,15 @@ violations, and each violation fails the test with its port, class, PTP times an
        for 12,000 ns and class 7 alone for 4,000 ns: 30 class-0 frames of 300 to 1,000 bytes sent
        back to back and 90 class-7 frames of 64 to 200 bytes 1 to 4 us apart. No byte crosses a
        close, every held remainder is abandoned with an errored final fragment and sent again,
-       and the MAC merge counters agree with the line
+       and the MAC merge counters agree with the line. On the design whose permit unit set the
+       remaining times at the start event without the line ahead, it fails at seed 1 with three
+       class-0 mPackets past the close, the first one a 263-byte SMD-C mPacket that ends 231 ns
+       after it.
    * - ``top-preempt_gate_close_10g``
      - the same on 10G port 1 with class 0 open for 3,000 ns of 4,000 ns: 80 class-0 frames of
-       800 to 1,522 bytes and 150 class-7 frames of 64 to 200 bytes 200 to 1,200 ns apart
+       800 to 1,522 bytes and 150 class-7 frames of 64 to 200 bytes 200 to 1,200 ns apart. On the
+       design without the line ahead in the remaining times, it fails at seed 1 with one 101-byte
+       SMD-C mPacket that ends 8.4 ns after the close.
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,188-byte frame leaves,
        the 1,189-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -1292,11 +1301,11 @@ number of failing lines (``dv/scripts/known_issue.sh``). Any other failure of a 
 the suite, so a new failure that changes its first failing line or its error count is not hidden. A listed formal task must
 end with the listed text in its ``DONE`` line.
 
-The limit is 480 s by default, 1,500 s for ``top-fault_campaign`` and
-``top-safety_scrub_pass``, and 900 s for ``unit-gate``, ``top-gate_step_permit``,
+The limit is 480 s by default, 1,500 s for ``top-fault_campaign``, ``top-safety_scrub_pass`` and
+``top-preempt_gate_close_gig``, and 900 s for ``unit-gate``, ``top-gate_step_permit``,
 ``top-preempt_latency``, ``top-preempt_reassembly``, ``top-preempt_timestamp``,
-``top-preempt_rx_errors``, ``top-preempt_counters``, ``top-frer_streams``, ``top-release_abandon``
-and ``top-release_abandon_gig`` (the Makefile holds the list). It is a limit on processor time
+``top-preempt_rx_errors``, ``top-preempt_counters``, ``top-frer_streams``, ``top-release_abandon``,
+``top-release_abandon_gig`` and ``top-preempt_gate_close_10g`` (the Makefile holds the list). It is a limit on processor time
 because a loaded machine stretches the wall-clock time of passing tests far more than their CPU
 time. One hung test therefore costs at most 1,500 s of one core. A formal task is stopped after
 ``FORMAL_TIMEOUT`` (600 s), or after ``FORMAL_KNOWN_TIMEOUT`` (60 s) while it is listed in
