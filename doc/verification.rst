@@ -1369,9 +1369,12 @@ both stopped by the out-of-memory killer 17 minutes later, which ended the run w
      - 8 cores
 
 Of the 2,783 s of mutant time, 834 s are test runs and 1,949 s the copy, Verilation and build of
-the unit bench. Most of a mutant build is compiled again although ccache is shared with the clean
-build, because Verilator inlines the mutated module into the root class of the bench, whose
-header every generated file takes in through the precompiled header.
+the unit bench. A mutant rebuild with the cache of the clean build compiles only the files that
+hold the mutated logic. The mutant of ``tsn_ram_1r1w`` (row 8) rebuilt ``unit-common`` in 8 s of
+CPU time, with 21 of its 22 compiles found in the cache, against 85 s for the cold build, and the
+mutant of ``tsn_egress_edit_mon`` (row 4) rebuilt ``unit-egress`` in 22 s, with 33 of 35 found,
+against 193 s. Most of the rebuild is then Verilator's conversion (about 15 s for
+``unit-egress``), which no cache holds.
 
 The largest top-level tests of the 8-core run, by CPU time:
 
@@ -1566,14 +1569,60 @@ time and its run eight times as much. Applied to the top-level build, 13% of the
 top-level tests is about 1,400 s, while its C++ compile took 792 s with two jobs at ``-O1`` in the
 two-core run, so about 1,600 s of CPU time, and five times that would cost about 6,000 s more.
 Neither level therefore pays on the suite, and the evaluation code stays at ``-O1``. The
-top-level build at ``5dc04c3`` is 222 C++ files of 187 MB. The flattened module ``tb_top``, design
-and testbench together, makes up 115 MB of evaluation code and 35 MB of code that runs once, the
-10G port wrapper 21 MB and the test class 6 MB. The tests spend their CPU time in the evaluation
-code of the design, and the test class is too small for a lower level to shorten the build
-noticeably. No level was measured on the top-level build itself. A profile of
-``top-reset_core`` (``perf``, 25 s of its run) spread the time over the evaluation functions of
-the design, with 8% in the evaluation of triggers and 7% in the sampling for concurrent
-assertions, and showed no single function of the testbench or the model worth a change.
+top-level build is 255 C++ files of 196 MB. The flattened module ``tb_top``, design and testbench
+together, holds most of it, and the test class is too small for a lower level to shorten the
+build noticeably. On the top-level build ``-O2`` is far worse than on ``unit-gate``. Its largest
+file, one function of 61,156 lines with the core logic that Verilator evaluates in the active
+region, took 458 s to compile at ``-O2`` against 22 s at ``-O1``, of which 323 s went to alias
+statement walking and 109 s to partial redundancy elimination (``-ftime-report``). A second file
+of 2.2 MB took 20 s against 18 s, and the file of the trigger evaluation 21 s against 14 s. The
+largest file stays far slower at ``-O2`` without the two passes: 243 s with ``-fno-tree-pre``,
+and more than 140 s both with ``-fno-tree-pre -fno-strict-aliasing`` and with
+``--param=sccvn-max-alias-queries-per-access=100``, where the compiles were stopped. The build
+holds four such files (56,601 to 61,156 lines in one function). With ``-fno-tree-pre`` they alone
+would add about 15 min of CPU time to the full build, against about 30 min that the top-level
+tests would save if they ran 13% faster as ``unit-gate`` did. The formal build was not compiled
+at ``-O2``, and the run time of a top-level test at ``-O2`` was not measured, so the variant is
+not taken.
+
+Profiles of ``top-gate_step_permit`` and ``top-safety_scrub_pass`` (``perf record`` at 250 Hz over
+their whole runs, seed 1) agree within 0.5% on every part.
+
+.. list-table:: CPU time of a top-level test by part
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Share
+   * - design logic of the flattened module evaluated in the active region
+     - 30%
+   * - design logic of the flattened module in the NBA region
+     - 22%
+   * - evaluation of triggers
+     - 9.5%
+   * - sampled values for concurrent assertions
+     - 9%
+   * - 10G port wrappers, every region
+     - 8.5%
+   * - clock and test coroutines and the coroutine scheduler
+     - 7%
+   * - dispatch of the active and NBA regions
+     - 6%
+   * - runtime library, assertion control and copies
+     - 4%
+   * - line drivers and monitors of the testbench
+     - 3.5%
+   * - closed-gate check
+     - 0.4%
+   * - C model through DPI
+     - under 0.1%
+
+Triggers and sampled values are evaluated at every time step, whether or not a clock rises in it.
+The sampling copies 6,372 words of design state, about a third of them for the per-list
+assertions of the two gate copies and two fifths for the four 1G port wrappers. The 25 clocks
+with phases drawn from the seed give about eight time steps per nanosecond, and the core clock
+rises in one of every 15 of them. The falling edges of the port clocks make about 3.5 of the
+eight, although the design and the line drivers and monitors use only their rising edges.
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
