@@ -669,10 +669,8 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
      - Two gate lists reading words with single-bit errors in one cycle reported only the lower
        list, and an error in the first cycle of a comparator disagreement was dropped.
      - major
-     - A pending flag per list holds each error until it is reported, one list per cycle, a
-       disagreement first. With more than about 60 lists waiting at once the last report can
-       still come after 64 cycles (81 cycles with all 77 lists and a disagreement), because the
-       safety unit takes one fault of the gate unit per cycle.
+     - A pending flag per list holds each error until it is reported, a disagreement first.
+       Many lists in error at once are reported within 64 cycles as C-69 gives.
      - ``unit-gate`` (errors planted in two lists of one cycle and in a disagreement cycle).
    * - C-40
      - A copy longer than every usable window of its class never got a permit and held its queue,

@@ -305,16 +305,16 @@ word with good check bits (512 cycles) and refuses table requests until then.
 
 A corrected or uncorrectable error in any read of a list RAM (list engine, walk, table read or
 scrub) raises a corrected or uncorrectable fault with the list number. Up to 77 lists can read in
-one cycle, and only one fault leaves per cycle, so each list has a pending flag that holds its
-error until it is reported. Another error of the same list joins the waiting one, and an
-uncorrectable error makes the report uncorrectable. The first cycle of a disagreement is reported
-at once, and otherwise the lists with a pending flag are reported in turn, round robin. A fault
-leaves two cycles after the cycle in which the RAM shows the error, four cycles after the read,
-when no other list waits. Each other list that waits ahead of it adds one cycle. The report is
-therefore within 64 cycles of the read while at most 59 other lists wait, and in the worst case
-of an error in all 77 lists in one cycle and a disagreement, the last report leaves 81 cycles after
-its read. That case is outside the 64 cycles, because one fault output carries one report per
-cycle.
+one cycle, so each list has a pending flag that holds its error until it is reported. Another
+error of the same list joins the waiting one, and an uncorrectable error makes the report
+uncorrectable. The unit has two fault outputs, each with one report per cycle. Lists 0 to 38 and
+the disagreements are reported on ``fault[UnitGate]``, and lists 39 to 76 on the second output,
+which is fault source 15 of the safety unit. The first cycle of a disagreement is reported at
+once, and otherwise the lists of each output with a pending flag are reported in turn, round
+robin. A fault leaves two cycles after the cycle in which the RAM shows the error, four cycles
+after the read, when no other list of its output waits. Each other list that waits ahead of it
+adds one cycle. With an error in all 77 lists in one cycle and a disagreement, the last report
+leaves 43 cycles after its read, so every report is within 64 cycles of the read.
 
 The admin base time, cycle time, extension and length are held in flip-flops without SECDED, and
 so are the operational copies inside each engine copy (the comparator covers the latter).
@@ -329,7 +329,8 @@ back while the swap is pending, and those of six hand-made lists again once they
 compared with a model of the rule in the testbench. Every RAM error flag is followed to a report
 of its list. The RAM error case plants a single-bit error in the same entry of two stream gate
 lists that run one schedule, so that both engines read it in the same cycle, and then forces a
-comparator disagreement in such a cycle.
+comparator disagreement in such a cycle. A last case does the same with all 77 lists, the port
+lists shifted by their lead.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +339,7 @@ comparator disagreement in such a cycle.
      - Design
      - Limit
    * - transitions measured
-     - 52,394
+     - 57,114
      - at least 1,000
    * - transition error against the schedule
      - -500 to +1,250 ps
@@ -347,11 +348,11 @@ comparator disagreement in such a cycle.
      - 0
      - 0
    * - walk results checked against the model
-     - 48, none differing
+     - 61, none differing
      - at least 20
    * - ``gate_left`` of a class open in every entry, once open for eight cycles
      - 65,535 in every sample
      - 65,535
    * - RAM error flags and their reports
-     - 23 flags, 23 reports, at most 3 cycles from flag to report
+     - 440 flags, 440 reports, at most 40 cycles from flag to report
      - every flag reported within 62 cycles (64 from the read)

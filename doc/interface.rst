@@ -978,7 +978,9 @@ there.
 A FRER event sets the bit of every RAM of the instance or stream that erred in the same read. The
 buffer manager sends one event per cycle. When several of its RAMs err together, it sends the
 uncorrectable errors first, each RAM in turn, and a second error of one RAM and class that arrives
-before the first has been sent is merged into it under the first index.
+before the first has been sent is merged into it under the first index. The gate unit sends up
+to two events per cycle, and an error in every list RAM in one cycle together with a comparator
+disagreement is recorded within 64 core cycles of the read.
 
 Resets of one domain
 --------------------

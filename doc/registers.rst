@@ -439,9 +439,10 @@ and the record read gets an error response. Both faults carry the RAM address as
 Safety unit
 ~~~~~~~~~~~
 
-Every unit drives one fault event per cycle on its ``fault_in`` input of the safety unit. Each
-event has a class, a unit number and an index, and is seen by the class line and by the record
-FIFO.
+Every unit drives one fault event per cycle on its ``fault_in`` input of the safety unit. The
+gate unit has a second input (source 15), which carries events of unit 12 for the upper half of
+its lists. Each event has a class, a unit number and an index, and is seen by the class line and
+by the record FIFO.
 
 A class line is high in cycle *n* + 1 when an event of its class is on ``fault_in`` in cycle *n*,
 so the latency is exactly one cycle. The line stays high until ``fault_ack`` of its class is high.
@@ -502,14 +503,17 @@ voter mismatches, and the lower port first within a kind.
 A link loss with empty class queues raises no event, and neither does a transmit reset. The
 transmit crossings are not checked, and MAC merge assembly errors are not yet reported.
 
-Every source has a holding register for one event, and the holding registers enter the record
-FIFO round robin, one per cycle. When events of several sources arrive in one cycle, none is lost.
-An event whose source's holding register is still full (its previous event has not been taken
-into the FIFO) is lost. The FIFO holds 64 records in a SECDED RAM plus two in the output register
-of ``rec``, 66 in all, and an event that finds it full is lost. A record is on ``rec`` six cycles
-after its event at the earliest, and the island can take one record every two cycles. Lost
-events still raise their class line. A single-bit error in the record RAM is corrected, and errors
-in it are reported as events of the safety unit with the RAM address as index.
+Every source has a holding register for one event. The holding registers enter the record FIFO
+round robin, one per cycle, except that of source 15, which has a write port of its own and is
+taken in every cycle. Up to two records are therefore written in a cycle, and the round-robin
+record goes first. When events of several sources arrive in one cycle, none is lost. An event
+whose source's holding register is still full (its previous event has not been taken into the
+FIFO) is lost. The FIFO holds 64 records in a SECDED RAM plus two in the output register of
+``rec``, 66 in all, and an event that finds it full is lost. When two records are written in a
+cycle with one place left, the second is lost. A record is on ``rec`` six cycles after its event
+at the earliest, and the island can take one record every two cycles. Lost events still raise
+their class line. A single-bit error in the record RAM is corrected, and errors in it are
+reported as events of the safety unit with the record's FIFO position (0 to 63) as index.
 
 .. list-table:: Safety status, table 0 index 0
    :header-rows: 1

@@ -103,7 +103,8 @@ Unit testbenches
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command
        time-out, TMR and configuration upsets, the PTP clock from reset and against exact
        arithmetic, timestamp matching by tag with a dropped frame's event left over (DR-6), fault
-       line latency, acknowledge and record overflow, scrub requests to the egress record RAM and
+       line latency, acknowledge and record overflow, both gate sources in every cycle of a
+       burst and two records a cycle into a filling FIFO, scrub requests to the egress record RAM and
        the threshold RAM (a flipped bit reported and written back, an answer after 3 cycles, a
        record outside the FIFO not read, a threshold scrub cancelled by a table write)
    * - ``unit-counter``

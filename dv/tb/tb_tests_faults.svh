@@ -80,6 +80,8 @@ function automatic int upset_index(string path, int given, output int spare);
     spare = 0;
     return given;
   end
+  if (path_has(path, ".u_safety.u_record.g_bank["))
+    return given * 2 + path_number(path, ".u_record.g_bank[");
   if (path_has(path, ".u_residence.")) return 'h0200 + given;
   if (path_has(path, ".u_egress_editor.")) return 'h0400;
   return given;

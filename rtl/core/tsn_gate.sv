@@ -32,7 +32,7 @@ module tsn_gate
     output logic                [NumStreamGates-1:0][3:0]                stream_gate_ipv,
     input  req_t                                                         tbl_req,
     output rsp_t                                                         tbl_rsp,
-    output tsn_pkg::fault_t                                              fault,
+    output tsn_pkg::fault_t     [tsn_pkg::NumGateReports-1:0]            fault,
     output logic                                                         init_done,
     input  tsn_pkg::scrub_req_t                                          scrub_req,
     output tsn_pkg::scrub_rsp_t                                          scrub_rsp
@@ -821,7 +821,8 @@ module tsn_gate
   end
 
   tsn_gate_fault #(
-      .NumLists(NumLists)
+      .NumLists  (NumLists),
+      .NumReports(tsn_pkg::NumGateReports)
   ) u_fault (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -64,6 +64,9 @@ module tsn_safety #(
   localparam int unsigned AddrW = $clog2(Depth);
   // external sources plus the record ram of this unit
   localparam int unsigned NumHolds = NumSources + 1;
+  // this source has a write port of its own into the record fifo
+  localparam int unsigned DirectSource = tsn_pkg::SourceGateUpper;
+  localparam logic [NumHolds-1:0] DirectHold = NumHolds'(1) << DirectSource;
   localparam int unsigned HoldW = $clog2(NumHolds);
   localparam int unsigned CountW = 16;
   localparam int unsigned LostW = $clog2(NumHolds + 1) + 1;
@@ -180,15 +183,18 @@ module tsn_safety #(
 
   logic [NumHolds-1:0] hold_valid_q;
   tsn_pkg::fault_rec_t [NumHolds-1:0] hold_q;
+  logic [NumHolds-1:0] hold_taken;
   logic [NumHolds-1:0] hold_lost;
+  logic [NumHolds-1:0] shared_valid;
+  logic direct_valid;
 
   logic [HoldW-1:0] last_q;
   logic grant_valid;
   logic [HoldW-1:0] grant;
 
-  logic fifo_full;
+  logic record_first;
+  logic [1:0] fifo_lost;
   logic [LevelW-1:0] fifo_level;
-  logic fifo_lost;
   logic ram_single;
   logic ram_double;
   logic [AddrW-1:0] ram_addr;
@@ -253,6 +259,9 @@ module tsn_safety #(
   end
 
   // holding registers and round robin into the record fifo
+  assign shared_valid = hold_valid_q & ~DirectHold;
+  assign direct_valid = hold_valid_q[DirectSource];
+
   always_comb begin
     grant_valid = 1'b0;
     grant = '0;
@@ -262,7 +271,7 @@ module tsn_safety #(
       position = (HoldW + 1)'(last_q) + (HoldW + 1)'(offset);
       if (position >= (HoldW + 1)'(NumHolds)) position = position - (HoldW + 1)'(NumHolds);
       source = HoldW'(position);
-      if (!grant_valid && hold_valid_q[source]) begin
+      if (!grant_valid && shared_valid[source]) begin
         grant_valid = 1'b1;
         grant = source;
       end
@@ -271,8 +280,9 @@ module tsn_safety #(
 
   always_comb begin
     for (int unsigned source = 0; source < NumHolds; source++) begin
-      hold_lost[source] = event_valid[source] && hold_valid_q[source] &&
-          !(grant_valid && grant == HoldW'(source));
+      hold_taken[source] = DirectHold[source] ? hold_valid_q[source] :
+          grant_valid && grant == HoldW'(source);
+      hold_lost[source] = event_valid[source] && hold_valid_q[source] && !hold_taken[source];
     end
   end
 
@@ -284,7 +294,7 @@ module tsn_safety #(
       for (int unsigned source = 0; source < NumHolds; source++) begin
         if (event_valid[source]) begin
           hold_valid_q[source] <= 1'b1;
-        end else if (grant_valid && grant == HoldW'(source)) begin
+        end else if (hold_taken[source]) begin
           hold_valid_q[source] <= 1'b0;
         end
       end
@@ -310,10 +320,11 @@ module tsn_safety #(
   ) u_record (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   (grant_valid),
-      .wr_rec     (hold_q[grant]),
+      .wr_valid   ({direct_valid, grant_valid}),
+      .wr_rec     ({hold_q[DirectSource], hold_q[grant]}),
       .wr_inject  (record_inject),
-      .full       (fifo_full),
+      .wr_first   (record_first),
+      .wr_lost    (fifo_lost),
       .level      (fifo_level),
       .rec_valid  (rec_valid),
       .rec_ready  (rec_ready),
@@ -322,8 +333,6 @@ module tsn_safety #(
       .read_double(ram_double),
       .read_addr  (ram_addr)
   );
-
-  assign fifo_lost = grant_valid && fifo_full;
 
   // errors in the record ram come back as events of this unit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,14 +538,14 @@ module tsn_safety #(
       tbl_req.index == '0;
   assign wdg_inject = inject_write && tbl_req.wdata[7:4] == TargetWatchdog &&
       tbl_req.wdata[1:0] != '0;
-  assign record_inject = (grant_valid && !fifo_full) ? record_arm_q : 2'b00;
+  assign record_inject = record_arm_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_arm_q <= '0;
     end else if (inject_write && tbl_req.wdata[7:4] == TargetRecord) begin
       record_arm_q <= tbl_req.wdata[1:0];
-    end else if (grant_valid && !fifo_full) begin
+    end else if (record_first) begin
       record_arm_q <= '0;
     end
   end

@@ -450,7 +450,11 @@ package tsn_pkg;
     UnitMerge = 5'd14
   } unit_e;
 
-  localparam int unsigned NumFaultSources = 15;
+  // The gate unit reports the upper half of its lists on a source of its own after the last
+  // unit, which has its own write port into the record FIFO.
+  localparam int unsigned NumGateReports = 2;
+  localparam int unsigned SourceGateUpper = 15;
+  localparam int unsigned NumFaultSources = 16;
 
   typedef struct packed {
     logic valid;

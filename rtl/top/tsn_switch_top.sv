@@ -464,6 +464,11 @@ module tsn_switch_top
   );
 
   // gate control lists
+  fault_t [NumGateReports-1:0] gate_fault;
+
+  assign fault[UnitGate] = gate_fault[0];
+  assign fault[SourceGateUpper] = gate_fault[1];
+
   tsn_gate #(
       .Cfg(Cfg)
   ) u_gate (
@@ -482,7 +487,7 @@ module tsn_switch_top
       .stream_gate_ipv (stream_gate_ipv),
       .tbl_req         (tbl_req[TblGate]),
       .tbl_rsp         (tbl_rsp[TblGate]),
-      .fault           (fault[UnitGate]),
+      .fault           (gate_fault),
       .init_done       (gate_init_done),
       .scrub_req       (scrub_req[ScrubGate]),
       .scrub_rsp       (scrub_rsp[ScrubGate])

@@ -23,6 +23,7 @@ module tb_csr;
   localparam longint TxOffsetG16 = Crossing16;
   localparam int LaneStep16 = 52429;
   localparam int RecordCapacity = 66;
+  localparam int GateBurst = 20;
   localparam longint NsPerSec = 1_000_000_000;
   localparam int MaxCycles = 400_000;
 
@@ -1618,6 +1619,61 @@ module tb_csr;
     tbl_op(TblSafety, 0, 0, 1, '0, status, data);
     safety_status(data);
     check(data[15:0] == 0 && !data[16], "overflow cleared");
+
+    // both gate sources in every cycle of a burst, none lost, each with its own event time
+    records.delete();
+    event_cyc = cyc;
+    for (int n = 0; n < GateBurst; n++) begin
+      raise(UnitGate, FaultCorrected, 16'(n));
+      raise(SourceGateUpper, FaultCorrected, 16'(16'h0100 + n));
+      tb_fault[SourceGateUpper].unit = UnitGate;
+      @(negedge clk);
+    end
+    tb_fault = '0;
+    cycles(4 * GateBurst + 20);
+    check(records.size() == 2 * GateBurst, $sformatf("%0d records from the gate burst",
+                                                     records.size()));
+    for (int n = 0; n < GateBurst; n++) begin
+      for (int upper = 0; upper < 2; upper++) begin
+        found = find_record(UnitGate, 16'(upper * 16'h0100 + n));
+        check(found >= 0 && records[found].time_stamp == ptp_hist[event_cyc+n], $sformatf(
+              "gate burst record %0d of source %0d", n, upper));
+      end
+    end
+    safety_status(data);
+    check(data[15:0] == 0 && !data[16], $sformatf("gate burst overflow count %0d", data[15:0]));
+    fault_ack = '1;
+    @(negedge clk);
+    fault_ack = '0;
+
+    // two writes a cycle into a fifo that fills: the second write of the last cycle is lost
+    records.delete();
+    rec_ready = 1'b0;
+    for (int n = 0; n < RecordCapacity / 2 + 1; n++) begin
+      raise(UnitGate, FaultCorrected, 16'(n));
+      raise(SourceGateUpper, FaultCorrected, 16'(16'h0100 + n));
+      tb_fault[SourceGateUpper].unit = UnitGate;
+      @(negedge clk);
+    end
+    tb_fault = '0;
+    cycles(20);
+    safety_status(data);
+    check(data[15:0] == 2 && data[16] && data[38:32] == 64, $sformatf(
+          "two-write fifo overflow count %0d level %0d", data[15:0], data[38:32]));
+    rec_ready = 1'b1;
+    cycles(4 * RecordCapacity);
+    check(records.size() == RecordCapacity, $sformatf("%0d records drained after two writes a cycle",
+                                                      records.size()));
+    foreach (records[i]) begin
+      if (i >= 2) begin
+        check(records[i].index == records[i-2].index + 16'd1, $sformatf(
+              "two-write record %0d index %h after %h", i, records[i].index, records[i-2].index));
+      end
+    end
+    tbl_op(TblSafety, 0, 0, 1, '0, status, data);
+    fault_ack = '1;
+    @(negedge clk);
+    fault_ack = '0;
 
     // record fifo overflow while the island does not read
     records.delete();

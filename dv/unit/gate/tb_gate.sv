@@ -74,7 +74,7 @@ module tb_gate;
   logic [NumStream-1:0][3:0] stream_gate_ipv;
   tbl_req_t tbl_req;
   tbl_rsp_t tbl_rsp;
-  fault_t fault;
+  fault_t [NumGateReports-1:0] fault;
   logic init_done;
   scrub_req_t scrub_req;
   scrub_rsp_t scrub_rsp;
@@ -1117,6 +1117,72 @@ module tb_gate;
                flags_seen, reports_seen, worst_report);
     endtask
 
+    // Every list runs one schedule, the port lists shifted by their lead, with a planted error
+    // in the same entry, so that all 77 engines read it in one cycle. A disagreement is then
+    // forced in such a cycle. The monitor below checks every report.
+    task automatic test_all_list_errors();
+      segment_t seg[NumLists];
+      longint request[NumLists];
+      longint base;
+      logic [127:0] word;
+      int together;
+      bit forced;
+      int reports_before;
+      $display("test ram errors of all lists in one cycle");
+      base = (now_ns / 10_000 + 10) * 10_000;
+      for (int l = 0; l < NumLists; l++) begin
+        seg[l] = make_custom(base + lead_of(l), 2_000, '{8'h01, 8'h00}, '{1_000, 1_000},
+                             '{2'd0, 2'd0});
+        load_admin(l, seg[l]);
+        word = 128'({seg[l].entries[1].ipv, seg[l].entries[1].op, seg[l].entries[1].states,
+                     32'(seg[l].entries[1].interval)});
+        word[127:126] = 2'b01;
+        write_ok(SelAdminEntry, 16'({7'(l), 8'd1}), word);
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        request[l] = now_ns;
+        request_swap(l);
+      end
+      for (int l = 0; l < NumLists; l++) begin
+        accept_change(l, seg[l], request[l]);
+      end
+      settle(int'((base - now_ns) * 1000 / IncrPs) + 100);
+
+      reports_before = reports_seen;
+      together = 0;
+      forced = 1'b0;
+      for (int n = 0; n < 6_000 && !forced; n++) begin
+        @(negedge clk);
+        if (&(dut.ram_single | dut.ram_double)) begin
+          together++;
+          if (together == 2) begin
+            flip_value = ~dut.bank_b;
+            force dut.bank_b = flip_value;
+            forced = 1'b1;
+            timing_cycle = cycle_count;
+          end
+        end
+      end
+      settle(20);
+      release dut.bank_b;
+      settle(2_000);
+      if (together < 2) begin
+        errors++;
+        $display("ERROR all %0d lists read their planted errors in one cycle %0d times", NumLists,
+                 together);
+      end
+      if (!forced || timing_seen < timing_cycle || timing_seen > timing_cycle + ReportCycles) begin
+        errors++;
+        $display("ERROR no disagreement reported in a cycle of ram errors of all lists");
+      end
+      if (reports_seen - reports_before < 2 * NumLists) begin
+        errors++;
+        $display("ERROR %0d reports of ram errors of all lists", reports_seen - reports_before);
+      end
+      $display("ram errors flagged %0d, reported %0d, longest flag to report %0d cycles",
+               flags_seen, reports_seen, worst_report);
+    endtask
+
     task automatic test_oper_readback();
       logic [127:0] word;
       $display("test operational list readback");
@@ -1162,26 +1228,31 @@ module tb_gate;
   end
 
   always @(posedge clk) begin
-    if (rst_n && fault.valid && test != null) begin
-      test.fault_count++;
-      test.last_fault = fault;
+    for (int r = 0; r < NumGateReports; r++) begin
+      if (rst_n && fault[r].valid && test != null) begin
+        test.fault_count++;
+        test.last_fault = fault[r];
+      end
     end
   end
 
   // every ram error flag is covered by a report of its list within the limit of its read
   always @(posedge clk) begin
     if (rst_n && test != null) begin
-      if (fault.valid && fault.unit == UnitGate && fault.fault_class == FaultTiming) begin
-        test.timing_seen = cycle_count;
-      end
-      if (fault.valid && fault.unit == UnitGate && fault.fault_class != FaultTiming &&
-          32'(fault.index) < NumLists) begin
-        test.reports_seen++;
-        if (test.unreported[fault.index] >= 0) begin
-          if (cycle_count - test.unreported[fault.index] > test.worst_report) begin
-            test.worst_report = cycle_count - test.unreported[fault.index];
+      for (int r = 0; r < NumGateReports; r++) begin
+        if (fault[r].valid && fault[r].unit == UnitGate && fault[r].fault_class == FaultTiming)
+            begin
+          test.timing_seen = cycle_count;
+        end
+        if (fault[r].valid && fault[r].unit == UnitGate && fault[r].fault_class != FaultTiming &&
+            32'(fault[r].index) < NumLists) begin
+          test.reports_seen++;
+          if (test.unreported[fault[r].index] >= 0) begin
+            if (cycle_count - test.unreported[fault[r].index] > test.worst_report) begin
+              test.worst_report = cycle_count - test.unreported[fault[r].index];
+            end
+            test.unreported[fault[r].index] = -1;
           end
-          test.unreported[fault.index] = -1;
         end
       end
       for (int l = 0; l < NumLists; l++) begin
@@ -1234,6 +1305,7 @@ module tb_gate;
     test.test_ram_errors();
     test.test_scrub();
     test.test_error_reports();
+    test.test_all_list_errors();
 
     $display("checks %0d, transitions measured %0d, error %0d ps to %0d ps", test.checks,
              test.transitions, test.err_min_ps, test.err_max_ps);
