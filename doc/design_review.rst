@@ -297,6 +297,21 @@ issues of the README.
      - While a swap is pending only a copy too long for both lists is discarded, and from the
        change time the new list alone decides.
      - ``unit-sched``, ``top-gate_too_long_fits_new``.
+   * - C-69
+     - With a single-bit error in all 77 gate lists read in one cycle, 15 lists were reported
+       more than 64 cycles after the read (``unit-gate`` seed 1: list 1 flagged in cycle
+       730,010 not reported within 64 cycles), and with a comparator disagreement the last
+       report left 81 cycles after its read.
+     - major
+     - The gate unit had one fault output and the record FIFO took one record per cycle. Lists 0
+       to 38 and the disagreements are now reported on the unit's own source and lists 39 to 76
+       on a second source, each round robin. The safety unit writes that source into the record
+       FIFO on a port of its own, and the FIFO keeps even and odd positions in two RAM banks, so
+       two records can be written per cycle. The last report leaves at most 43 cycles after its
+       read.
+     - ``unit-gate`` (errors planted in all 77 lists of one cycle, then a disagreement in such a
+       cycle), ``unit-csr`` (both gate sources in every cycle of a burst, none lost, and two
+       records a cycle into a filling FIFO).
    * - N-6
      - A counter word with bad parity is reported, then written back with its increment and
        fresh parity, and later reads return a wrong count as good. A flip in an increment
