@@ -1581,7 +1581,7 @@ module tb_csr;
     check(!fault_line[FaultWatchdog], "pulse ends under a level acknowledge");
     fault_ack[FaultWatchdog] = 1'b0;
 
-    // ten sources in one cycle, none lost
+    // the other sources in one cycle, none lost
     records.delete();
     for (int source = 0; source < NumFaultSources; source++) begin
       if (source == UnitCsr || source == UnitTime) continue;
@@ -1590,7 +1590,7 @@ module tb_csr;
     event_cyc = cyc;
     @(negedge clk);
     tb_fault = '0;
-    cycles(30);
+    cycles(2 * NumFaultSources + 10);
     for (int source = 0; source < NumFaultSources; source++) begin
       if (source == UnitCsr || source == UnitTime) continue;
       found = find_record(unit_e'(source), 16'(16'h0400 + source));
