@@ -631,25 +631,25 @@ escapes.
    * - Figure
      - Value
    * - storage instances taking upsets
-     - 129
+     - 130
    * - upsets drawn
      - 1,000
    * - draws on unwritten words, drawn again
-     - 9 (7 in the host timestamp records, 2 in the fault-record FIFO)
+     - 12 (6 in the host timestamp records, 6 in the fault-record FIFO)
    * - reads of unwritten words
      - 0
    * - used
-     - 961
+     - 966
    * - corrected
-     - 941
+     - 950
    * - reported uncorrectable
-     - 19
+     - 15
    * - missed
      - 1
    * - credited by time alone
      - 0
    * - overwritten before a read
-     - 39
+     - 34
    * - never read
      - 0
    * - escaped frames
@@ -659,16 +659,15 @@ escapes.
    * - drawn upsets handled
      - 99.90%
 
-The test passes. The one miss is an upset in word 152 of the FRER state RAM that was read in the
-same cycle as an upset in word 152 of the FRER configuration RAM. FRER sent one corrected record
-with both RAM bits (index 0x4c98), and the campaign credits a record to one upset only, so the
-configuration upset took it. The stream identification unit left 853 corrected records that no
-upset took, because lookups report a corrected way on every read until a scrub writes it back,
-the safety unit 146 and the forwarding unit 4. Two records were lost to a full record FIFO, and
-no upset depended on them. The host timestamp records take no upset in this test, because the
-campaign sends no host frame with a timestamp request and their FIFO stays empty. The run
-simulated 559 µs and took 2,186 s of wall time and 880 s of processor time on the shared machine,
-close to the limit of 900 s that the test has in ``make test``.
+The test passes. The one miss is an upset in word 68 of way 0 of the stream identification
+hash RAM (index 0x0110). In the cycle of its read the unit sent a corrected record of way 3 of the
+same set (index 0x0113) and none of way 0. The stream identification unit left 472 corrected
+records that no upset took, because lookups report a corrected way on every read until a scrub
+writes it back, the safety unit 8 and the buffer manager 5. Two records were lost to a full
+record FIFO, and no upset depended on them. The host timestamp records take no upset in this
+test, because the campaign sends no host frame with a timestamp request and their FIFO stays
+empty. The run simulated 533 µs and took 1,394 s of wall time and 867 s of processor time on the
+shared machine, within the limit of 1,500 s that the test has in ``make test``.
 
 The run before the buffer manager and the ingress arbiter named the erring word, and before the
 campaign expected the forwarding indexes, handled 89.60% of its 1,000 drawn upsets, with 104
