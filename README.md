@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (961 used, 941 corrected, 19 reported uncorrectable, 1 missed, 39 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 9 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a FRER state RAM upset read together with a configuration RAM upset of the same instance, which share one record; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (966 used, 950 corrected, 15 reported uncorrectable, 1 missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a stream identification way whose lookup sent a record of another way of the same set only; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 60 min 21 s on 8 cores at commit `8e67d6a`, the machine otherwise idle (391 min of user CPU time, with the two top-level builds, elaboration, 122 unit and top-level runs, 30 formal tasks, lint and 40 mutant rows); no two-core run was made, and from the CPU time a two-core run is expected well above 120 min, so the two-core limit is not met | `bash .ci/run` |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), scheduler -178 ps (copy list release pick); the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate and editor units, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
@@ -143,7 +143,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Timing | after synthesis of each unit alone FRER misses the core period after two attempts, and the scheduler's copy list release pick misses it and was not worked on again (figures in the measured results, `make synth-<unit>`). The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
-| Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. A list RAM error is held per list until it is reported, one list per cycle, so with more than about 60 lists waiting at once the last report can come after 64 cycles (81 cycles with all 77 lists and a comparator disagreement), because the safety unit takes one fault of the gate unit per cycle |
+| Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
 | Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open (`top-gate_open_start_gig`), though a 10G copy of exactly the longest length that the rule keeps for a 400 ns window misses that window by about one byte time and leaves one cycle later (`top-gate_open_start_10g`, listed), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the eight top-level tests of that rule pass. A dequeue in the cycle after an abandon report can still take a copy of the abandoned class ahead of the returned copy when that class is eligible again at once (design review C-48, not fixed, no test). A remainder held at a close is abandoned and resent whole on 10G ports 1 and 2 under a set-and-hold entry (`top-release_abandon`), on a 1G port (`top-release_abandon_gig`) and behind a burst of express frames (`top-corner_gate_close_fragment`) |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit and host timestamp records are written before they are read and are not walked, so a scrubber must skip their unwritten entries; the counter RAMs are written from zero by the first pass of their own visit pipeline, which reads no word |
