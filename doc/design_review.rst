@@ -978,3 +978,22 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        counted, every cell and copy free again, the later frame forwarded) and ``unit-ingress``
        (cuts at the third cell and at the first cell of a long and of a one-cell frame, the next
        frames of the source whole).
+   * - C-68
+     - On 10G port 1 with class 0 open for 400 ns of a 4,000 ns cycle, a 438-byte copy, the
+       longest that the window rule kept for that window, missed the window it waited for and
+       left one cycle later (4,014.8 ns after the open). Its permit saw at most 381 ns left,
+       and the 18 ns of the rule assumed 382 ns, so the rule kept one byte time more than the
+       permit granted.
+     - minor
+     - ``gate_left`` is counted from the gate unit's time in whole nanoseconds one core cycle
+       after the list has changed its state. That time is 1 to 3 ns past the open, depending on
+       the phase of the open against the core clock, so the first ``gate_left`` of a window is
+       17 to 19 ns short of *U*. The window rule now takes 19 ns off *U* for both the usable and
+       the preemptable time, and every copy that it keeps fits the first ``gate_left`` of its
+       window at every phase. The longest copy kept is one byte shorter where the byte times of
+       *U* - 19 round below those of *U* - 18 (437 bytes for 400 ns and 1,187 bytes for
+       1,000 ns at 10G, unchanged for the 1G rows of the table).
+     - ``top-gate_open_start_10g`` (three copies each of 433 to 437 bytes, so that each length
+       meets more than one of the three phases of the open), ``top-gate_open_start_gig``,
+       ``top-gate_too_long_edge``, ``top-gate_too_long_wrap`` and ``unit-sched`` (the longest
+       copy kept and one byte more at the worst first ``gate_left``).

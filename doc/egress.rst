@@ -298,7 +298,7 @@ Frames too long for their windows
 The rule is given in the section of that name under transmit and scheduling. The scheduler
 applies it in ``tsn_egress_overrun``. For every port, class and kind of usable time (usable and
 preemptable, operational and admin list) the longest egress length kept is computed in three
-register stages from the gate unit's ``gate_window`` and the port timing: the time less 18 ns,
+register stages from the gate unit's ``gate_window`` and the port timing: the time less 19 ns,
 the byte times, and the difference from the fixed part of the guard band. The copy is judged one
 cycle ahead of the end of the length pipeline, from the egress length of the fourth stage, and
 the verdict is registered with the frame. A copy found too long takes the path of a copy

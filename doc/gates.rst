@@ -215,7 +215,7 @@ and 40 ns at 1G), so the state that the MAC reads when it starts a frame is the 
 when the frame's first byte arrives there. It is shorter than the delay from a gate opening in the
 core to the first byte of a frame permitted for it (at least about 57 ns at 10G and 76 ns at 1G),
 so no frame starts before its open. A frame that waits at an idle port starts at the MII about 13
-to 21 ns after the open at 10G and 16 to 24 ns at 1G, which the 18 ns and the stage term of the
+to 21 ns after the open at 10G and 16 to 24 ns at 1G, which the 19 ns and the stage term of the
 window rule cover.
 
 An output of a list changes in the first core cycle whose PTP time plus the lead is at or past the

@@ -675,20 +675,22 @@ Window rule
 With *U* from the list in force, a copy of class *c* is too long for its window when *U* is neither
 0 nor 65,535 and
 
-   *L* + 8 + *M* + *S* > *B*\ (*U* - 18)
+   *L* + 8 + *M* + *S* > *B*\ (*U* - 19)
 
 where *M* is the permit margin of the port, *S* is 15 at 10G and on the host port and 2 at 1G, and
 *B*\ (*t*) converts a time of *t* ns into byte times as the guard band does: *t* + *t* / 4 at 10G
-and on the host port, *t* / 8 at 1G, each division rounded down. The 18 ns cover the 16 ns by
-which ``gate_left`` is shortened and the core cycle in which the gate opens. The test is the
-permit test at the start of the best window with no frame ahead on the wire and the start
+and on the host port, *t* / 8 at 1G, each division rounded down. The 19 ns are the most by which
+the first ``gate_left`` of a window can fall short of *U*. They cover the 16 ns by which
+``gate_left`` is shortened and up to 3 ns more, because ``gate_left`` is counted from the gate
+unit's time in whole nanoseconds one core cycle after the list has changed its state. The test is
+the permit test at the start of the best window with no frame ahead on the wire and the start
 threshold of the frame written (*A* = *R* = 0). A copy that passes it gets its permit in that
-window when nothing else is on the wire.
+window when nothing else is on the wire, at every phase of the open against the core clock.
 
 While preemption is active on the port and the class is preemptable, a copy is also too long when
 *P* is neither 0 nor 65,535 and
 
-   *L* + 8 + *M* + *S* + *H* + 24 > *B*\ (*P* - 18)
+   *L* + 8 + *M* + *S* + *H* + 24 > *B*\ (*P* - 19)
 
 where *H* is the hold lead of the port in bytes and 24 is the overhead of one resumed fragment.
 
@@ -710,10 +712,10 @@ are dequeued while the port is down are flushed as before and are not counted as
      - Longest *L* kept
    * - 10G
      - 1,000 ns
-     - 1,188 bytes
+     - 1,187 bytes
    * - 10G
      - 400 ns
-     - 438 bytes
+     - 437 bytes
    * - 1G
      - 10,000 ns
      - 1,221 bytes

@@ -437,14 +437,15 @@ violations, and each violation fails the test with its port, class, PTP times an
        some frames start before the step and some after the lists resume
    * - ``top-gate_open_start_10g``
      - class 0 of 10G port 1 open for 400 ns of a 4,000 ns cycle at the reset margin, one copy at
-       a time queued while the gate is closed, two copies of each length from 434 bytes to the
-       longest that the window rule keeps (438 bytes), then one of 439 bytes: every copy kept
+       a time queued while the gate is closed, three copies of each length from 433 bytes to the
+       longest that the window rule keeps (437 bytes), then one of 438 bytes: every copy kept
        leaves once, starts in the window it waited for and ends by its close, and the longer copy
-       is discarded and counted as an overrun
+       is discarded and counted as an overrun. The opens fall at three phases of the core clock,
+       and each length meets more than one of them
    * - ``top-gate_open_start_gig``
      - the same on 1G port 8 with class 0 open for 2,000 ns of 8,000 ns and a permit margin of 0,
-       so that copies of 233 to 237 bytes, the longest kept, depend on the fixed terms of the
-       window rule alone
+       so that three copies each of 233 to 237 bytes, the longest kept, depend on the fixed terms
+       of the window rule alone
    * - ``top-preempt_window_open``
      - 1,500-byte class-0 frames fill 10G port 1 with preemption active while a 200-byte class-7
        frame waits for each of eight express windows: the express frame starts no later than one
@@ -460,11 +461,11 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 10G port 1 with class 0 open for 3,000 ns of 4,000 ns: 80 class-0 frames of
        800 to 1,522 bytes and 150 class-7 frames of 64 to 200 bytes 200 to 1,200 ns apart
    * - ``top-gate_too_long_edge``
-     - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,188-byte frame leaves,
-       the 1,189-byte frame never does and is counted as one overrun, the frames behind it leave
+     - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
+       the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
    * - ``top-gate_too_long_wrap``
      - a class-7 window of 600 ns at the end of the cycle and 600 ns at its start: U reads
-       1,200 ns, 1,438 bytes leave across the cycle end, 1,439 bytes are discarded and counted
+       1,200 ns, 1,437 bytes leave across the cycle end, 1,438 bytes are discarded and counted
    * - ``top-gate_too_long_swap``
      - a 1,500-byte frame waits for a 2,000 ns window when a swap shortens it to 1,000 ns: it never
        leaves, one overrun is counted, the frames behind it leave in the new windows

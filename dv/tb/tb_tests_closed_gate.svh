@@ -492,7 +492,7 @@ function automatic int closed_count_length(int port, int length);
   return n;
 endfunction
 
-// U of class 7 is 1,000 ns, so 1,188 bytes is the longest frame kept at 10G; a frame of 1,189
+// U of class 7 is 1,000 ns, so 1,187 bytes is the longest frame kept at 10G; a frame of 1,188
 // bytes is discarded and the frames behind it leave
 task automatic test_gate_too_long_edge();
   int egress = 1;
@@ -500,8 +500,8 @@ task automatic test_gate_too_long_edge();
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{1};
-  bytes_t kept = make_frame(src, 0, egress, 1188, 1, 7, 1);
-  bytes_t dropped = make_frame(src, 0, egress, 1189, 1, 7, 1);
+  bytes_t kept = make_frame(src, 0, egress, 1187, 1, 7, 1);
+  bytes_t dropped = make_frame(src, 0, egress, 1188, 1, 7, 1);
   bytes_t behind[$];
   max_cycles = core_cycles + 200_000;
   closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
@@ -518,12 +518,12 @@ task automatic test_gate_too_long_edge();
   drain(30_000);
   // the last frame behind can take the third window and still be on the line at its end
   wait_ns(16_000);
-  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,188-byte frame");
-  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,189-byte frame");
+  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,187-byte frame");
+  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,188-byte frame");
   foreach (behind[k]) closed_expect_sent(egress, frame_serial(behind[k]), 1, "a frame behind it");
   closed_expect_overruns(egress, 1);
   final_checks();
-  core_finish(", 1,188 bytes kept and 1,189 discarded in a 1,000 ns window");
+  core_finish(", 1,187 bytes kept and 1,188 discarded in a 1,000 ns window");
 endtask
 
 // the class-7 window wraps from the last entry to the first: U is 600 + 600 ns
@@ -533,8 +533,8 @@ task automatic test_gate_too_long_wrap();
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{1};
-  bytes_t kept = make_frame(src, 0, egress, 1438, 1, 7, 1);
-  bytes_t dropped = make_frame(src, 0, egress, 1439, 1, 7, 1);
+  bytes_t kept = make_frame(src, 0, egress, 1437, 1, 7, 1);
+  bytes_t dropped = make_frame(src, 0, egress, 1438, 1, 7, 1);
   bytes_t behind = make_frame(src, 0, egress, 500, 1, 7, 1);
   max_cycles = core_cycles + 200_000;
   closed_too_long_start((1 << egress) | (1 << src), 1 << egress);
@@ -548,12 +548,12 @@ task automatic test_gate_too_long_wrap();
   send_frame(src, behind);
   drain(30_000);
   wait_ns(8_000);
-  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,438-byte frame");
-  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,439-byte frame");
+  closed_expect_sent(egress, frame_serial(kept), 1, "the 1,437-byte frame");
+  closed_expect_sent(egress, frame_serial(dropped), 0, "the 1,438-byte frame");
   closed_expect_sent(egress, frame_serial(behind), 1, "the frame behind it");
   closed_expect_overruns(egress, 1);
   final_checks();
-  core_finish(", window across the cycle end, 1,438 bytes kept and 1,439 discarded");
+  core_finish(", window across the cycle end, 1,437 bytes kept and 1,438 discarded");
 endtask
 
 // A 1,500-byte frame waits for a class-7 window of 2,000 ns when a swap shortens the window to
@@ -592,8 +592,8 @@ task automatic test_gate_too_long_swap();
 endtask
 
 // Class 6 is open for 2,000 ns, hold is set for its first 600 ns, so U is 2,000 ns and P is
-// 1,400 ns. With preemption active a 1,510-byte frame lies between the two limits (1,504 and
-// 2,438 bytes) and is discarded; the frames behind it leave.
+// 1,400 ns. With preemption active a 1,510-byte frame lies between the two limits (1,503 and
+// 2,437 bytes) and is discarded; the frames behind it leave.
 task automatic test_gate_too_long_hold();
   int egress = 1;
   int src = 0;

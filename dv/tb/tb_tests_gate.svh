@@ -571,14 +571,16 @@ localparam int GateStageG = 2;
 
 // longest egress length that the window rule keeps in a usable time of u ns
 function automatic int gate_longest_kept(int port, longint u, int margin);
-  longint t = u - 18;
+  longint t = u - 19;
   longint b = port < NumXg ? t + t / 4 : t / 8;
   return int'(b) - 8 - margin - (port < NumXg ? GateStageXg : GateStageG);
 endfunction
 
 // One class-0 copy at a time waits at an idle port for a short window of its class, at lengths up
 // to the longest that the window rule keeps and one byte more. Every copy kept must start in the
-// window it waited for and end by its close, and the longer one is discarded and counted.
+// window it waited for and end by its close, and the longer one is discarded and counted. A
+// cycle of 4,000 or 8,000 ns puts its opens at three phases of the 15 ns period of the core clock
+// and PTP fraction, so that 15 rounds of five lengths give each length more than one phase.
 task automatic gate_open_start(int port, int src, longint cycle, longint open_ns, int margin,
                                int rounds);
   gate_entry_t e[$];
@@ -651,8 +653,8 @@ task automatic gate_open_start(int port, int src, longint cycle, longint open_ns
       kept++;
       if (first - open < first_delay) first_delay = first - open;
       if (first - open > last_delay) last_delay = first - open;
-      $display("gate: port %0d copy of %0d bytes on the MII from %0.1f to %0.1f ns after the open",
-               port, lengths[k], first - open, last - open);
+      $display("gate: port %0d copy of %0d bytes on the MII from %0.1f to %0.1f ns after the open at %0d ns of the 15 ns period",
+               port, lengths[k], first - open, last - open, opens[k] % 15);
       if (first < open - 2.0 * 1.875 || first >= open + real'(open_ns))
         sb.fail($sformatf("port %0d: the %0d-byte copy started %0.1f ns after the open it waited for, outside its window of %0d ns",
                           port, lengths[k], first - open, open_ns));
@@ -666,16 +668,16 @@ task automatic gate_open_start(int port, int src, longint cycle, longint open_ns
                         open_ns, margin, kept, longest, first_delay, last_delay, dropped));
 endtask
 
-// class 0 open 400 ns of 4,000 at 10G with the reset margin, copies of 434 to 438 bytes
+// class 0 open 400 ns of 4,000 at 10G with the reset margin, copies of 433 to 437 bytes
 task automatic test_gate_open_start_10g();
   max_cycles = core_cycles + 160_000;
-  gate_open_start(1, 0, 4_000, 400, 16, 10);
+  gate_open_start(1, 0, 4_000, 400, 16, 15);
 endtask
 
 // class 0 open 2,000 ns of 8,000 at 1G with no margin, copies of 233 to 237 bytes
 task automatic test_gate_open_start_gig();
   max_cycles = core_cycles + 200_000;
-  gate_open_start(NumXg, 0, 8_000, 2_000, 0, 5);
+  gate_open_start(NumXg, 0, 8_000, 2_000, 0, 15);
 endtask
 
 task automatic run_gate_test(string name, output bit handled);

@@ -37,8 +37,9 @@ module tsn_egress_overrun #(
   localparam int unsigned KeepW = ByteW + 1;
   localparam logic [GateLeftW-1:0] Unbounded = '1;
 
-  // gate_left is 16 ns short of the window and the gate opens up to a core cycle late
-  localparam logic [GateLeftW-1:0] OpenLossNs = 18;
+  // gate_left is 16 ns short of the window, and its first sample in a window is counted from a
+  // whole-ns time 1 to 3 ns past the open
+  localparam logic [GateLeftW-1:0] OpenLossNs = 19;
 
   // the SDU leaves out the addresses and the FCS
   localparam int unsigned SduOverhead = 16;

@@ -24,7 +24,7 @@ module tb_sched;
   localparam int ExpressLagSlow = 4;
 
   // queue-head test of copies too long for their windows
-  localparam int OpenLossNs = 18;
+  localparam int OpenLossNs = 19;
   localparam int SduOverhead = 16;
   localparam int ResumeBytes = 24;
   localparam int HostPort = NP - 1;
