@@ -978,3 +978,15 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        counted, every cell and copy free again, the later frame forwarded) and ``unit-ingress``
        (cuts at the third cell and at the first cell of a long and of a one-cell frame, the next
        frames of the source whole).
+   * - C-71
+     - ``top-corner_ue_replicated`` reported that the preempted copy on port 2 of a frame with an
+       uncorrectable cell was neither ended with an error nor counted as an egress drop. The
+       design had done both. The editor ended the copy with an error beat and counted the drop,
+       and the MAC merge sent the final mPacket with an error code and a bad FCS, but about 300 ns
+       after the test had read the counters and the transmitted frames. The express frames were
+       sent by a process that the test did not wait for, so the drain saw no pending frame and
+       ended after 1 µs.
+     - minor (test)
+     - The test waits for its express frames to be sent and then for a copy of the frame on both
+       ports, up to 20 µs, before it checks the outcome.
+     - ``top-corner_ue_replicated`` (seeds 1 and 2).

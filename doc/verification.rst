@@ -357,7 +357,7 @@ Each corner case of the requirements has a top-level test of its own with its ow
        configured and takes express frames during the copy. A double-bit error is placed in the
        word of cell 8 of the frame in one cell bank, found by the writes of the frame. Each copy
        that started ends with an error mark and a bad FCS and none leaves whole, each port counts
-       one egress drop, an uncorrectable fault is recorded, every cell and copy is free again and
+       one egress drop once both copies have left, an uncorrectable fault is recorded, every cell and copy is free again and
        every other frame is delivered
    * - ``top-corner_gate_close_fragment``
      - class-6 frames of 1,100 bytes in 2,000 ns windows of a 10G port, preempted by a burst of

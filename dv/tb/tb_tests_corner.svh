@@ -422,9 +422,17 @@ task automatic test_corner_ue_replicated();
       send_frame(express_src, express_frame(express_src, second_port, 64 + 40 * k));
       wait_ns(150);
     end
-  join_none
+  join
   wait_port_idle(express_src);
   drain(40_000);
+
+  // The copy of the second port ends only after the express frames that preempt it, later than
+  // the model's pending frames can show, so the outcome waits for a copy on both ports.
+  deadline = $realtime + 20_000_000.0;
+  while ((count_serial(first_port, serial) == 0 || count_serial(second_port, serial) == 0) &&
+         $realtime < deadline)
+    wait_ns(200);
+  wait_ns(200);
 
   // each copy that started ends with an error and a bad FCS, and none leaves whole
   ue_errors = sb.errors;

@@ -37,7 +37,7 @@ checked again on the way out.
 | Clock-domain crossings cleared by a reset handshake, receive reset discard counters | built |
 | Transmit FIFO flush on link loss and transmit reset | built |
 | Post-reset walk of the buffer, stream and forwarding RAMs with good check bits | built |
-| Frame preemption (802.3br/802.1Qbu): MAC merge sublayer in both directions on every line port, verify with three voted copies, configuration and 802.3br counters on table port 13 | built; preemption and verify are off at reset. With preemption on, an uncorrectable error in the copy being preempted is not ended with an error (`top-corner_ue_replicated`, listed) |
+| Frame preemption (802.3br/802.1Qbu): MAC merge sublayer in both directions on every line port, verify with three voted copies, configuration and 802.3br counters on table port 13 | built; preemption and verify are off at reset |
 | Length-aware start permits with hold, two credit-based shapers per port | built |
 | Maximum SDU per port and class, usable time of each class from a walk of every committed port list, queue-head discard of copies too long for their windows with a transmission overrun count | built; checked by `unit-gate`, `unit-sched` and eight `top-gate_too_long_*` tests |
 | Gate control lists (802.1Qbv): 13 port lists and 64 stream-gate lists with atomic swap at a computed change time, realignment after a clock step, two staggered copies with a comparator | built |
@@ -132,7 +132,7 @@ and its number of failing lines are those listed; any other failure fails.
 
 | Item | Reason |
 |---|---|
-| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, the preempted copy of a frame with an uncorrectable cell is neither ended with an error nor counted as an egress drop (`top-corner_ue_replicated`, listed), a receive reset with a frame in assembly is not counted as an assembly error (design review C-49); the MAC merge link is specified and model-checked (`make model`). |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. With preemption on, a receive reset with a frame in assembly is not counted as an assembly error (design review C-49); the MAC merge link is specified and model-checked (`make model`). |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
