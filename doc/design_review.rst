@@ -297,21 +297,6 @@ issues of the README.
      - While a swap is pending only a copy too long for both lists is discarded, and from the
        change time the new list alone decides.
      - ``unit-sched``, ``top-gate_too_long_fits_new``.
-   * - C-69
-     - With a single-bit error in all 77 gate lists read in one cycle, 15 lists were reported
-       more than 64 cycles after the read (``unit-gate`` seed 1: list 1 flagged in cycle
-       730,010 not reported within 64 cycles), and with a comparator disagreement the last
-       report left 81 cycles after its read.
-     - major
-     - The gate unit had one fault output and the record FIFO took one record per cycle. Lists 0
-       to 38 and the disagreements are now reported on the unit's own source and lists 39 to 76
-       on a second source, each round robin. The safety unit writes that source into the record
-       FIFO on a port of its own, and the FIFO keeps even and odd positions in two RAM banks, so
-       two records can be written per cycle. The last report leaves at most 43 cycles after its
-       read.
-     - ``unit-gate`` (errors planted in all 77 lists of one cycle, then a disagreement in such a
-       cycle), ``unit-csr`` (both gate sources in every cycle of a burst, none lost, and two
-       records a cycle into a filling FIFO).
    * - N-6
      - A counter word with bad parity is reported, then written back with its increment and
        fresh parity, and later reads return a wrong count as good. A flip in an increment
@@ -328,8 +313,14 @@ Code review of the landed units
 A code review of the landed gates, policing, FRER, safety unit and host port, with one run of the
 whole suite, gave the rows below. Rows C-1 to C-5 are defects or test faults seen in the suite,
 C-6 to C-17 are findings from reading the design and its tests. Rows C-18 to C-20 give the causes
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-50 to C-52 from the wire formats of the port MACs against the MAC Merge sublayer clause and the XGMII receive rules.
-of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level, and C-60 to C-64 from the closed-gate check with preemption active and the hold count of the MAC merge.
+of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 to C-44 from the
+MAC merge integration, the closed-gate check at the MII, the scheduler bench at more seeds, the
+gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level,
+C-50 to C-59 from the wire formats of the port MACs against the MAC Merge sublayer clause and the
+XGMII receive rules and from the transmit, statistics and table tests, C-60 to C-67 from the
+closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-72
+from the window rule at each phase of the open, the gate fault bound, the replicated
+uncorrectable frame and the start of the formal build.
 
 .. list-table::
    :header-rows: 1
@@ -1010,3 +1001,30 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        meets more than one of the three phases of the open), ``top-gate_open_start_gig``,
        ``top-gate_too_long_edge``, ``top-gate_too_long_wrap`` and ``unit-sched`` (the longest
        copy kept and one byte more at the worst first ``gate_left``).
+   * - C-69
+     - With a single-bit error in all 77 gate lists read in one cycle, 15 lists were reported
+       more than 64 cycles after the read (``unit-gate`` seed 1: list 1 flagged in cycle
+       730,010 not reported within 64 cycles), and with a comparator disagreement the last
+       report left 81 cycles after its read.
+     - major
+     - The gate unit had one fault output and the record FIFO took one record per cycle. Lists 0
+       to 38 and the disagreements are now reported on the unit's own source and lists 39 to 76
+       on a second source, each round robin. The safety unit writes that source into the record
+       FIFO on a port of its own, and the FIFO keeps even and odd positions in two RAM banks, so
+       two records can be written per cycle. The last report leaves at most 43 cycles after its
+       read.
+     - ``unit-gate`` (errors planted in all 77 lists of one cycle, then a disagreement in such a
+       cycle), ``unit-csr`` (both gate sources in every cycle of a burst, none lost, and two
+       records a cycle into a filling FIFO).
+   * - C-71
+     - ``top-corner_ue_replicated`` reported that the preempted copy on port 2 of a frame with an
+       uncorrectable cell was neither ended with an error nor counted as an egress drop. The
+       design had done both. The editor ended the copy with an error beat and counted the drop,
+       and the MAC merge sent the final mPacket with an error code and a bad FCS, but about 300 ns
+       after the test had read the counters and the transmitted frames. The express frames were
+       sent by a process that the test did not wait for, so the drain saw no pending frame and
+       ended after 1 µs.
+     - minor (test)
+     - The test waits for its express frames to be sent and then for a copy of the frame on both
+       ports, up to 20 µs, before it checks the outcome.
+     - ``top-corner_ue_replicated`` (seeds 1 and 2).
