@@ -1271,6 +1271,13 @@ testbench writes a random word into every RAM entry before its post-reset walk, 
 that the RAMs start with bad check bits otherwise depends on the seed and on how Verilator names
 the module scope.
 
+A flop with an asynchronous reset takes its reset value in simulation only at a falling edge of
+its reset or at a clock edge while the reset is low. Behind a reset synchronizer whose output
+starts low, no falling edge comes, and the flop drives its random start value until the first
+clock edge of its domain. The top-level testbench therefore starts its transmit monitors after
+the first edge of each transmit clock, because a sample at that edge would show the start value
+of the MII outputs, which the reset holds at idle in silicon.
+
 Run time
 --------
 

@@ -667,6 +667,9 @@ module tb_top;
     xg_link_up  = '0;
     g_link_up   = '0;
     #2;
+    // The transmit monitors start after the first edge of their clock. A flop whose synchronized
+    // reset is already low at time zero sees no falling edge and keeps its random initial value
+    // up to that edge, where a monitor would sample it, while the reset holds it in silicon.
     for (int p = 0; p < NumXg; p++) begin
       automatic probe rxp = new(sb, p, 0);
       automatic probe txp = new(sb, p, 1);
@@ -675,6 +678,7 @@ module tb_top;
       xg_rx_mon[p] = new(xg_rx_vif[p], p, rxp);
       xg_tx_mon[p] = new(xg_tx_vif[p], p, txp);
       xg_tx_mon[p].start_sink = stp;
+      xg_tx_mon[p].skip_first_edge = 1;
     end
     for (int p = 0; p < NumG; p++) begin
       automatic probe rxp = new(sb, NumXg + p, 0);
@@ -684,6 +688,7 @@ module tb_top;
       g_rx_mon[p] = new(g_rx_vif[p], NumXg + p, rxp);
       g_tx_mon[p] = new(g_tx_vif[p], NumXg + p, txp);
       g_tx_mon[p].start_sink = stp;
+      g_tx_mon[p].skip_first_edge = 1;
     end
     gate_check_attach();
     begin

@@ -456,6 +456,7 @@ package tsn_tb_pkg;
     longint unsigned window_bytes;
     bit window_on;
     bit in_frame;
+    bit skip_first_edge;
 
     function new(virtual tsn_xgmii_if vif, int port, frame_sink sink);
       this.vif = vif;
@@ -502,6 +503,7 @@ package tsn_tb_pkg;
       int pre_count;
       logic [63:0] d;
       logic [7:0] c;
+      if (skip_first_edge) @(posedge vif.clk);
       forever begin
         @(posedge vif.clk);
         d = vif.d;
@@ -690,6 +692,7 @@ package tsn_tb_pkg;
     longint unsigned window_bytes;
     bit window_on;
     bit in_frame;
+    bit skip_first_edge;
 
     function new(virtual tsn_gmii_if vif, int port, frame_sink sink);
       this.vif = vif;
@@ -701,6 +704,7 @@ package tsn_tb_pkg;
       tb_frame f;
       bit in_data;
       int pre_count;
+      if (skip_first_edge) @(posedge vif.clk);
       forever begin
         @(posedge vif.clk);
         if (vif.en) begin
