@@ -147,6 +147,18 @@ topf-%: $(TOPF_BIN)
 	$(RUN) topf-$* $(BUILD)/top-formal/$*.log $(TOPF_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
 		+out=$(BUILD)/top-formal/$* $(call cov_file,topf-$*)
 
+# Each seed starts every flop of the small build from other values, so two_long_frames runs at two
+# more seeds. A run takes about 10 s.
+TOPF_SEEDS := 2 3
+
+topf: $(addprefix topf-two_long_frames-seed,$(TOPF_SEEDS))
+
+$(addprefix topf-two_long_frames-seed,$(TOPF_SEEDS)): topf-two_long_frames-seed%: $(TOPF_BIN)
+	$(RUN) topf-two_long_frames-seed$* $(BUILD)/top-formal/two_long_frames-seed$*.log $(TOPF_BIN) \
+		+verilator+rand+reset+2 +verilator+seed+$* +test=two_long_frames +seed=$* \
+		+out=$(BUILD)/top-formal/two_long_frames-seed$* \
+		$(call cov_file,topf-two_long_frames-seed$*)
+
 # The throughput tests run a shorter window in the suite and the upset campaign fewer upsets.
 # Both check the same rules there, and the measure-* targets below run them at full length.
 TOP_ARGS_all_ports_uniform := +run_us=30 +warm_us=10

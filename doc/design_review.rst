@@ -978,3 +978,16 @@ of C-6 to C-8. Rows C-32 and C-33 come from runs of the closed-gate proof, C-34 
        counted, every cell and copy free again, the later frame forwarded) and ``unit-ingress``
        (cuts at the third cell and at the first cell of a long and of a one-cell frame, the next
        frames of the source whole).
+   * - C-72
+     - ``topf-two_long_frames`` failed at seeds 3, 7, 10 and 14 with a 0-byte errored frame on 1G
+       port 2 about 14 ns into the run, and on the full build ``smoke_10g`` at seed 9 saw a start
+       character in lane 2 of 10G port 1 at 3.3 ns. Both came from the sample that the transmit
+       monitors took at the first edge of their clock. In simulation a flop behind a reset
+       synchronizer whose stages start low sees no falling reset edge, so it drives its random
+       start value until that edge, while in silicon the asserted reset holds it at idle.
+     - minor (test)
+     - The transmit monitors of the top-level testbench start after the first edge of their
+       clock. Frames that start on any later edge, also during the reset, are still checked. The
+       design was not at fault.
+     - ``topf-two_long_frames`` at seeds 1 to 3 (seed 3 failed before the change) and
+       ``top-smoke_10g`` at seed 9.
