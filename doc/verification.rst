@@ -246,7 +246,9 @@ ports that the build lacks with their links down.
        Neither long frame is forwarded (each is over the total cell limit) and both are counted
        under admission, a cut frame is counted as abandoned at its port without its bytes, every
        cell and copy is free again and the later frame is forwarded. Without the cut the switch
-       stops and the cycle watchdog ends the run (C-67)
+       stops and the cycle watchdog ends the run (C-67). CI runs it at seeds 1 to 3
+       (``topf-two_long_frames-seed2`` and ``-seed3``), because each seed starts the small build
+       from other flop values (C-72)
    * - ``top-gig_tag_insert``
      - a VLAN tag, an R-TAG and both inserted on 1G port 8, frames of 64 to 1,522 bytes that
        step over every beat boundary up to 544 bytes and the cell boundaries the edits cross,
@@ -1280,6 +1282,13 @@ value, so a RAM starts with one word repeated and not with random words. The buf
 testbench writes a random word into every RAM entry before its post-reset walk, because its check
 that the RAMs start with bad check bits otherwise depends on the seed and on how Verilator names
 the module scope.
+
+A flop with an asynchronous reset takes its reset value in simulation only at a falling edge of
+its reset or at a clock edge while the reset is low. Behind a reset synchronizer whose output
+starts low, no falling edge comes, and the flop drives its random start value until the first
+clock edge of its domain. The top-level testbench therefore starts its transmit monitors after
+the first edge of each transmit clock, because a sample at that edge would show the start value
+of the MII outputs, which the reset holds at idle in silicon.
 
 Run time
 --------
