@@ -117,10 +117,12 @@ $(addprefix unit-sched-seed,$(SCHED_SEEDS)): unit-sched-seed%: unit-sched
 		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-sched-seed$*)
 
 # top-level tests
+GATE_RULE := dv/formal/tsn_formal_gate_rule.sv dv/formal/tsn_formal_gate_bind.sv
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
 
-$(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/full.f dv/tb/tb_top.f
+$(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/full.f \
+	dv/tb/tb_top.f
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/full.f -f dv/tb/tb_top.f \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
@@ -134,7 +136,8 @@ top: $(addprefix top-,$(TOP_TESTS))
 TOPF_TESTS ?= two_long_frames
 TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
 
-$(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) rtl/formal.f rtl/full.f dv/tb/tb_top.f
+$(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/formal.f \
+	rtl/full.f dv/tb/tb_top.f
 	mkdir -p $(BUILD)/top-formal
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \

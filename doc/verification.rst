@@ -940,9 +940,11 @@ because the formal front end takes only immediate assertions, and the harness pr
 written twice: as immediate assertions for the proof and as concurrent assertions that
 ``unit-formal`` runs in Verilator under random legal stimulus. The closed-gate checker
 (``tsn_formal_gate_rule``) is the exception: ``dv/formal/tsn_formal_gate_bind.sv`` binds it into
-the permit unit, and ``unit-sched`` lists that file, so its concurrent assertions run in the
-scheduler bench at every seed. The top-level testbench does not list it, so the top-level tests
-check the rule only at the MII with the testbench's own gate model (``tb_gate_check``). A task that ends in anything but a pass, including a timeout after
+the permit unit. Both ``unit-sched`` and the top-level testbench list that file, so its concurrent
+assertions run at every line port in the scheduler bench at every seed, in every top-level test of
+the full build and in the tests of the formal build. There every group of the proof is asserted
+and none is assumed. The top-level tests also check the rule at the MII with the testbench's own
+gate model (``tb_gate_check``). A task that ends in anything but a pass, including a timeout after
 ``FORMAL_TIMEOUT`` (600 s), fails the target.
 
 .. list-table::
@@ -1041,7 +1043,7 @@ Lemmas
 The induction closes at depth 2 with the lemmas below, which link the unit's state to the model.
 Each lemma task proves its own group and assumes only groups that the tasks before it prove, and
 the rule task assumes them all, so the tasks together prove the rule. Each lemma is also a
-concurrent assertion in ``unit-sched``.
+concurrent assertion in ``unit-sched`` and in the top-level tests.
 
 .. list-table::
    :header-rows: 1
