@@ -1,4 +1,14 @@
 // closed-gate rule in every simulation of the permit unit that lists this file
+
+// The proof resets only at the start and assumes the permits, start events and head frames that
+// the scheduler and the MAC allow. A core reset clears the rule together with the unit, so each
+// reset starts both from the state the proof starts from, and the scheduler's rules are
+// assertions of tsn_egress_macs and of the unit in the same run. A start event can still arrive
+// after a flush has revoked its permit, because it crosses from the transmit clock after the MAC
+// took the frame. The rule and the unit then both count the frame with the length of that permit,
+// which is the length of the frame on the wire, so every group is asserted here as proved.
+// OnlyPort keeps its default, so every line port is checked, each with the logic of a proved port
+// of its speed, and the host port, whose stream has backpressure, is not.
 bind tsn_egress_permit tsn_formal_gate_rule #(
     .Cfg      (Cfg),
     .GateLeftW(GateLeftW)
