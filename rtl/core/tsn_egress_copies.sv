@@ -54,6 +54,10 @@ module tsn_egress_copies #(
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned TakeNone = 0;
+  localparam int unsigned TakeTail = 1;
+  localparam int unsigned TakeHead = 2;
+  localparam int unsigned TakeCases = 3;
 
   typedef struct packed {
     logic [CopyIdW-1:0] copy;
@@ -77,6 +81,8 @@ module tsn_egress_copies #(
   logic [NC-1:0][CountW-1:0] owed_q, owed_d;
   // kind of each report owed, oldest in bit 0: set for a withdrawn frame
   logic [NC-1:0][Depth-1:0] back_q, back_d;
+  // slots that hold a copy, kept with head and count so the release pick needs no rotation
+  logic [NC-1:0][Depth-1:0] live_q, live_d;
 
   // context view of the MAC signals; the host context has no MAC and never gets a report
   logic [NC-1:0] ctx_report;
@@ -129,19 +135,29 @@ module tsn_egress_copies #(
     return sum[0];
   endfunction
 
+  // slots from head, count entries on, with wrap
+  function automatic logic [Depth-1:0] slots_of(input logic [IdxW-1:0] first,
+                                                 input logic [CountW-1:0] number);
+    logic [Depth-1:0] slots;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic [IdxW-1:0] offset;
+      offset = IdxW'(i) - first;
+      slots[i] = CountW'(offset) < number;
+    end
+    return slots;
+  endfunction
+
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
       logic [Depth-1:0] written;
       written = '0;
       settled[c] = 1'b1;
-      for (int unsigned k = 0; k < Depth; k++) begin
-        logic [IdxW-1:0] i;
-        i = head_q[c] + IdxW'(k);
-        if (CountW'(k) < count_q[c]) begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (live_q[c][i]) begin
           if (entry_q[c][i].reading || (entry_q[c][i].data && !entry_q[c][i].fin)) begin
             settled[c] = 1'b0;
           end
-          written[k] = entry_q[c][i].fin_sof && !entry_q[c][i].lost;
+          written[i] = entry_q[c][i].fin_sof && !entry_q[c][i].lost;
         end
       end
       settled[c] = settled[c] && count_ones(written) == owed_q[c];
@@ -161,20 +177,36 @@ module tsn_egress_copies #(
   end
 
   // lowest ready context, selected one-hot
+  logic [NC-1:0] ready_below;
   logic [NC-1:0] pick_onehot;
   logic [NC-1:0] ctx_back;
+  logic [NC-1:0] ctx_take;
+  logic requeue_free;
+  logic release_free;
   entry_t pick_entry;
 
-  assign pick_onehot = ready & (~ready + NC'(1));
-  assign pick_valid  = ready != '0;
+  // prefix OR of the ready contexts below each one
+  always_comb begin
+    ready_below = ready << 1;
+    for (int unsigned step = 1; step < NC; step = 2 * step) begin
+      ready_below = ready_below | (ready_below << step);
+    end
+  end
 
-  // a copy whose report says withdrawn goes back to its queue instead of being released
+  assign pick_onehot = ready & ~ready_below;
+  assign pick_valid = ready != '0;
+  assign requeue_free = !requeue_valid || requeue_ready;
+  assign release_free = !release_valid || release_ready;
+
+  // A copy whose report says withdrawn goes back to its queue instead of being released. Each
+  // context decides its own take, so the list updates wait for no OR across the contexts.
   always_comb begin
     pick = '0;
     pick_entry = '0;
     for (int unsigned c = 0; c < NC; c++) begin
       ctx_back[c] = sel_entry[c].fin_sof && !sel_entry[c].lost && !ctx_lost[c] &&
           owed_q[c] != '0 && sel_back[c];
+      ctx_take[c] = pick_onehot[c] && (ctx_back[c] ? requeue_free : release_free);
       if (pick_onehot[c]) begin
         pick = pick | CtxIdxW'(c);
         pick_entry = pick_entry | sel_entry[c];
@@ -183,8 +215,7 @@ module tsn_egress_copies #(
   end
 
   assign pick_back = (pick_onehot & ctx_back) != '0;
-  assign take = pick_valid &&
-      (pick_back ? (!requeue_valid || requeue_ready) : (!release_valid || release_ready));
+  assign take = pick_valid && (pick_back ? requeue_free : release_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,6 +263,7 @@ module tsn_egress_copies #(
     count_d = count_q;
     owed_d = owed_q;
     back_d = back_q;
+    live_d = live_q;
     report_error = '0;
     sof_stray = '0;
 
@@ -240,6 +272,12 @@ module tsn_egress_copies #(
       logic sof_done;
       logic [IdxW-1:0] tail;
       logic [IdxW-1:0] slot;
+      logic [CountW-1:0] count_kept;
+      // Reports owed and their kinds are formed for no take, a take from the tail and a take
+      // from the head, and the context's take selects one last.
+      logic [TakeCases-1:0][CountW-1:0] owed_case;
+      logic [TakeCases-1:0][Depth-1:0] back_case;
+      logic [TakeCases-1:0] error_case;
       fin_done = 1'b0;
       sof_done = 1'b0;
       tail = head_q[c] + IdxW'(count_q[c] - CountW'(1));
@@ -274,36 +312,41 @@ module tsn_egress_copies #(
         end
       end
 
-      // released head, or tail in recovery
-      if (take && pick_onehot[c] && from_tail[c]) begin
-        if (tail_entry[c].fin_sof && !tail_entry[c].lost) begin
-          owed_d[c] = owed_d[c] - CountW'(1);
-          back_d[c][owed_d[c][IdxW-1:0]] = 1'b0;
-        end
-        count_d[c] = count_d[c] - CountW'(1);
-      end else if (take && pick_onehot[c]) begin
-        if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
-          owed_d[c] = owed_d[c] - CountW'(1);
-          back_d[c] = back_q[c] >> 1;
-        end
-        head_d[c]  = head_q[c] + IdxW'(1);
-        count_d[c] = count_d[c] - CountW'(1);
+      // released tail in recovery, or released head
+      for (int unsigned t = 0; t < TakeCases; t++) begin
+        owed_case[t] = owed_q[c];
+        back_case[t] = back_q[c];
+      end
+      if (tail_entry[c].fin_sof && !tail_entry[c].lost) begin
+        owed_case[TakeTail] = owed_q[c] - CountW'(1);
+        back_case[TakeTail][owed_case[TakeTail][IdxW-1:0]] = 1'b0;
+      end
+      if (head_entry[c].fin_sof && !head_entry[c].lost && !ctx_lost[c]) begin
+        owed_case[TakeHead] = owed_q[c] - CountW'(1);
+        back_case[TakeHead] = back_q[c] >> 1;
       end
 
-      // reports
-      if (ctx_report[c]) begin
-        if (owed_d[c] == CountW'(Depth)) begin
-          report_error[c] = 1'b1;
-        end else begin
-          back_d[c][owed_d[c][IdxW-1:0]] = ctx_withdrawn[c];
-          owed_d[c] = owed_d[c] + CountW'(1);
+      for (int unsigned t = 0; t < TakeCases; t++) begin
+        error_case[t] = 1'b0;
+
+        // reports
+        if (ctx_report[c]) begin
+          if (owed_case[t] == CountW'(Depth)) begin
+            error_case[t] = 1'b1;
+          end else begin
+            back_case[t][owed_case[t][IdxW-1:0]] = ctx_withdrawn[c];
+            owed_case[t] = owed_case[t] + CountW'(1);
+          end
+        end
+
+        // frames in the FIFO are gone without a report while its crossing is cleared
+        if (ctx_lost[c]) begin
+          owed_case[t] = '0;
+          back_case[t] = '0;
         end
       end
 
-      // frames in the FIFO are gone without a report while its crossing is cleared
       if (ctx_lost[c]) begin
-        owed_d[c] = '0;
-        back_d[c] = '0;
         for (int unsigned k = 0; k < Depth; k++) begin
           if (entry_d[c][k].sof) begin
             entry_d[c][k].lost = 1'b1;
@@ -312,6 +355,7 @@ module tsn_egress_copies #(
       end
 
       // new copy
+      count_kept = count_q[c];
       if (load_valid && load_ctx == CtxIdxW'(c)) begin
         entry_d[c][slot] = '{
             copy: load_copy,
@@ -326,7 +370,29 @@ module tsn_egress_copies #(
             fin_sof: 1'b0,
             lost: 1'b0
         };
-        count_d[c] = count_d[c] + CountW'(1);
+        count_kept = count_q[c] + CountW'(1);
+      end
+
+      // take selects the case
+      if (ctx_take[c] && from_tail[c]) begin
+        owed_d[c] = owed_case[TakeTail];
+        back_d[c] = back_case[TakeTail];
+        report_error[c] = error_case[TakeTail];
+        count_d[c] = count_kept - CountW'(1);
+        live_d[c] = slots_of(head_q[c], count_kept - CountW'(1));
+      end else if (ctx_take[c]) begin
+        owed_d[c] = owed_case[TakeHead];
+        back_d[c] = back_case[TakeHead];
+        report_error[c] = error_case[TakeHead];
+        head_d[c] = head_q[c] + IdxW'(1);
+        count_d[c] = count_kept - CountW'(1);
+        live_d[c] = slots_of(head_q[c] + IdxW'(1), count_kept - CountW'(1));
+      end else begin
+        owed_d[c] = owed_case[TakeNone];
+        back_d[c] = back_case[TakeNone];
+        report_error[c] = error_case[TakeNone];
+        count_d[c] = count_kept;
+        live_d[c] = slots_of(head_q[c], count_kept);
       end
     end
   end
@@ -337,11 +403,13 @@ module tsn_egress_copies #(
       count_q <= '0;
       owed_q  <= '0;
       back_q  <= '0;
+      live_q  <= '0;
     end else begin
       head_q  <= head_d;
       count_q <= count_d;
       owed_q  <= owed_d;
       back_q  <= back_d;
+      live_q  <= live_d;
     end
   end
 
@@ -365,6 +433,8 @@ module tsn_egress_copies #(
                      data_valid && data_ctx == CtxIdxW'(c) |-> count_q[c] != '0 &&
                      entry_q[c][head_q[c]+IdxW'(count_q[c]-CountW'(1))].reading);
     assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= count_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     live_q[c] == slots_of(head_q[c], count_q[c]));
     // every first beat in a FIFO belongs to a held copy whose cells went to the editor
     assert property (@(posedge clk) disable iff (!rst_n) !sof_stray[c]);
   end
