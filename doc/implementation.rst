@@ -325,6 +325,13 @@ the change, from the netlists of the unit:
      - -178
      - ``tsn_egress_copies`` counts written frames with an adder tree and selects the releasing
        context one-hot
+   * - release pick of the copy list, second change
+     - -178
+     - not measured, the run had not finished
+     - ``tsn_egress_copies`` lets each context take from its own pick bit and withdrawn flag,
+       forms the report count and kinds for no take, a tail take and a head take ahead of the
+       take, reads the held slots from a mask kept with the head and count, and finds the lowest
+       ready context by a prefix OR
    * - statistics parity check into the fault register
      - -1,216
      - +190
@@ -404,6 +411,13 @@ The copy list and statistics changes keep the function of the earlier RTL. A Yos
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
 and output equal. It left one internal signal of the copy list unproven, the withdrawn flag of
 the picked copy, which the new RTL clears when no context is ready and which is not used then.
+The second change of the copy list keeps every register of the first and adds the mask of held
+slots, which an assertion compares with the head and count in every cycle. The releases, the
+requeues and their order and cycles are unchanged, and ``make unit-sched`` (seeds 1 to 3),
+``make unit-egress`` and ``make unit-gate`` pass on it, as do the top-level tests
+``make top-link_loss_reports``, ``make top-release_withdraw_load``,
+``make top-release_abandon_gig``, ``make top-stats_sent_withdrawn``, ``make top-gate_queued``
+and ``make top-all_ports_uniform``. No equivalence proof was run on it.
 
 The buffer manager in the table was synthesized before the copies of the cell read request
 carried the ``keep`` attribute, and Yosys had merged them into one register, whose fanout the
@@ -416,8 +430,10 @@ rate is unchanged. A request that first appears in a read slot would wait for th
 register between admission and enqueue of the earlier RTL is the third admission stage of
 ``tsn_bufmgr_adm`` now, and its load enable is buffered inside the buffer manager. From the
 FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
-input budget, so it was left unchanged. The copy list's release pick of the scheduler still
-misses after one change. After two changes the FRER unit misses by 108 ps from the forwarding
+input budget, so it was left unchanged. The copy list's release pick of the scheduler missed
+by 178 ps after one change. The scheduler row of the results table is of the RTL before the
+second change, whose run of ``make synth-egress_sched`` reached the timing step but had not
+finished. After two changes the FRER unit misses by 108 ps from the forwarding
 select of copy B through the recovery logic and the compare of the copies into the ``failed``
 flag of stage 5 (29 levels), and by 13 ps from the counter forwarding through the latent-error
 test into the fault FIFO. Both paths start with the priority select of the youngest matching
