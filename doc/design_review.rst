@@ -318,7 +318,7 @@ MAC merge integration, the closed-gate check at the MII, the scheduler bench at 
 gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level,
 C-50 to C-59 from the wire formats of the port MACs against the MAC Merge sublayer clause and the
 XGMII receive rules and from the transmit, statistics and table tests, C-60 to C-67 from the
-closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-72
+closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build.
 
@@ -1016,7 +1016,7 @@ uncorrectable frame and the start of the formal build.
      - ``unit-gate`` (errors planted in all 77 lists of one cycle, then a disagreement in such a
        cycle), ``unit-csr`` (both gate sources in every cycle of a burst, none lost, and two
        records a cycle into a filling FIFO).
-   * - C-71
+   * - C-70
      - ``top-corner_ue_replicated`` reported that the preempted copy on port 2 of a frame with an
        uncorrectable cell was neither ended with an error nor counted as an egress drop. The
        design had done both. The editor ended the copy with an error beat and counted the drop,
@@ -1028,7 +1028,7 @@ uncorrectable frame and the start of the formal build.
      - The test waits for its express frames to be sent and then for a copy of the frame on both
        ports, up to 20 µs, before it checks the outcome.
      - ``top-corner_ue_replicated`` (seeds 1 and 2).
-   * - C-72
+   * - C-71
      - ``topf-two_long_frames`` failed at seeds 3, 7, 10 and 14 with a 0-byte errored frame on 1G
        port 2 about 14 ns into the run, and on the full build ``smoke_10g`` at seed 9 saw a start
        character in lane 2 of 10G port 1 at 3.3 ns. Both came from the sample that the transmit

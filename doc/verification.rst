@@ -248,7 +248,7 @@ ports that the build lacks with their links down.
        cell and copy is free again and the later frame is forwarded. Without the cut the switch
        stops and the cycle watchdog ends the run (C-67). CI runs it at seeds 1 to 3
        (``topf-two_long_frames-seed2`` and ``-seed3``), because each seed starts the small build
-       from other flop values (C-72)
+       from other flop values (C-71)
    * - ``top-gig_tag_insert``
      - a VLAN tag, an R-TAG and both inserted on 1G port 8, frames of 64 to 1,522 bytes that
        step over every beat boundary up to 544 bytes and the cell boundaries the edits cross,
