@@ -238,6 +238,7 @@ module tsn_egress_sched #(
       .holdoff      (holdoff_q),
       .idle         (ctx_idle),
       .flush_due    (flush_due_q),
+      .recover      (ctx_recover),
       .deq_valid    (deq_valid),
       .deq_ready    (deq_ready),
       .deq_req      (deq_req),
@@ -755,5 +756,15 @@ module tsn_egress_sched #(
       end
     end
   end
+
+  // The buffer manager can serve a dequeue and a return of one queue in either order, so the
+  // two never wait for the same queue at once outside a flush.
+  logic [PortW-1:0] deq_port;
+
+  assign deq_port = deq_req.queue[QueueW-1:ClassW];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deq_valid && requeue_valid && 32'(deq_port) < NP && !down[deq_port] |->
+                   deq_req.queue != requeue_req.queue);
 
 endmodule

@@ -25,6 +25,7 @@ module tsn_egress_select #(
     input logic [NP-1:0][1:0]            holdoff,
     input logic [NC-1:0]                 idle,
     input logic [NC-1:0]                 flush_due,
+    input logic [NC-1:0]                 recover,
 
     // dequeue requests and the contexts that wait for their responses
     output logic                                    deq_valid,
@@ -101,15 +102,20 @@ module tsn_egress_select #(
   // dequeue request register, loaded only when empty so the want registers are current
   logic deq_valid_q;
   deq_req_t deq_req_q;
+  logic [NC-1:0] request;
   logic [NC-1:0] grant;
   logic any;
+
+  // Contexts in recovery are masked here as well, because the want registers lag the abandon
+  // report by a cycle and would otherwise grant a dequeue while the copies return.
+  assign request = want_q & ~recover;
 
   tsn_ingress_rr #(
       .Width(NC)
   ) u_deq_rr (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (want_q),
+      .req    (request),
       .advance(load),
       .grant  (grant),
       .any    (any)
@@ -173,6 +179,7 @@ module tsn_egress_select #(
       deq_req
   ));
   assert property (@(posedge clk) disable iff (!rst_n) deq_rsp_valid |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !recover[load_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n)
       (deq_wr_q - deq_rd_q) <= (DeqFifoW + 1)'(DeqFifoDepth));
 

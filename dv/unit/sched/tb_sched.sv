@@ -187,6 +187,307 @@ module tb_sched;
       .too_long    (too_long)
   );
 
+  // dequeue selection, MAC state and copy list of the scheduler
+  localparam int NC = num_sources(Cfg);
+  localparam int CtxIdxW = $clog2(NC);
+  localparam int DeqLatency = 3;
+  localparam int ReportDelay = 10;
+  localparam int ListPort = FastPort;
+  localparam int ListMac = 1;
+  localparam int ListClass = 3;
+  localparam int ListWire = 100;
+
+  logic [NQ-1:0] deq_nonempty;
+  logic [NP-1:0][7:0] deq_gate;
+  logic [NP-1:0][7:0] deq_preempt;
+  logic deq_valid;
+  deq_req_t deq_request;
+  logic deq_rsp_valid;
+  logic deq_load;
+  logic [CtxIdxW-1:0] deq_load_ctx;
+  logic deq_load_flush;
+  logic [ClassW-1:0] deq_load_class;
+  logic deq_head_valid;
+  logic [CtxIdxW-1:0] deq_head_ctx;
+  logic [NC-1:0] ctx_reading;
+  logic [NC-1:0] ctx_idle;
+  logic [NC-1:0] ctx_recover;
+  logic [NC-1:0] copy_room;
+  logic [NC-1:0] copy_holding;
+  logic [NP-1:0][1:0] mac_blocked;
+  logic [NP-1:0][1:0][15:0] mac_estimate;
+  logic [NP-1:0] mac_deq_busy;
+  logic [NP-1:0][1:0] mac_holdoff;
+  logic [NQ-1:0] queue_back;
+  logic [NP-1:0][1:0] mac_started;
+  logic [NP-1:0][1:0] mac_permit;
+  logic [NP-1:0][1:0] mac_withdraw;
+  logic [NP-1:0][1:0] mac_resume;
+  logic [NP-1:0][1:0] mac_head_waiting;
+  logic [NP-1:0][1:0] mac_head_ready;
+  logic [NP-1:0][1:0][ClassW-1:0] mac_pending_class;
+  logic [NP-1:0][1:0][FrameLenW-1:0] mac_pending_length;
+  logic [NP-1:0][1:0] mac_permit_issue;
+  logic [NP-1:0] mac_pre_sending;
+  logic frame_valid;
+  logic [CtxIdxW-1:0] frame_ctx;
+  logic [ClassW-1:0] frame_class;
+  logic [CopyIdW-1:0] frame_copy;
+  logic data_valid;
+  logic [CtxIdxW-1:0] data_ctx;
+  logic read_done_valid;
+  logic [CtxIdxW-1:0] read_done_ctx;
+  logic fin_valid;
+  logic [CtxIdxW-1:0] fin_ctx;
+  logic [NP-1:0][1:0] report_valid;
+  tx_report_e [NP-1:0][1:0] report;
+  logic release_valid;
+  release_req_t release_req;
+  logic requeue_valid;
+  release_req_t requeue_req;
+
+  assign ctx_idle = ~ctx_reading;
+
+  tsn_egress_select #(
+      .Cfg(Cfg)
+  ) u_select (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .nonempty     (deq_nonempty),
+      .gate         (deq_gate),
+      .shaper       ('1),
+      .preempt      (deq_preempt),
+      .down         ('0),
+      .pending      (mac_blocked),
+      .estimate     (mac_estimate),
+      .busy         (mac_deq_busy),
+      .holdoff      (mac_holdoff),
+      .idle         (ctx_idle & copy_room),
+      .flush_due    ('0),
+      .recover      (ctx_recover),
+      .deq_valid    (deq_valid),
+      .deq_ready    (1'b1),
+      .deq_req      (deq_request),
+      .deq_rsp_valid(deq_rsp_valid),
+      .load         (deq_load),
+      .load_ctx     (deq_load_ctx),
+      .load_flush   (deq_load_flush),
+      .load_class   (deq_load_class),
+      .head_valid   (deq_head_valid),
+      .head_ctx     (deq_head_ctx)
+  );
+
+  tsn_egress_macs #(
+      .Cfg(Cfg)
+  ) u_macs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .down           ('0),
+      .clear          ('0),
+      .active         ('0),
+      .can_withdraw   ({1'b0, {(NP - 1) {1'b1}}}),
+      .started        (mac_started),
+      .gate           (deq_gate),
+      .fits           ('1),
+      .deq_load       (deq_load),
+      .deq_ctx        (deq_load_ctx),
+      .frame_valid    (frame_valid),
+      .frame_ctx      (frame_ctx),
+      .frame_flush    (1'b0),
+      .frame_class    (frame_class),
+      .frame_length   (FrameLenW'(200)),
+      .frame_beats    ('1),
+      .frame_wire     (16'(ListWire)),
+      .frame_frag     (16'(ListWire)),
+      .tx_valid       (fin_valid),
+      .tx_context     (ContextW'(fin_ctx)),
+      .tx_sof         (1'b1),
+      .fin_valid      (fin_valid),
+      .fin_context    (ContextW'(fin_ctx)),
+      .fin_sof_written(1'b1),
+      .tx_report_valid(report_valid),
+      .tx_report      (report),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (1'b1),
+      .requeue_queue  (requeue_req.queue),
+      .copy_holding   (copy_holding),
+      .ctx_idle       (ctx_idle),
+      .tx_permit      (mac_permit),
+      .tx_withdraw    (mac_withdraw),
+      .tx_resume      (mac_resume),
+      .head_waiting   (mac_head_waiting),
+      .head_ready     (mac_head_ready),
+      .pending_class  (mac_pending_class),
+      .pending_length (mac_pending_length),
+      .permit_issue   (mac_permit_issue),
+      .blocked        (mac_blocked),
+      .estimate       (mac_estimate),
+      .deq_busy       (mac_deq_busy),
+      .holdoff        (mac_holdoff),
+      .queue_back     (queue_back),
+      .ctx_recover    (ctx_recover),
+      .pre_sending    (mac_pre_sending)
+  );
+
+  tsn_egress_copies #(
+      .Cfg(Cfg)
+  ) u_copies (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_valid     (frame_valid),
+      .load_ctx       (frame_ctx),
+      .load_copy      (frame_copy),
+      .load_class     (frame_class),
+      .load_head      ('0),
+      .load_cells     (4'd1),
+      .load_copies    (4'd1),
+      .data_valid     (data_valid),
+      .data_ctx       (data_ctx),
+      .read_done_valid(read_done_valid),
+      .read_done_ctx  (read_done_ctx),
+      .fin_valid      (fin_valid),
+      .fin_ctx        (fin_ctx),
+      .fin_sof_written(1'b1),
+      .sof_valid      (fin_valid),
+      .sof_ctx        (fin_ctx),
+      .report_valid   (report_valid),
+      .report         (report),
+      .lost           ('0),
+      .release_valid  (release_valid),
+      .release_ready  (1'b1),
+      .release_req    (release_req),
+      .requeue_valid  (requeue_valid),
+      .requeue_ready  (1'b1),
+      .requeue_req    (requeue_req),
+      .recover        (ctx_recover),
+      .idle           (ctx_idle),
+      .room           (copy_room),
+      .holding        (copy_holding)
+  );
+
+  // Queue model of the buffer manager. A dequeue is served ahead of a return to the same queue in
+  // one cycle, as the buffer manager does while an enqueue holds the next pointer write port.
+  int queue_copies[NQ][$];
+  int released[$];
+  bit mac_recovering;
+  bit abandon_armed;
+
+  task automatic report_pulse(input tx_report_e kind);
+    @(negedge clk);
+    report_valid[ListPort][ListMac] = 1'b1;
+    report[ListPort][ListMac] = kind;
+    @(negedge clk);
+    report_valid[ListPort][ListMac] = 1'b0;
+  endtask
+
+  // dequeue response, read, editor and TX FIFO write of one copy
+  task automatic copy_flow(input int queue, input int copy);
+    int port;
+    int target;
+    port   = queue / 8;
+    target = 2 * port + int'(deq_preempt[port][queue%8]);
+    // dequeue response
+    repeat (DeqLatency) @(negedge clk);
+    deq_rsp_valid = 1'b1;
+    if (!deq_head_valid || int'(deq_head_ctx) != target) begin
+      fail($sformatf("dequeue response of copy %0d not for context %0d", copy, target));
+    end
+    @(negedge clk);
+    deq_rsp_valid = 1'b0;
+
+    // frame record and cell read
+    frame_valid = 1'b1;
+    frame_ctx = CtxIdxW'(target);
+    frame_class = ClassW'(queue % 8);
+    frame_copy = CopyIdW'(copy);
+    @(negedge clk);
+    frame_valid = 1'b0;
+    data_valid = 1'b1;
+    data_ctx = CtxIdxW'(target);
+    @(negedge clk);
+    data_valid = 1'b0;
+    read_done_valid = 1'b1;
+    read_done_ctx = CtxIdxW'(target);
+    @(negedge clk);
+    read_done_valid = 1'b0;
+    ctx_reading[target] = 1'b0;
+
+    // editor finished, first beat in the TX FIFO
+    @(negedge clk);
+    fin_valid = 1'b1;
+    fin_ctx   = CtxIdxW'(target);
+    @(negedge clk);
+    fin_valid = 1'b0;
+
+    // the MAC withdraws every frame written while it recovers
+    if (mac_recovering && target == 2 * ListPort + ListMac) begin
+      repeat (3) @(negedge clk);
+      report_pulse(ReportWithdrawn);
+    end
+  endtask
+
+  task automatic mac_send();
+    bit abandon;
+    abandon = abandon_armed;
+    repeat (2) @(negedge clk);
+    mac_started[ListPort][ListMac] = 1'b1;
+    @(negedge clk);
+    mac_started[ListPort][ListMac] = 1'b0;
+    if (!abandon) begin
+      repeat (ReportDelay) @(negedge clk);
+      report_pulse(ReportSent);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (deq_valid) begin
+        int queue;
+        int copy;
+        queue = int'(deq_request.queue);
+        if (queue_copies[queue].size() == 0) begin
+          fail($sformatf("dequeue from empty queue %0d", queue));
+        end else begin
+          copy = queue_copies[queue].pop_front();
+          fork
+            copy_flow(queue, copy);
+          join_none
+        end
+      end
+      if (requeue_valid) begin
+        int queue;
+        int copy;
+        queue = int'(requeue_req.queue);
+        copy  = int'(requeue_req.copy);
+        if (queue_copies[queue].size() != 0 && copy > queue_copies[queue][0]) begin
+          fail($sformatf("copy %0d returned ahead of copy %0d in queue %0d", copy,
+                         queue_copies[queue][0], queue));
+        end
+        queue_copies[queue].push_front(copy);
+      end
+      if (release_valid) begin
+        released.push_back(int'(release_req.copy));
+      end
+      if (deq_load) begin
+        ctx_reading[deq_load_ctx] <= 1'b1;
+      end
+      if (mac_permit[ListPort][ListMac]) begin
+        fork
+          mac_send();
+        join_none
+      end
+      if (mac_resume[ListPort][ListMac]) begin
+        mac_recovering = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int q = 0; q < NQ; q++) begin
+      deq_nonempty[q] = queue_copies[q].size() != 0 && !queue_back[q];
+    end
+  end
+
   // gate windows in ns of testbench time, one per class; manual leaves the gate inputs alone
   real open_ns [NP][8];
   real close_ns[NP][8];
@@ -986,6 +1287,57 @@ module tb_sched;
       $display("shaper credit: hi and lo bounds, freeze and reset checked");
     endtask
 
+
+    // A permitted copy is abandoned while a second copy of its class waits behind it, and the
+    // class gate reopens in the cycle of the abandon report. The copies must leave in order.
+    task automatic test_abandon_reopen();
+      int queue;
+      int waited;
+      queue = ListPort * 8 + ListClass;
+      deq_gate = '1;
+      deq_preempt = '0;
+      deq_preempt[ListPort][ListClass] = 1'b1;
+      released.delete();
+      abandon_armed = 1'b1;
+      queue_copies[queue].push_back(1);
+      waited = 0;
+      while (!mac_permit[ListPort][ListMac] && waited < 200) begin
+        step(1);
+        waited++;
+      end
+      if (waited == 200) fail("abandon reopen: no permit for the first copy");
+
+      // gate closes behind the permitted copy
+      deq_gate[ListPort][ListClass] = 1'b0;
+      queue_copies[queue].push_back(2);
+      step(2 * ListWire);
+      if (queue_copies[queue].size() != 1) fail("abandon reopen: second copy left a closed gate");
+
+      // abandon report and reopened gate in one cycle
+      deq_gate[ListPort][ListClass] = 1'b1;
+      mac_recovering = 1'b1;
+      abandon_armed = 1'b0;
+      report_valid[ListPort][ListMac] = 1'b1;
+      report[ListPort][ListMac] = ReportWithdrawn;
+      step(1);
+      report_valid[ListPort][ListMac] = 1'b0;
+
+      waited = 0;
+      while (released.size() < 2 && waited < 2000) begin
+        step(1);
+        waited++;
+      end
+      step(20);
+      if (released.size() != 2 || released[0] != 1 || released[1] != 2) begin
+        fail($sformatf("abandon reopen: copies released %p, expected 1 then 2", released));
+      end
+      if (queue_copies[queue].size() != 0 || ctx_recover != '0 || copy_holding != '0) begin
+        fail("abandon reopen: copies left queued, held or in recovery");
+      end
+      deq_preempt = '0;
+      $display("abandon reopen: copies released %p", released);
+    endtask
+
   endclass
 
   initial begin
@@ -1019,6 +1371,26 @@ module tb_sched;
     judge_ctx = '0;
     judge_class = '0;
     judge_length = '0;
+    deq_gate = '0;
+    deq_preempt = '0;
+    deq_nonempty = '0;
+    deq_rsp_valid = 1'b0;
+    ctx_reading = '0;
+    mac_started = '0;
+    frame_valid = 1'b0;
+    frame_ctx = '0;
+    frame_class = '0;
+    frame_copy = '0;
+    data_valid = 1'b0;
+    data_ctx = '0;
+    read_done_valid = 1'b0;
+    read_done_ctx = '0;
+    fin_valid = 1'b0;
+    fin_ctx = '0;
+    report_valid = '0;
+    report = tx_report_e'('0);
+    mac_recovering = 1'b0;
+    abandon_armed = 1'b0;
     for (int p = 0; p < NP; p++) begin
       for (int k = 0; k < 8; k++) begin
         open_ns[p][k]  = 0.0;
@@ -1039,6 +1411,7 @@ module tb_sched;
     t.test_shaper_credit();
     t.test_pre_open();
     t.test_too_long();
+    t.test_abandon_reopen();
     if (errors == 0) $display("PASS tb_sched");
     else $display("FAIL tb_sched: %0d errors", errors);
     $finish;
