@@ -220,6 +220,7 @@ module tb_sched;
   logic [NP-1:0][1:0] mac_holdoff;
   logic [NQ-1:0] queue_back;
   logic [NP-1:0][1:0] mac_started;
+  logic [NP-1:0][1:0] mac_fits;
   logic [NP-1:0][1:0] mac_permit;
   logic [NP-1:0][1:0] mac_withdraw;
   logic [NP-1:0][1:0] mac_resume;
@@ -288,7 +289,7 @@ module tb_sched;
       .can_withdraw   ({1'b0, {(NP - 1) {1'b1}}}),
       .started        (mac_started),
       .gate           (deq_gate),
-      .fits           ('1),
+      .fits           (mac_fits),
       .deq_load       (deq_load),
       .deq_ctx        (deq_load_ctx),
       .frame_valid    (frame_valid),
@@ -1338,6 +1339,57 @@ module tb_sched;
       $display("abandon reopen: copies released %p", released);
     endtask
 
+
+    // A copy waiting for its permit is withdrawn at the close with a second copy of its class
+    // queued, and the gate reopens in the cycle of the withdrawn report.
+    task automatic test_withdraw_reopen();
+      int queue;
+      int waited;
+      queue = ListPort * 8 + ListClass;
+      deq_gate = '1;
+      deq_preempt = '0;
+      deq_preempt[ListPort][ListClass] = 1'b1;
+      mac_fits[ListPort][ListMac] = 1'b0;
+      released.delete();
+      queue_copies[queue].push_back(3);
+      queue_copies[queue].push_back(4);
+      step(40);
+      if (queue_copies[queue].size() != 1 || !mac_head_waiting[ListPort][ListMac]) begin
+        fail("withdraw reopen: first copy not waiting for its permit");
+      end
+
+      // close, withdrawal, then the report with the gate open again
+      deq_gate[ListPort][ListClass] = 1'b0;
+      waited = 0;
+      while (!mac_withdraw[ListPort][ListMac] && waited < 50) begin
+        step(1);
+        waited++;
+      end
+      if (waited == 50) fail("withdraw reopen: no withdrawal at the close");
+      step(5);
+      deq_gate[ListPort][ListClass] = 1'b1;
+      mac_fits[ListPort][ListMac] = 1'b1;
+      report_valid[ListPort][ListMac] = 1'b1;
+      report[ListPort][ListMac] = ReportWithdrawn;
+      step(1);
+      report_valid[ListPort][ListMac] = 1'b0;
+
+      waited = 0;
+      while (released.size() < 2 && waited < 2000) begin
+        step(1);
+        waited++;
+      end
+      step(20);
+      if (released.size() != 2 || released[0] != 3 || released[1] != 4) begin
+        fail($sformatf("withdraw reopen: copies released %p, expected 3 then 4", released));
+      end
+      if (queue_copies[queue].size() != 0 || copy_holding != '0) begin
+        fail("withdraw reopen: copies left queued or held");
+      end
+      deq_preempt = '0;
+      $display("withdraw reopen: copies released %p", released);
+    endtask
+
   endclass
 
   initial begin
@@ -1377,6 +1429,7 @@ module tb_sched;
     deq_rsp_valid = 1'b0;
     ctx_reading = '0;
     mac_started = '0;
+    mac_fits = '1;
     frame_valid = 1'b0;
     frame_ctx = '0;
     frame_class = '0;
@@ -1412,6 +1465,7 @@ module tb_sched;
     t.test_pre_open();
     t.test_too_long();
     t.test_abandon_reopen();
+    t.test_withdraw_reopen();
     if (errors == 0) $display("PASS tb_sched");
     else $display("FAIL tb_sched: %0d errors", errors);
     $finish;
