@@ -771,10 +771,19 @@ uncorrectable frame and the start of the formal build.
        soon) and the buffer manager serves the dequeue first, the copy behind the abandoned one
        is taken and later returned ahead of it.
      - major
-     - Not fixed. Masking the dequeue requests of a MAC in recovery at the round robin would
-       remove the race.
-     - None yet. ``top-release_abandon`` does not reach it, because its abandoned class stays
-       closed for 2,000 ns after each abandon.
+     - Fixed. The dequeue selection masks the requests of every context in recovery with the
+       recovery flag ahead of the round robin, so no dequeue is granted for the MAC from the first
+       cycle of its recovery. Assertions check that no dequeue is loaded for a context in
+       recovery and that a dequeue and a return never wait for the same queue outside a flush. A
+       withdrawal was checked by reasoning and in the bench. Its queue is masked from the cycle
+       after the withdraw pulse until the return is accepted, and the MAC is blocked by its
+       waiting frame before that, so it has no such cycle. A flush at link loss releases every
+       copy of the port, so the order of a return there does not reach the wire.
+     - ``unit-sched`` (seeds 1 to 3): an abandon report with the class gate reopening in the same
+       cycle and a second copy of that class queued, against a queue model that serves the
+       dequeue ahead of the return. Without the mask the bench returns copy 2 ahead of copy 1. A
+       withdrawal under the same timing is checked too. No top-level test reaches the cycle,
+       because it needs the class to become eligible exactly in the cycle of the report.
    * - C-49
      - A receive reset with a preemptable frame in assembly discards the frame, and the receiver
        raises no assembly error pulse because it is itself in reset. The specification has the

@@ -196,7 +196,9 @@ report. A ``ReportWithdrawn`` that arrives while the count is not zero belongs t
 The scheduler then holds the MAC in recovery: no selection, no permit and no withdrawal for it. The
 copy list keeps the released frames ahead of the abandoned one in order, and returns or releases
 the rest from its newest entry once every frame written to the FIFO has been reported and no copy
-of the context is being dequeued or read. When the list is empty and no return is waiting at the
+of the context is being dequeued or read. The recovery flag masks the dequeue request of the
+context at the round robin as well, because the registered selection state lags the report by a
+cycle and would otherwise dequeue the copy behind the abandoned one. When the list is empty and no return is waiting at the
 buffer manager, the scheduler pulses ``tx_resume``, clears the permit count and the permit tokens
 of the FIFO, and selects for the MAC again 15 cycles later.
 

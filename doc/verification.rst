@@ -89,7 +89,7 @@ Unit testbenches
        starting at the thresholds of the specification (C-57), and the sent events of every port
        against the sent reports of the MAC model, host frames included (C-58)
    * - ``unit-sched``
-     - scheduler permits, hold and shapers
+     - scheduler permits, hold, shapers and dequeue order after a return
      - the guard band at every boundary for 64 to 1,522-byte frames at 10G and 1G (one ns less
        fails), the fragment bound of the express estimate with and without active preemption, the
        hold lead against express windows and preemptable closes, 20 random gate cycles per port in
@@ -97,7 +97,11 @@ Unit testbenches
        credit-based shaper in real arithmetic (rate, high and low credit, freeze while closed),
        and the gate state of the preemptable class in transmission sent to each line port one
        cycle after random gate states, and open while no preemptable frame is in transmission,
-       all under the properties of the closed-gate checker bound into the permit unit
+       all under the properties of the closed-gate checker bound into the permit unit. The
+       dequeue selection, MAC state and copy list run against a queue model that serves a dequeue
+       ahead of a return to the same queue in one cycle. An abandon and a withdrawal each leave a
+       second copy of the class queued with the gate reopening in the cycle of the report, and
+       both copies must be released in order (C-48)
    * - ``unit-csr``
      - CSR, time unit, fault aggregation
      - every register's reset value and read-back, AXI4-Lite ordering cases, table command
