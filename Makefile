@@ -246,9 +246,9 @@ coverage:
 # SymbiYosys proofs at the formal size; a task that ends in anything but PASS fails, unless it is
 # listed in dv/known_issues.txt and its DONE line holds the listed text. A listed task is stopped
 # after FORMAL_KNOWN_TIMEOUT seconds.
-# The closed-gate proof of a line port is its rule task and eight lemma tasks. Each task assumes
+# The closed-gate proof of a line port is its rule task and nine lemma tasks. Each task assumes
 # only lemmas that the tasks before it in GATE_LEMMAS prove, so the rule task runs after them.
-GATE_LEMMAS := state part above0 above1 falls read sum fits
+GATE_LEMMAS := hold state part above0 above1 falls read sum fits
 GATE_PORTS := 0 1 2
 FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove \
 	$(foreach p,$(GATE_PORTS),$(addprefix gate-port$(p)_,$(GATE_LEMMAS)) gate-port$(p))

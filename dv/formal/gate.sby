@@ -1,4 +1,5 @@
 [tasks]
+port0_hold
 port0_state
 port0_part
 port0_above0
@@ -8,6 +9,7 @@ port0_read
 port0_sum
 port0_fits
 port0
+port1_hold
 port1_state
 port1_part
 port1_above0
@@ -17,6 +19,7 @@ port1_read
 port1_sum
 port1_fits
 port1
+port2_hold
 port2_state
 port2_part
 port2_above0
@@ -35,7 +38,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-port0_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=1 -G Assume=0
+port0_hold: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=512 -G Assume=0
+port0_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=1 -G Assume=512
 port0_part: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=2 -G Assume=1
 port0_above0: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=4 -G Assume=3
 port0_above1: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=8 -G Assume=1
@@ -44,7 +48,8 @@ port0_read: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.
 port0_sum: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=64 -G Assume=63
 port0_fits: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=128 -G Assume=127
 port0: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=0 -G Prove=256 -G Assume=255
-port1_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=1 -G Assume=0
+port1_hold: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=512 -G Assume=0
+port1_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=1 -G Assume=512
 port1_part: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=2 -G Assume=1
 port1_above0: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=4 -G Assume=3
 port1_above1: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=8 -G Assume=1
@@ -53,7 +58,8 @@ port1_read: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.
 port1_sum: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=64 -G Assume=63
 port1_fits: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=128 -G Assume=127
 port1: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=1 -G Prove=256 -G Assume=255
-port2_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=1 -G Assume=0
+port2_hold: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=512 -G Assume=0
+port2_state: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=1 -G Assume=512
 port2_part: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=2 -G Assume=1
 port2_above0: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=4 -G Assume=3
 port2_above1: read_slang -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_egress_permit.sv tsn_formal_gate_rule.sv tsn_formal_gate.sv --top tsn_formal_gate -G Port=2 -G Prove=8 -G Assume=1

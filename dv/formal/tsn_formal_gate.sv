@@ -5,8 +5,8 @@
 module tsn_formal_gate #(
     parameter int unsigned GateLeftW = 16,
     parameter int unsigned Port = 0,
-    parameter logic [8:0] Prove = '1,
-    parameter logic [8:0] Assume = '0,
+    parameter logic [9:0] Prove = '1,
+    parameter logic [9:0] Assume = '0,
     localparam tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
@@ -134,7 +134,12 @@ module tsn_formal_gate #(
   ) u_rule (
       .clk           (clk),
       .rst_n         (rst_n),
+      .gate          (gate_all),
       .gate_left     (gate_left_all),
+      .gate_opens    (gate_opens_all),
+      .gate_hold     (gate_hold_all),
+      .preempt       (preempt_all),
+      .hold_lead     (hold_lead_all),
       .active        (active_all),
       .pending       (pending_all),
       .pending_class (class_all),
@@ -160,7 +165,15 @@ module tsn_formal_gate #(
       .need_stage    (u_permit.need_q),
       .total_stage   (u_permit.total_q),
       .window_stage  (u_permit.window_q),
-      .fits_stage    (u_permit.fits_q)
+      .fits_stage    (u_permit.fits_q),
+      .gate_first    (u_permit.gate_ns_q),
+      .gate_delayed  (u_permit.gate_bytes_q),
+      .opens_ns      (u_permit.opens_ns_q),
+      .opens_stage   (u_permit.opens_q),
+      .express_lead  (u_permit.express_lead_q),
+      .linger        (u_permit.linger_q),
+      .window_owed   (u_permit.window_owed_q),
+      .stall         (u_permit.stall_q)
   );
 
   // previous head and permits

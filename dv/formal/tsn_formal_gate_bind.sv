@@ -15,7 +15,12 @@ bind tsn_egress_permit tsn_formal_gate_rule #(
 ) u_rule (
     .clk           (clk),
     .rst_n         (rst_n),
+    .gate          (gate),
     .gate_left     (gate_left),
+    .gate_opens    (gate_opens),
+    .gate_hold     (gate_hold),
+    .preempt       (preempt),
+    .hold_lead     (hold_lead),
     .active        (active),
     .pending       (pending),
     .pending_class (pending_class),
@@ -41,5 +46,13 @@ bind tsn_egress_permit tsn_formal_gate_rule #(
     .need_stage    (need_q),
     .total_stage   (total_q),
     .window_stage  (window_q),
-    .fits_stage    (fits_q)
+    .fits_stage    (fits_q),
+    .gate_first    (gate_ns_q),
+    .gate_delayed  (gate_bytes_q),
+    .opens_ns      (opens_ns_q),
+    .opens_stage   (opens_q),
+    .express_lead  (express_lead_q),
+    .linger        (linger_q),
+    .window_owed   (window_owed_q),
+    .stall         (stall_q)
 );

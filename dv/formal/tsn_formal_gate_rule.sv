@@ -6,31 +6,37 @@ module tsn_formal_gate_rule #(
     parameter int unsigned RunW = 22,
     parameter int unsigned StageW = GateLeftW + 2,
     parameter int unsigned RiseW = 4,
+    parameter int unsigned LeadW = 10,
     // checked line port, or every line port when past the last
     parameter int unsigned OnlyPort = tsn_pkg::num_ports(Cfg),
     // groups of properties a proof asserts and assumes: state, parts of the express estimate,
-    // estimate of each MAC, fall, read stage, sum stage, fits stage, rule
-    parameter logic [8:0] Prove = '1,
-    parameter logic [8:0] Assume = '0,
+    // estimate of each MAC, fall, read stage, sum stage, fits stage, rule, hold state
+    parameter logic [9:0] Prove = '1,
+    parameter logic [9:0] Assume = '0,
     localparam int unsigned NP = tsn_pkg::num_ports(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
 
     // inputs of the permit unit
-    input logic [NP-1:0][7:0][         GateLeftW-1:0] gate_left,
-    input logic [NP-1:0]                              active,
-    input logic [NP-1:0][1:0]                         pending,
-    input logic [NP-1:0][1:0][   tsn_pkg::ClassW-1:0] pending_class,
-    input logic [NP-1:0][1:0][tsn_pkg::FrameLenW-1:0] pending_length,
-    input logic [NP-1:0][1:0]                         pending_ready,
-    input logic [NP-1:0][1:0]                         started,
-    input logic [NP-1:0][1:0]                         granted,
-    input logic [NP-1:0][1:0]                         revoke,
+    input logic [NP-1:0][      7:0]                         gate,
+    input logic [NP-1:0][      7:0][         GateLeftW-1:0] gate_left,
+    input logic [NP-1:0][      7:0][         GateLeftW-1:0] gate_opens,
+    input logic [NP-1:0]                                    gate_hold,
+    input logic [NP-1:0][      7:0]                         preempt,
+    input logic [NP-1:0][LeadW-1:0]                         hold_lead,
+    input logic [NP-1:0]                                    active,
+    input logic [NP-1:0][      1:0]                         pending,
+    input logic [NP-1:0][      1:0][   tsn_pkg::ClassW-1:0] pending_class,
+    input logic [NP-1:0][      1:0][tsn_pkg::FrameLenW-1:0] pending_length,
+    input logic [NP-1:0][      1:0]                         pending_ready,
+    input logic [NP-1:0][      1:0]                         started,
+    input logic [NP-1:0][      1:0]                         granted,
+    input logic [NP-1:0][      1:0]                         revoke,
 
     // state of the permit unit, read only by the invariants that close the induction
     input logic [NP-1:0][      1:0][              RunW-1:0] run,
-    input logic [NP-1:0][                         RunW-1:0] line,
+    input logic [NP-1:0][ RunW-1:0]                         line,
     input logic [NP-1:0][      1:0][tsn_pkg::FrameLenW-1:0] granted_length,
     input logic [NP-1:0][      1:0]                         owed,
     input logic [NP-1:0][RiseW-1:0]                         rise,
@@ -46,7 +52,15 @@ module tsn_formal_gate_rule #(
     input logic [NP-1:0][      1:0][            StageW-1:0] need_stage,
     input logic [NP-1:0][      1:0][            StageW-1:0] total_stage,
     input logic [NP-1:0][      1:0][            StageW-1:0] window_stage,
-    input logic [NP-1:0][      1:0]                         fits_stage
+    input logic [NP-1:0][      1:0]                         fits_stage,
+    input logic [NP-1:0][      7:0]                         gate_first,
+    input logic [NP-1:0][      7:0]                         gate_delayed,
+    input logic [NP-1:0][      7:0][         GateLeftW-1:0] opens_ns,
+    input logic [NP-1:0][      7:0][            StageW-1:0] opens_stage,
+    input logic [NP-1:0][LeadW-1:0]                         express_lead,
+    input logic [NP-1:0][      4:0]                         linger,
+    input logic [NP-1:0]                                    window_owed,
+    input logic [NP-1:0][      5:0]                         stall
 );
 
   import tsn_pkg::*;
@@ -82,6 +96,10 @@ module tsn_formal_gate_rule #(
   localparam int unsigned RiseCycles = 8;
   localparam int unsigned StageFast = 15;
   localparam int unsigned StageSlow = 2;
+  localparam int unsigned ExpressLagFast = 30;
+  localparam int unsigned ExpressLagSlow = 4;
+  localparam int unsigned LingerCycles = 16;
+  localparam int unsigned ReleaseCycles = 32;
   localparam int unsigned AheadMax = 1 << (RunW - 8);
   localparam int unsigned NeedMax = 2 * ((1 << FrameLenW) - 1) + HeadBytes + GapBytes +
       ResumeBytes + HeadBytes + 255 + StageFast + ReadSlackFast;
@@ -144,6 +162,75 @@ module tsn_formal_gate_rule #(
         end
       end
 
+      // Hold ahead of an express window. The time to open is taken three cycles ahead of the
+      // hold it asserts, and the gate state with it.
+      logic [7:0] gate_first_q;
+      logic [7:0] gate_second_q;
+      logic [7:0][GateLeftW-1:0] opens_first_q;
+      logic [7:0][StageW-1:0] opens_second_q;
+      logic [LeadW-1:0] lead_q;
+      logic window_lead;
+      logic [4:0] after_lead_q;
+      logic window_permit_q;
+      logic held;
+      logic [5:0] frozen_q;
+
+      always_comb begin
+        window_lead = 1'b0;
+        for (int unsigned k = 0; k < 8; k++) begin
+          if (!preempt[p][k] && !gate_second_q[k] && opens_second_q[k] <= StageW'(lead_q)) begin
+            window_lead = 1'b1;
+          end
+        end
+        held = gate_hold[p] || (active[p] && (window_lead || (after_lead_q != '0 && pending[p][0]) ||
+            window_permit_q));
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gate_first_q <= '0;
+          gate_second_q <= '0;
+          opens_first_q <= '1;
+          opens_second_q <= '1;
+          lead_q <= '0;
+          after_lead_q <= '0;
+          window_permit_q <= 1'b0;
+          frozen_q <= '0;
+        end else begin
+          gate_first_q  <= gate[p];
+          gate_second_q <= gate_first_q;
+          opens_first_q <= gate_opens[p];
+          for (int unsigned k = 0; k < 8; k++) begin
+            opens_second_q[k] <= (p < NumXg) ?
+                StageW'(opens_first_q[k]) + StageW'(opens_first_q[k] >> 2) :
+                StageW'(opens_first_q[k] >> 3);
+          end
+          begin
+            logic [LeadW-1:0] lag;
+            lag = LeadW'((p < NumXg) ? ExpressLagFast : ExpressLagSlow);
+            lead_q <= (hold_lead[p] > lag) ? hold_lead[p] - lag : '0;
+          end
+
+          if (window_lead) begin
+            after_lead_q <= 5'(LingerCycles);
+          end else if (after_lead_q != '0) begin
+            after_lead_q <= after_lead_q - 5'(1);
+          end
+
+          if (granted[p][0] && (window_lead || after_lead_q != '0)) begin
+            window_permit_q <= 1'b1;
+          end else if (started[p][0] || revoke[p][0]) begin
+            window_permit_q <= 1'b0;
+          end
+
+          if (held) begin
+            frozen_q <= 6'(ReleaseCycles);
+          end else if (frozen_q != '0) begin
+            frozen_q <= frozen_q - 6'(1);
+          end
+        end
+      end
+
       // Wire time left of the frame each MAC started last, gap included, and of every frame
       // started on the line. A start event comes when the MAC merge takes the first word, so an
       // express frame can wait for the tail of the packer and encoder, and a preemptable frame
@@ -159,6 +246,12 @@ module tsn_formal_gate_rule #(
           wire_d[m] = (wire_q[m] > Drain) ? wire_q[m] - Drain : '0;
         end
         line_left = (line_q > Drain) ? line_q - Drain : '0;
+
+        // a held preemptable frame does not move until the release has reached the MAC merge
+        if (frozen_q != '0) begin
+          wire_d[1] = wire_q[1];
+          line_left = line_q;
+        end
         line_d = line_left;
 
         // an express start pushes the preemptable frame back by its own wire time and one resume
@@ -275,6 +368,7 @@ module tsn_formal_gate_rule #(
       logic line_covered;
       logic [1:0] permit_same;
       logic limit_same;
+      logic hold_same;
       logic [7:0] left_covered;
 
       always_comb begin
@@ -284,6 +378,10 @@ module tsn_formal_gate_rule #(
         end
         line_covered = (WideW'(line_q) << RunShift) <= WideW'(line[p]);
         limit_same = rise_q == rise[p] && cut_q == cut_ok[p];
+        hold_same = gate_first_q == gate_first[p] && gate_second_q == gate_delayed[p] &&
+            opens_first_q == opens_ns[p] && opens_second_q == opens_stage[p] &&
+            lead_q == express_lead[p] && after_lead_q == linger[p] &&
+            window_permit_q == window_owed[p] && frozen_q == stall[p];
         for (int unsigned k = 0; k < 8; k++) begin
           left_covered[k] = TimeW'(left_ns[p][k]) * TicksPerNs <= promise_q[k] + Age &&
               ticks(int'(left[p][k]), p) <= promise_q[k] + 2 * Age;
@@ -345,12 +443,13 @@ module tsn_formal_gate_rule #(
       end
 
 `ifdef FORMAL
-      logic [8:0][9:0] group;
+      logic [9:0][9:0] group;
 
       always_comb begin
         group = '1;
         group[0][0] = limit_same && line_covered;
         group[0][9:2] = left_covered;
+        group[9][0] = hold_same;
         for (int unsigned m = 0; m < 2; m++) begin
           group[0][1]   = group[0][1] && run_covered[m] && permit_same[m] && stage_bounded[m];
           group[1][m]   = express_part[m];
@@ -365,7 +464,7 @@ module tsn_formal_gate_rule #(
 
       always_comb begin
         if (rst_n) begin
-          for (int unsigned g = 0; g < 9; g++) begin
+          for (int unsigned g = 0; g < 10; g++) begin
             if (Prove[g]) begin
               assert (group[g] == '1);
             end else if (Assume[g]) begin
@@ -376,6 +475,7 @@ module tsn_formal_gate_rule #(
       end
 `else
       assert property (@(posedge clk) disable iff (!rst_n) limit_same);
+      assert property (@(posedge clk) disable iff (!rst_n) hold_same);
       assert property (@(posedge clk) disable iff (!rst_n) line_covered);
       for (genvar k = 0; k < 8; k++) begin : g_class
         assert property (@(posedge clk) disable iff (!rst_n) left_covered[k]);
