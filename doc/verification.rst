@@ -982,7 +982,7 @@ gate model (``tb_gate_check``). A task that ends in anything but a pass, includi
        recovery resets, a number in the window that has not passed is never discarded, and the
        number is recorded in the history exactly while it counts as passed
      - proved (k-induction, depth 4)
-   * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``, each with eight
+   * - ``formal-gate-port0``, ``formal-gate-port1``, ``formal-gate-port2``, each with nine
        lemma tasks ``formal-gate-port<n>_<lemma>``
      - start permits of the permit unit (``tsn_egress_permit``) at four ports, one line port per
        task family (two 10G, one 1G) with the inputs of the other ports tied to zero
@@ -1006,6 +1006,18 @@ for a permit that leaves the core in that cycle. The promise of a class is the l
 and it is aged every cycle by 1.9 ns at 10G and 2.0 ns at 1G, which is more than the 1.876 ns
 cycle of 533 MHz. A closed class has a ``gate_left`` of 0 and therefore no promise. The checker
 keeps the wire time left of each MAC and of the whole line, each falling by 1.875 ns every cycle.
+The preemptable MAC's time and the line time stop falling while hold is asserted for the gate
+engine or ahead of an express window, and for 32 cycles after, so that 32 cycles after the last
+cycle of such a hold they still have the value of that cycle. The checker finds that hold from
+the unit's inputs as the specification describes it under "Hold": ``gate_hold``, or with
+preemption active an express class whose gate is closed and opens within the hold lead less the
+express lag (30 bytes at 10G, 4 at 1G), the 16 cycles after that lead while the express MAC has a
+frame waiting, and an express frame permitted in either until its start event or a revoke. The
+time to open and the gate state are taken three cycles ahead of the hold output. The
+specification gives no cycle for the preemption status, the class table and the hold lead, and
+the checker takes them in the cycle in which the unit does. A hold ahead of the close of the
+preemptable class in transmission is not one of these, and the times fall during it as the
+specification has them.
 At a start event an express frame gets its length plus 20 bytes of preamble and gap, plus the
 line time up to 80 bytes, and the line grows by the same wire time. A preemptable frame gets its
 wire time after the larger of the line time and the look-ahead fill (96 bytes at 10G, 16 at 1G),
@@ -1053,9 +1065,9 @@ Lemmas
 ~~~~~~
 
 The induction closes at depth 2 with the lemmas below, which link the unit's state to the model.
-Each lemma task proves its own group and assumes only groups that the tasks before it prove, and
-the rule task assumes them all, so the tasks together prove the rule. Each lemma is also a
-concurrent assertion in ``unit-sched`` and in the top-level tests.
+Each lemma task proves its own group and assumes only groups that the tasks before it prove, so
+the tasks together prove the rule. Each lemma is also a concurrent assertion in ``unit-sched``
+and in the top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -1063,12 +1075,17 @@ concurrent assertion in ``unit-sched`` and in the top-level tests.
    * - Task
      - Lemmas
      - Assumes
+   * - ``hold``
+     - the checker's hold state agrees with the unit's: the gate states and times to open on
+       their way to the hold, the lead less the express lag, the cycles left after a lead, the
+       express permit of a window and the count of cycles after a hold
+     - none
    * - ``state``
      - the unit's remaining times and line time (1/256 byte times) cover the model's, the unused
        permits, their lengths and the fragment limit counters agree, each sampled time left stays
        within the promise aged by the cycles since it was sampled, and the stages stay inside
        their ranges
-     - none
+     - ``hold``
    * - ``part``
      - the unit's express estimate, split into its latest start and its narrow terms, covers the
        model's (the other MAC's permit goes with the narrow terms unless the unit applies the
@@ -1085,31 +1102,37 @@ concurrent assertion in ``unit-sched`` and in the top-level tests.
    * - ``read``, ``sum``, ``fits``
      - each register of the three-cycle check still covers the latest end plus *S*, and its time
        left the promise, once its inputs were taken after the last such event
-     - every task above it
+     - every task above it but ``hold``
    * - the rule task
      - ``rule_open`` and ``rule_end``
-     - every lemma
+     - every lemma but ``hold``
 
 .. list-table:: Processor time of the closed-gate tasks as SymbiYosys reports it, ``make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2``
    :header-rows: 1
 
    * - Port
      - Longest task
-     - All nine tasks
+     - All ten tasks
    * - 0 (10G)
-     - 13 s (``above1``)
-     - 52 s
+     - 13 s (``state``)
+     - 54 s
    * - 1 (10G)
-     - 12 s (``above1``)
-     - 52 s
+     - 12 s (``falls``)
+     - 50 s
    * - 2 (1G)
-     - 16 s (``above1``)
-     - 41 s
+     - 16 s (``falls``)
+     - 53 s
 
-The whole run took 171 s of wall-clock time and 171 s of processor time on the shared machine
+The whole run took 366 s of wall-clock time and 185 s of processor time on the shared machine
 under a load of about 20. With yices in place of bitwuzla, ``falls`` and the estimate lemma of
 both MACs in one group had not ended after 3 minutes each when they were stopped, and with
-bitwuzla a single task with every group asserted had not ended after 2 minutes.
+bitwuzla a single task with every group asserted had not ended after 2 minutes. With the hold
+state in the ``state`` group, ``above1`` of ports 0 and 1 had not ended at the 600 s limit, and
+the hold state was therefore given its own task.
+
+A permit unit whose preemptable remaining time and line time fall during a hold fails the
+induction of ``formal-gate-port0_state``, and a bounded run of that task fails in step 8 with the
+model's wire time above the unit's.
 
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails ``rule_end`` in a bounded run
 of the port 0 rule task with no lemma assumed, in step 5. The mutant of the fragment limit in the

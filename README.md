@@ -144,12 +144,12 @@ and its number of failing lines are those listed; any other failure fails.
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
-| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open. A copy of the longest length that the rule keeps leaves in the window it waits for at each phase of the open against the core clock (`top-gate_open_start_10g`, `top-gate_open_start_gig`), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`) |
+| Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open. A copy of the longest length that the rule keeps leaves in the window it waits for at each phase of the open against the core clock (`top-gate_open_start_10g`, `top-gate_open_start_gig`), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`). The closed-gate proof keeps the preemptable remaining time and the line time from falling while hold is asserted for the gate engine or ahead of an express window and for 32 cycles after. It does not cover a hold ahead of the close of the preemptable class in transmission, during which both times fall as the specification has them |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the eight top-level tests of that rule pass. A dequeue in the cycle after an abandon report can still take a copy of the abandoned class ahead of the returned copy when that class is eligible again at once (design review C-48, not fixed, no test). A remainder held at a close is abandoned and resent whole on 10G ports 1 and 2 under a set-and-hold entry (`top-release_abandon`), on a 1G port (`top-release_abandon_gig`) and behind a burst of express frames (`top-corner_gate_close_fragment`) |
 | Post-reset walk | the editor input RAM, the fault-record FIFO and the transmit and host timestamp records are written before they are read and are not walked, so a scrubber must skip their unwritten entries; the counter RAMs are written from zero by the first pass of their own visit pipeline, which reads no word |
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor of the top-level tests checks that no gap is shorter than the deficit idle count allows; a frame that starts late because it was not ready pays the deficit back, so the monitor cannot tell a late start from a ready one, and the 12-byte average of back-to-back frames is measured by `unit-mac` only |
-| Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is proved at four ports by k-induction (depth 2, bitwuzla), one rule task and eight lemma tasks per line port, with `preempt_active` free in every cycle and the rule written from the specification in a time base of its own. The rule and its lemmas also run as concurrent assertions at every line port in `unit-sched` and in every top-level test. The 27 tasks took 171 s of processor time in all and at most 16 s each (`make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2`). Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
+| Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is proved at four ports by k-induction (depth 2, bitwuzla), one rule task and nine lemma tasks per line port, with `preempt_active` free in every cycle and the rule written from the specification in a time base of its own, including the hold rule of the permit timing. The rule and its lemmas also run as concurrent assertions at every line port in `unit-sched` and in every top-level test. The 30 tasks took 157 s of processor time in all as SymbiYosys reports it and at most 16 s each (`make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2`). Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
 | Mutant waivers | seven rows are waived as equivalent: five by eqy or a Yosys equivalence proof and two without a full proof, the two allowed. The `tsn_mm_rx` row for the reset value of `pre_valid` is no longer waived, because an assertion of the receive MAC (a word without a start only inside an open frame) fails on the word that the mutant puts on the preemptable stream after a reset in `unit-mac`. The `tsn_mm_rx` row for the reset value of `ts_preempt` is proved by `dv/mutants/equiv_ts_preempt.sh`, a temporal induction in Yosys of the unit against the mutant with `ts_preempt` compared in the cycles with `ts_valid`, the only cycles in which the receive MAC reads it; with `-negative` it compares `ts_preempt` in every cycle and fails on it. An eqy run of the same pair was not used, because it proved the unmasked `ts_preempt` output equal as well. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost seven rows whose lines are gone or which do not build (the last three, two guard-band lines of the permit unit and the comparator line of the gate unit, to the changes of those units) |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
