@@ -1130,9 +1130,9 @@ bitwuzla a single task with every group asserted had not ended after 2 minutes. 
 state in the ``state`` group, ``above1`` of ports 0 and 1 had not ended at the 600 s limit, and
 the hold state was therefore given its own task.
 
-A permit unit whose preemptable remaining time and line time fall during a hold fails the
-induction of ``formal-gate-port0_state``, and a bounded run of that task fails in step 8 with the
-model's wire time above the unit's.
+A planted fault that lets the unit's preemptable remaining time and line time fall during a
+hold, run by hand, fails the induction of ``formal-gate-port0_state``, and a bounded run of that
+task fails in step 8 with the model's wire time above the unit's.
 
 A planted stage term *S* of 5 instead of 15 on the 10G ports fails ``rule_end`` in a bounded run
 of the port 0 rule task with no lemma assumed, in step 5. The mutant of the fragment limit in the
