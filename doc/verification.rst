@@ -522,9 +522,8 @@ Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
    * - ``top-gate_queued``
      - passes with the check on: 59 frames judged, no violation
    * - ``top-preempt_window_open``
-     - fails: one of eight express frames starts 145 ns after its open, later than one fragment
-       boundary (118.4 ns); seven of the eight follow a preempted frame, and the check finds no
-       byte on a closed gate among 123 frames and mPackets
+     - passes: each of the eight express frames starts within one fragment boundary of its open,
+       and no byte leaves on a closed gate
    * - ``top-gate_too_long_fits_new``
      - passes: the 1,400-byte frame leaves after the change time, no overrun counted, 23 frames
        judged without a violation
