@@ -25,6 +25,7 @@ rtl/common/tsn_sync.sv
 rtl/port/tsn_gmii_rx.sv
 rtl/port/tsn_gmii_tx.sv
 rtl/port/tsn_mm_rx.sv
+rtl/port/tsn_mm_rx_reset.sv
 rtl/port/tsn_mm_verify.sv
 rtl/port/tsn_mm_tx_pack.sv
 rtl/port/tsn_mm_tx.sv

@@ -38,7 +38,10 @@ module tsn_mm_rx (
     output logic                                        assembly_error,
     output logic                                        smd_error,
     output logic                                        reassembled,
-    output logic                                        fragment_received
+    output logic                                        fragment_received,
+    // frame in assembly, for the count of a receive reset on the core side
+    output logic                                        assembly_start,
+    output logic                                        assembly_end
 );
 
   `include "tsn_crc32_residue.svh"
@@ -436,6 +439,9 @@ module tsn_mm_rx (
       end
     end
   end
+
+  assign assembly_start = assembling && !assembling_q;
+  assign assembly_end   = !assembling && assembling_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -172,6 +172,8 @@ module tsn_port_xg (
   logic                                             smd_error_rx;
   logic                                             reassembled_rx;
   logic                                             fragment_received_rx;
+  logic                                             assembly_start_rx;
+  logic                                             assembly_end_rx;
 
   tsn_mm_rx u_mm_rx (
       .clk              (clk_rx),
@@ -208,7 +210,9 @@ module tsn_port_xg (
       .assembly_error   (assembly_error_rx),
       .smd_error        (smd_error_rx),
       .reassembled      (reassembled_rx),
-      .fragment_received(fragment_received_rx)
+      .fragment_received(fragment_received_rx),
+      .assembly_start   (assembly_start_rx),
+      .assembly_end     (assembly_end_rx)
   );
 
   tsn_rx_mac u_rx_mac (
@@ -474,6 +478,23 @@ module tsn_port_xg (
     );
   end
 
-  assign mm_events = tsn_pkg::mm_events_t'({rx_events_core, tx_events_core});
+  // a receive reset clears the frame in assembly without a pulse, so its assembly error is
+  // counted on the core side
+  logic assembly_error_core;
+
+  tsn_mm_rx_reset u_mm_rx_reset (
+      .clk_rx           (clk_rx),
+      .assembly_start   (assembly_start_rx),
+      .assembly_end     (assembly_end_rx),
+      .clk_core         (clk_core),
+      .rst_core_n       (rst_core_n),
+      .rx_in_reset      (rx_in_reset),
+      .assembly_error_in(rx_events_core[3]),
+      .assembly_error   (assembly_error_core)
+  );
+
+  assign mm_events = tsn_pkg::mm_events_t'({
+    assembly_error_core, rx_events_core[2:0], tx_events_core
+  });
 
 endmodule

@@ -16,6 +16,7 @@ rtl/core/tsn_mm_regs.sv
 rtl/port/tsn_xgmii_rx.sv
 rtl/port/tsn_gmii_rx.sv
 rtl/port/tsn_mm_rx.sv
+rtl/port/tsn_mm_rx_reset.sv
 rtl/port/tsn_rx_mac.sv
 rtl/port/tsn_tx_mac.sv
 rtl/port/tsn_mm_verify.sv
