@@ -2053,19 +2053,6 @@ module tb_mac;
     wait_rx_idle(port);
     check_case(port, "MM-1", earlier, 1, 1, 1, 2);
 
-    // MM-13: a receive reset with a frame in assembly, then its two continuations
-    snapshot(port, earlier);
-    split_frame(port, 64 * 4 + 50, 3, 64, a, data_a);
-    if (a.size() != 3) fail("MM-13 frame not cut three times");
-    queue_rx_packet(port, a[0]);
-    wait_rx_idle(port);
-    if (!rx_model[port].assembling) fail($sformatf("port %0d: MM-13 frame not in assembly", port));
-    reset_rx_in_assembly(port);
-    for (int k = 1; k < 3; k++) queue_rx_packet(port, a[k]);
-    rx_good_frame(port);
-    wait_rx_idle(port);
-    check_case(port, "MM-13", earlier, 1, 2, 1, 1);
-
     // a frame of one mPacket with neither check good
     snapshot(port, earlier);
     split_frame(port, 200, 1, 64, a, data_a);
@@ -2346,25 +2333,6 @@ module tb_mac;
     tx_fragment_open[port] = 0;
     drop_tx_stale(port);
     tx_window[port] = 0;
-  endtask
-
-  // receive reset between two mPackets: the frame in assembly is discarded by the reset
-  task automatic reset_rx_in_assembly(int port);
-    rx_frame e = new();
-    e.kind = KindPartial;
-    e.optional = 1;
-    e.err_pos = -1;
-    e.seq = -1;
-    e.data = rx_model[port].assembled;
-    rx_exp_q[port][1].push_back(e);
-    rx_model[port].link_loss();
-    rx_mark_window(port, 0);
-    rst_rx_n[port] = 1'b0;
-    rx_seq[port] = 0;
-    rx_tag_known[port] = 0;
-    wait_core(100);
-    rst_rx_n[port] = 1'b1;
-    wait_core(100);
   endtask
 
   task automatic restore_link(int port);

@@ -210,8 +210,9 @@
     check_case(port, "link loss in a continuation", earlier, 1, 1, 1, 2);
   endtask
 
-  // A receive reset with a frame in assembly clears it without an assembly error pulse, so the
-  // continuations after the reset find no frame in assembly.
+  // A receive reset with a frame in assembly clears it without a pulse of the receiver. The port
+  // counts the assembly error on the core side, and the continuations after the reset find no
+  // frame in assembly.
   task automatic rx_reset_in_assembly(int port);
     int earlier[8];
     mm_packet a[$];
@@ -228,15 +229,12 @@
     rst_rx_n[port] = 1'b1;
     wait_core(200);
     clear_rx_events(port);
-    rx_model[port].assembling = 0;
-    rx_model[port].assembled.delete();
-    rx_model[port].pieces = 0;
-    rx_model[port].first = null;
+    rx_model[port].link_loss();
     for (int k = 1; k < 3; k++) queue_rx_packet(port, a[k]);
     queue_express(port, 64);
     rx_good_frame(port);
     wait_rx_idle(port);
-    check_case(port, "receive reset in assembly", earlier, 0, 2, 1, 1);
+    check_case(port, "receive reset in assembly", earlier, 1, 2, 1, 1);
   endtask
 
   task automatic rx_merge_cases(int port);
