@@ -320,7 +320,8 @@ C-50 to C-59 from the wire formats of the port MACs against the MAC Merge sublay
 XGMII receive rules and from the transmit, statistics and table tests, C-60 to C-67 from the
 closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
-uncorrectable frame and the start of the formal build.
+uncorrectable frame and the start of the formal build. C-74 gives the cause of the one miss of
+the fault campaign.
 
 .. list-table::
    :header-rows: 1
@@ -781,10 +782,11 @@ uncorrectable frame and the start of the formal build.
        core count this assembly error, but the counter block counts only the pulses of the port,
        so the assembly error counter of table port 13 misses it.
      - minor
-     - Not fixed. The port would have to carry the assembly state across the reset, as the
-       receive MAC does for its open frames.
-     - ``unit-mac`` (MM-13) checks that the receiver raises no pulse and that the continuations
-       after the reset are SMD errors. No test checks the core count.
+     - Fixed. The receiver marks each start and end of an assembly in two toggles that only a
+       core reset clears. The port (``tsn_mm_rx_reset``) reads them four core cycles after its
+       receive crossing reports the reset and counts a frame still open as one assembly error.
+     - ``unit-mac`` (MM-13 on both ports: one assembly error, an SMD error for each of the two
+       continuations and the next frame reassembled, against the counter events of the port).
    * - C-50
      - A continuation mPacket left both port kinds with seven preamble octets ahead of SMD-C and
        the fragment count after it, nine octets before its data, so a partner with a standard MAC
@@ -1041,3 +1043,21 @@ uncorrectable frame and the start of the formal build.
        design was not at fault.
      - ``topf-two_long_frames`` at seeds 1 to 3 (seed 3 failed before the change) and
        ``top-smoke_10g`` at seed 9.
+   * - C-74
+     - In ``top-fault_campaign`` (seed 1) an upset in word 68 of way 0 of the stream
+       identification hash RAM was read by a lookup that also read an earlier, not yet scrubbed
+       upset in way 3 of the same set, and only the record of way 3 (index 0x0113) reached the
+       record FIFO. The unit sends the two events of such a lookup on its one source in
+       consecutive cycles. The safety unit holds one event per source, so the second is lost when
+       the round robin serves another unit's holding register in that cycle, and it is counted by
+       the overflow counter. The register reference allows this loss. The stream identification
+       unit reports the right way and both ways, and the campaign credits by the indexes of the
+       specification. The cause was found by reading the RTL, and the run that would trace the
+       lost event was not made.
+     - minor
+     - Not fixed. A second holding register per source in the safety unit, or a stream
+       identification unit that holds its next event until the safety unit has taken the last
+       one, would keep both records.
+     - ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
+       indexes reported; an upset in copy A of way 0 read by a table read of way 3: index of way
+       0 only). No test covers the loss at the holding register.

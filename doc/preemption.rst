@@ -335,10 +335,10 @@ other statistics, and wrap.
    * - abandoned remainders
      - remainders abandoned at a gate close, each sent as an errored final fragment
 
-A frame of several mPackets that is cut at ``CutBytes`` is not counted as reassembled. The
-assembly error of a receive reset is not counted yet. The receiver raises no pulse for it (see
-below), and the core does not learn that a frame was in assembly when the reset came, so the
-counter misses one assembly error for each such reset.
+A frame of several mPackets that is cut at ``CutBytes`` is not counted as reassembled. A frame
+that a receive reset discards in assembly is counted as an assembly error by the port on the core
+side (see below). A frame in assembly when a core reset ends is not tracked, so a receive reset
+before its end does not count it.
 
 ``unit-mac`` connects the counter events of its two ports to a copy of the counter block and reads
 both selects of each port from it after the receive cases and at the end, against the counts of
@@ -408,7 +408,13 @@ While ``link_up`` is low the receiver takes no mPackets. A frame in assembly is 
 assembly error, an mPacket in progress is discarded with the rest of its words, and an SMD-S
 raises no timestamp event. Express frames pass whatever the state of ``link_up``. A receive reset
 clears a frame in assembly without an ``assembly_error`` pulse, because the unit is itself in
-reset. The assembly error of a receive reset must therefore be counted on the core side.
+reset. The assembly error of a receive reset is therefore counted on the core side by
+``tsn_mm_rx_reset`` in the port. The receiver marks every start and end of an assembly
+(``assembly_start``, ``assembly_end``) in two toggles that the receive reset does not clear. The
+core side reads them through a synchronizer of three stages, four core cycles after the receive
+crossing reports the reset (``rx_in_reset`` rises), and counts one assembly error when a frame is
+still open. The toggles are cleared by the core reset. A pulse of the receiver in the same cycle
+is counted first and the reset's error one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -547,4 +553,5 @@ with the core, of the top-level tests. MM-11 to MM-13 are cases of ``unit-mac`` 
        continuation
    * - MM-13
      - receive reset with a frame in assembly, then its two continuations
-     - no assembly error pulse, an SMD error for each continuation, the next frame reassembled
+     - one assembly error counted by the port on the core side, an SMD error for each
+       continuation, the next frame reassembled

@@ -671,13 +671,16 @@ escapes.
    * - drawn upsets handled
      - 99.90%
 
-The test passes. The one miss is an upset in word 68 of way 0 of the stream identification
-hash RAM (index 0x0110). In the cycle of its read the unit sent a corrected record of way 3 of the
-same set (index 0x0113) and none of way 0. The stream identification unit left 472 corrected
-records that no upset took, because lookups report a corrected way on every read until a scrub
-writes it back, the safety unit 8 and the buffer manager 5. Two records were lost to a full
-record FIFO, and no upset depended on them. The host timestamp records take no upset in this
-test, because the campaign sends no host frame with a timestamp request and their FIFO stays
+The test passes. The one miss is an upset in word 68 of way 0 of the stream identification hash RAM
+(index 0x0110). In the cycle of its read the unit sent a corrected record of way 3 of the same set
+(index 0x0113) and none of way 0. The unit sends the events of two erring ways of one lookup in
+consecutive cycles, and the safety unit holds one event per source, so the second is lost when
+another unit's holding register is served in that cycle (design review C-74). The stream
+identification unit left 472 corrected records that no upset took, because lookups report a
+corrected way on every read until a scrub writes it back, the safety unit 8 and the buffer manager
+5. The overflow counter counted two lost events, which a full holding register or a full record FIFO
+can cause, and it was not traced which events they were. The host timestamp records take no upset in
+this test, because the campaign sends no host frame with a timestamp request and their FIFO stays
 empty. The run simulated 533 µs and took 1,394 s of wall time and 867 s of processor time on the
 shared machine, within the limit of 1,500 s that the test has in ``make test``.
 

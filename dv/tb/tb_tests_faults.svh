@@ -443,7 +443,7 @@ task automatic test_fault_campaign();
            injected, used, corrected, uncorrectable, missed, overwritten, never_read, escaped,
            by_time, unwritten_draws, unwritten_reads);
   safety_status(e);
-  if (e[15:0] != 0) $display("%0d fault records were lost to a full record FIFO", e[15:0]);
+  if (e[15:0] != 0) $display("%0d fault events were lost at a full holding register or record FIFO", e[15:0]);
 
   if (by_time != 0) sb.fail($sformatf("%0d upsets credited with a record of another unit or index", by_time));
   if (unwritten_reads != 0) sb.fail($sformatf("%0d reads of words not written since reset", unwritten_reads));
