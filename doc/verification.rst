@@ -60,7 +60,8 @@ Unit testbenches
      - cell order and links, descriptor fields and parse results against the frames built by the
        testbench, express-first priority, discard until a start after a receive reset, frames
        cut when every buffer cell is owned, stream lookups with set overflow into the CAM,
-       injected single and double errors
+       injected single and double errors, upsets planted in one copy of two ways of one set and
+       read by one lookup or by a table read of another way, each reported with its own index
    * - ``unit-fwd``
      - forwarding
      - learning, moves, static entries, aging, an aging period lowered while aging is off and

@@ -1409,6 +1409,51 @@ module tb_ingress;
                        int'(sid_fault_seen.exists(second_key))));
     endtask
 
+    // upsets planted in one copy only: two ways of one set read by one lookup, then one way read
+    // by a table read of another way of the set
+    task automatic planted_upsets();
+      entry_c e;
+      frame_c f;
+      tbl_rsp_t rsp;
+      int set;
+      string way0_key;
+      string way3_key;
+      e = new_entry(KindDest);
+      set = int'(model_hash(entry_key(e)));
+      way0_key = $sformatf("%0d:%0d", FaultCorrected, set * 4);
+      way3_key = $sformatf("%0d:%0d", FaultCorrected, set * 4 + 3);
+      sid_fault_allowed[way0_key] = 1'b1;
+      sid_fault_allowed[way3_key] = 1'b1;
+      sid_fault_seen.delete();
+      u_sid.g_way[0].u_short.flip_stored_bit(set, 5);
+      u_sid.g_way[3].u_short.flip_stored_bit(set, 9);
+      f = mac_frame(e);
+      expect_q[0].push_back(f);
+      for (int c = 0; c < f.cell_data.size(); c++) fifo_q[0].push_back(make_cell(f, c));
+      drain(3000);
+      if (!sid_fault_seen.exists(way0_key) || !sid_fault_seen.exists(way3_key))
+        fail($sformatf("lookup of set %0d with upsets in ways 0 and 3 reported way 0 %0d times, way 3 %0d times",
+                       set, sid_fault_seen.exists(way0_key) ? sid_fault_seen[way0_key] : 0,
+                       sid_fault_seen.exists(way3_key) ? sid_fault_seen[way3_key] : 0));
+
+      sid_fault_seen.delete();
+      u_sid.g_way[0].u_full.flip_stored_bit(set, 17);
+      table_access(1'b1, 1'b0, 0, set * 4 + 3, '0, rsp);
+      repeat (20) @(posedge clk);
+      begin
+        bit other_way = 1'b0;
+        string keys = "";
+        for (int w = 1; w < 4; w++)
+          if (sid_fault_seen.exists($sformatf("%0d:%0d", FaultCorrected, set * 4 + w)) ||
+              sid_fault_seen.exists($sformatf("%0d:%0d", FaultUncorrectable, set * 4 + w)))
+            other_way = 1'b1;
+        foreach (sid_fault_seen[key]) keys = {keys, " ", key};
+        if (!sid_fault_seen.exists(way0_key) || other_way)
+          fail($sformatf("table read of way 3 of set %0d with an upset in way 0 reported class:index%s",
+                         set, keys));
+      end
+    endtask
+
     // overflow CAM scrubs, driven at the falling edge against the CAM's own check index
     task automatic cam_wait_check(input int index);
       while (int'(u_sid.u_cam.check_index_q) != index % CamEntries) @(negedge clk);
@@ -1625,6 +1670,7 @@ module tb_ingress;
     tests.lookup_order();
     tests.injected_errors();
     tests.same_set_errors();
+    tests.planted_upsets();
     tests.cam_scrubs();
     tests.arb_scrubs();
     tests.check_counters();
