@@ -414,7 +414,9 @@ reset. The assembly error of a receive reset is therefore counted on the core si
 core side reads them through a synchronizer of three stages, four core cycles after the receive
 crossing reports the reset (``rx_in_reset`` rises), and counts one assembly error when a frame is
 still open. The toggles are cleared by the core reset. A pulse of the receiver in the same cycle
-is counted first and the reset's error one cycle later.
+is counted first and the reset's error one cycle later. A second receive reset that comes while
+``rx_in_reset`` is still high from the first is not seen as a new reset, which matters only if a
+whole SMD-S mPacket was received between the two.
 
 .. list-table::
    :header-rows: 1
