@@ -27,7 +27,7 @@ module tsn_mm_tx #(
     input logic [1:0] in_eof,
     input logic [1:0] in_err,
     output logic abandon,
-    // per FIFO, a frame taken from the MAC was dropped before it reached the encoder
+    // per FIFO, a frame taken from the MAC was dropped or abandoned before it reached the encoder
     output logic [1:0] unsent,
     // to the encoder, the first word of a frame or mPacket is its preamble
     output logic out_valid,
@@ -265,8 +265,9 @@ module tsn_mm_tx #(
   // A frame taken while preemption was active has been reported started under it, so it still
   // leaves with SMD-S if preemption stops before its first byte.
   assign merged = (active || head.merge) && link_up;
+  // A start in the cycle of an abandon would be emptied from the buffer under its own preamble.
   assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
-      (!merged || (!hold && lookahead_ready));
+      !abandon_d && (!merged || (!hold && lookahead_ready));
   assign resume_ready = remainder_q && !hold && pre_open && link_up;
 
   // A frame taken under active preemption but not yet started can wait behind hold and express
@@ -737,7 +738,9 @@ module tsn_mm_tx #(
         squash_q <= 1'b1;
       end
       unsent[0] <= squash_start && !(armed_q ? armed_fifo_q : state_q != StExpress);
-      unsent[1] <= (squash_start && (armed_q ? armed_fifo_q : state_q != StExpress)) || unsent_d;
+      // a frame abandoned before its preamble takes its tag back like a dropped one
+      unsent[1] <= (squash_start && (armed_q ? armed_fifo_q : state_q != StExpress)) || unsent_d ||
+          (abandon_d && !remainder_q);
     end
   end
 
@@ -787,6 +790,8 @@ module tsn_mm_tx #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == StPacket && op_valid && op_ready && cut |-> cut_offset <= head_len);
   assert property (@(posedge clk) disable iff (!rst_n) abandon |=> !abandon);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(op_valid && op_ready && op_start && op_preempt && (abandon_d || abandon)));
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == StIdle && in_valid[0] |-> in_sof[0]);
   assert property (@(posedge clk) disable iff (!rst_n)

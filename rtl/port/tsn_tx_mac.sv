@@ -34,7 +34,7 @@ module tsn_tx_mac #(
     output logic                                                                 express_permit,
     // the MAC merge abandons the held remainder of the preemptable frame
     input  logic                                                                 tx_abandon,
-    // the MAC merge dropped a started frame before its preamble left, per FIFO
+    // the MAC merge dropped or abandoned a started frame before its preamble left, per FIFO
     input  logic                [                    1:0]                        tx_unsent = '0,
     output logic                [                    1:0]                        out_valid,
     input  logic                [                    1:0]                        out_ready,

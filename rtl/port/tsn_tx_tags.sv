@@ -9,7 +9,7 @@ module tsn_tx_tags #(
     // first word of a frame leaving each fifo, with the frame's tag
     input logic [1:0]                    start,
     input logic [1:0][tsn_pkg::TagW-1:0] start_tag,
-    // a started frame that the MAC merge dropped before its preamble left
+    // a started frame that the MAC merge dropped or abandoned before its preamble left
     input logic [1:0]                    unsent,
 
     // start delimiter event of the encoder
@@ -24,8 +24,8 @@ module tsn_tx_tags #(
 
   // Tags of started frames wait here for the SFD event of their frame, each with the number of
   // its start among both FIFOs. An event with no tag waiting takes the tag of the last frame
-  // started. A frame that the MAC merge drops unsent takes its tag with it, and the queues are
-  // emptied while the link is down.
+  // started. A frame that the MAC merge drops or abandons unsent takes its tag with it, and the
+  // queues are emptied while the link is down.
   logic [1:0] waiting;
   logic [1:0][SeqW-1:0] head_seq;
   logic [1:0][tsn_pkg::TagW-1:0] head_tag;
@@ -75,6 +75,9 @@ module tsn_tx_tags #(
     end
 
     assert property (@(posedge clk) disable iff (!rst_n || !link_up) start[f] |-> keep);
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up) $past(
+        link_up
+    ) && unsent[f] |-> waiting[f]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
