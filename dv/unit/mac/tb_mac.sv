@@ -2772,6 +2772,20 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after hold and abandon");
     $display("hold and abandon done at %0t", $time);
 
+    // abandon of preemptable frames taken but not started
+    fork
+      begin
+        tx_abandon_waiting(PortXg);
+        tx_abandon_at_release(PortXg);
+      end
+      begin
+        tx_abandon_waiting(PortG);
+        tx_abandon_at_release(PortG);
+      end
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the abandons before the start");
+    $display("abandons before the start done at %0t", $time);
+
     // rules of the transmit MAC merge after preemption stops
     fork
       begin
@@ -2869,5 +2883,6 @@ module tb_mac;
 
   `include "tb_mac_rx_merge.svh"
   `include "tb_mac_xg_starts.svh"
+  `include "tb_mac_abandon.svh"
 
 endmodule
