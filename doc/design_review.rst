@@ -318,9 +318,10 @@ MAC merge integration, the closed-gate check at the MII, the scheduler bench at 
 gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level,
 C-50 to C-59 from the wire formats of the port MACs against the MAC Merge sublayer clause and the
 XGMII receive rules and from the transmit, statistics and table tests, C-60 to C-67 from the
-closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-71
+closed-gate check with preemption active, the gate lead and the formal build, C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
-uncorrectable frame and the start of the formal build.
+uncorrectable frame and the start of the formal build, and C-72 from the abandon of a
+preemptable frame before its start.
 
 .. list-table::
    :header-rows: 1
@@ -1041,3 +1042,23 @@ uncorrectable frame and the start of the formal build.
        design was not at fault.
      - ``topf-two_long_frames`` at seeds 1 to 3 (seed 3 failed before the change) and
        ``top-smoke_10g`` at seed 9.
+   * - C-72
+     - A preemptable frame that the MAC merge had taken but not started, waiting behind hold or an
+       express frame, was abandoned at the close of its gate with its tag left in the tag queue
+       of the preemptable FIFO. Every later SMD-S event of that FIFO then carried the tag of the
+       frame before it, so host timestamp records held the SMD-S time of another frame, and after
+       four such abandons without a link loss the next start found the queue full
+       (``start[f] |-> keep`` in ``tsn_tx_tags``). When the close reached the MAC merge in the
+       transmit cycle in which hold fell, the frame was started and abandoned at once. A short
+       SMD-S mPacket then ended with an error after the close, and the frame was never sent
+       while its copy was released.
+     - major
+     - ``tsn_mm_tx`` raises ``unsent`` for the preemptable FIFO at an abandon without a held
+       remainder, so the frame's tag leaves the queue, and it starts no preemptable frame in the
+       cycle in which an abandon is decided. Both port kinds share the change. Assertions check
+       that a preemptable start never falls in the cycle of an abandon and that an unsent frame
+       always finds a tag of its FIFO waiting.
+     - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, four frames in a row abandoned
+       while they wait behind hold, each copy sent with its own tag, and three closes in the
+       cycle in which hold falls, each frame abandoned whole and sent once later) and
+       ``top-preempt_abandon_tag``.

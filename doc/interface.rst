@@ -859,9 +859,9 @@ otherwise to the FIFO whose waiting frame left first, because a preemptable fram
 whole with an SFD and frames leave the MAC merge in the order they were taken. The stream bit of
 the event names the FIFO, not the code on the wire. An event that finds the queue of its FIFO
 empty carries the tag of the last frame started from that FIFO. A frame that the MAC merge drops
-before the encoder has taken its preamble takes its tag out of the queue, and the queues are
-emptied while the port's link is down, so a frame dropped without its start cannot shift the tags
-of later frames.
+or abandons before the encoder has taken its preamble takes its tag out of the queue, and the
+queues are emptied while the port's link is down, so a frame dropped without its start cannot
+shift the tags of later frames.
 
 The part of the first crossing period that is not known makes the error of every timestamp lie
 between -0.9375 ns and +0.9375 ns. A first synchronizer stage that resolves late in silicon adds

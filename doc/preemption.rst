@@ -129,7 +129,8 @@ abandoned:
 A preemptable frame that the MAC merge has taken under active preemption but not yet started when
 the gate of its class closes, for example while it waits behind hold or express frames, is
 abandoned as well. Nothing of it has been sent, so no errored final fragment follows and it is
-not counted as an abandoned remainder. Its copy returns to its queue as in step 2. To keep the
+not counted as an abandoned remainder. Its copy returns to its queue as in step 2. The frame is
+not started in the transmit cycle of its abandon, also when hold falls in that cycle. To keep the
 rest of such a frame in the transmit MAC, the MAC merge takes the end word of a frame under active
 preemption only once the frame has started.
 

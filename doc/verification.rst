@@ -48,7 +48,10 @@ Unit testbenches
        with express frames between them at every ``add_frag_size``, received and sent back to
        back, each receive error of the error outcome table followed by a frame that must be
        reassembled, MM-1 to MM-10, hold, an abandon with its errored final fragment when
-       ``pre_open`` falls while the remainder is held, verification that succeeds, that fails
+       ``pre_open`` falls while the remainder is held, four frames in a row that wait unstarted
+       behind hold and are abandoned whole, each copy then sent with its own tag, three closes
+       that reach the MAC merge in the transmit cycle in which hold falls for a waiting frame,
+       which is abandoned whole and sent once later, verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
