@@ -318,10 +318,10 @@ MAC merge integration, the closed-gate check at the MII, the scheduler bench at 
 gate unit and the fault campaign matched by index, C-45 to C-49 from preemption at the top level,
 C-50 to C-59 from the wire formats of the port MACs against the MAC Merge sublayer clause and the
 XGMII receive rules and from the transmit, statistics and table tests, C-60 to C-67 from the
-closed-gate check with preemption active, the gate lead and the formal build, and C-68 to C-71
+closed-gate check with preemption active, the gate lead and the formal build, C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
-uncorrectable frame and the start of the formal build. C-74 gives the cause of the one miss of
-the fault campaign.
+uncorrectable frame and the start of the formal build, C-72 from the abandon of a
+preemptable frame before its start, and C-73 from the one miss of the fault campaign.
 
 .. list-table::
    :header-rows: 1
@@ -1052,7 +1052,30 @@ the fault campaign.
        design was not at fault.
      - ``topf-two_long_frames`` at seeds 1 to 3 (seed 3 failed before the change) and
        ``top-smoke_10g`` at seed 9.
-   * - C-74
+   * - C-72
+     - A preemptable frame that the MAC merge had taken but not started, waiting behind hold or an
+       express frame, was abandoned at the close of its gate with its tag left in the tag queue
+       of the preemptable FIFO. Every later SMD-S event of that FIFO then carried the tag of the
+       frame before it, so host timestamp records held the SMD-S time of another frame, and after
+       four such abandons without a link loss the next start found the queue full
+       (``start[f] |-> keep`` in ``tsn_tx_tags``). When the close reached the MAC merge in the
+       transmit cycle in which hold fell, the frame was started and abandoned at once. A short
+       SMD-S mPacket then ended with an error after the close, and the frame was never sent
+       while its copy was released.
+     - major
+     - ``tsn_mm_tx`` raises ``unsent`` for the preemptable FIFO at an abandon without a held
+       remainder, so the frame's tag leaves the queue, and it starts no preemptable frame in the
+       cycle in which an abandon is decided. Both port kinds share the change. Assertions check
+       that a preemptable start never falls in the cycle of an abandon and that an unsent frame
+       always finds a tag of its FIFO waiting.
+     - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, four frames in a row abandoned
+       while they wait behind hold, each copy sent with its own tag, and three closes in the
+       cycle in which hold falls, each frame abandoned whole and sent once later) and
+       ``top-preempt_abandon_tag``. Before the change, at seed 1 on each port, the first case
+       failed at the first copy, whose SMD-S event carried the tag of the abandoned frame, and
+       then at ``start[f] |-> keep``, and the second case at the assertion of
+       ``tsn_mm_tx_pack`` that every word inside a packet is emitted.
+   * - C-73
      - In ``top-fault_campaign`` (seed 1) an upset in word 68 of way 0 of the stream
        identification hash RAM was read by a lookup that also read an earlier, not yet scrubbed
        upset in way 3 of the same set, and only the record of way 3 (index 0x0113) reached the

@@ -48,7 +48,10 @@ Unit testbenches
        with express frames between them at every ``add_frag_size``, received and sent back to
        back, each receive error of the error outcome table followed by a frame that must be
        reassembled, MM-1 to MM-10, hold, an abandon with its errored final fragment when
-       ``pre_open`` falls while the remainder is held, verification that succeeds, that fails
+       ``pre_open`` falls while the remainder is held, four frames in a row that wait unstarted
+       behind hold and are abandoned whole, each copy then sent with its own tag, three closes
+       that reach the MAC merge in the transmit cycle in which hold falls for a waiting frame,
+       which is abandoned whole and sent once later, verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
@@ -679,7 +682,7 @@ The test passes. The one miss is an upset in word 68 of way 0 of the stream iden
 (index 0x0110). In the cycle of its read the unit sent a corrected record of way 3 of the same set
 (index 0x0113) and none of way 0. The unit sends the events of two erring ways of one lookup in
 consecutive cycles, and the safety unit holds one event per source, so the second is lost when
-another unit's holding register is served in that cycle (design review C-74). The stream
+another unit's holding register is served in that cycle (design review C-73). The stream
 identification unit left 472 corrected records that no upset took, because lookups report a
 corrected way on every read until a scrub writes it back, the safety unit 8 and the buffer manager
 5. The overflow counter counted two lost events, which a full holding register or a full record FIFO
