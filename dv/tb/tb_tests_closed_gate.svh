@@ -788,6 +788,215 @@ task automatic test_gate_too_long_fits_new();
   core_finish(", frame too long for the old window left in the new one");
 endtask
 
+// abandon of preemptable frames taken but not started at a class-0 close
+
+localparam int AbandonCntUnanswered = 13;
+
+bit abandon_asked[longint];
+int abandon_resumes;
+bit abandon_count_on;
+
+// resume pulses of the preemptable FIFO, one for every copy returned after an abandon
+task automatic abandon_count_resumes(int egress);
+  forever begin
+    @(posedge clk_core);
+    if (abandon_count_on) abandon_resumes += int'(dut.u_egress_sched.tx_resume[egress][1]);
+  end
+endtask
+
+// Random class-0 frames of 64 to 123 bytes and class-7 frames of 64 to 1,522 bytes from one line
+// port end_at the end time. The gap after each frame is drawn for a mean rate of gbps.
+task automatic abandon_line_frames(int src, int egress, realtime end_at, real gbps);
+  senders++;
+  fork
+    begin
+      while ($realtime < end_at) begin
+        bit express = rand_below(2) == 1;
+        int len = express ? random_between(64, 1522) : random_between(64, 123);
+        bytes_t b = express ? make_frame(src, 0, egress, len, 1, ExpressPcp) :
+            make_frame(src, 0, egress, len);
+        real idle_ns = real'(len + 20) * (8.0 / gbps - byte_ns(src));
+        send_frame(src, b);
+        if (idle_ns > 0) wait_ns(real'(rand_below(int'(2.0 * idle_ns) + 1)));
+      end
+      wait_port_idle(src);
+      senders--;
+    end
+  join_none
+endtask
+
+// host frames of 64 to 123 bytes with a timestamp request, class 0 or 7 at random
+task automatic abandon_host_frames(int egress, realtime end_at, real mean_gap_ns);
+  senders++;
+  fork
+    begin
+      while ($realtime < end_at) begin
+        bit [16:0] user = '0;
+        int len = random_between(64, 123);
+        bytes_t b = rand_below(2) == 1 ? make_frame(HostPort, 0, egress, len, 1, ExpressPcp) :
+            make_frame(HostPort, 0, egress, len);
+        b = b[0:b.size()-5];
+        user[HostUserTs] = 1;
+        abandon_asked[frame_serial(b)] = 1;
+        host_send(b, user);
+        wait_ns(real'(rand_below(int'(2.0 * mean_gap_ns) + 1)));
+      end
+      senders--;
+    end
+  join_none
+endtask
+
+// Records leave in the order of the SFD events, so record k belongs to the k-th requested host
+// frame on the line of the egress.
+task automatic abandon_check_records(input int egress, output int records, output int misses,
+                                     output real low, output real high);
+  tb_frame asked[$];
+  bit [127:0] e;
+  bit ok;
+  records = 0;
+  misses = 0;
+  low = 1.0e30;
+  high = -1.0e30;
+  foreach (tx_tap[egress].frames[i])
+    if (abandon_asked.exists(frame_serial(tx_tap[egress].frames[i].data)))
+      asked.push_back(tx_tap[egress].frames[i]);
+
+  forever begin
+    tb_frame f;
+    real ts;
+    real offset;
+    bit preemptable;
+    regs_table_read(TblHost, HostTblRecord, 0, e, ok);
+    if (!ok) begin
+      sb.fail("a host record read ended with an error");
+      break;
+    end
+    if (!e[127]) break;
+    records++;
+    ts = real'(e[47:32]) * 1.0e9 + real'(e[31:0]);
+    if (records > asked.size()) begin
+      sb.fail($sformatf("record %0d of port %0d at %0.1f ns, only %0d requested frames sent",
+                        records, e[88:85], ts, asked.size()));
+      continue;
+    end
+    f = asked[records-1];
+    preemptable = smd_start_index(f.sfd) >= 0;
+    offset = ts - clock_at(mii_sfd_ns(egress, f));
+    if (offset < low) low = offset;
+    if (offset > high) high = offset;
+    if (int'(e[88:85]) != egress || e[84] != preemptable)
+      sb.fail($sformatf("record %0d names port %0d MAC %0d, its frame %0d left port %0d MAC %0d",
+                        records, e[88:85], e[84], frame_serial(f.data), egress, preemptable));
+    if (offset > 4.0 || offset < -4.0) begin
+      misses++;
+      if (misses <= 5)
+        $display("record %0d: %0.1f ns from the %s time of host frame %0d (%0d bytes)", records,
+                 offset, preemptable ? "SMD-S" : "SFD", frame_serial(f.data), f.data.size());
+    end
+  end
+  if (records != asked.size())
+    sb.fail($sformatf("port %0d: %0d records for %0d requested frames sent", egress, records,
+                      asked.size()));
+  if (misses != 0)
+    sb.fail($sformatf("port %0d: %0d of %0d records more than 4 ns from the start of their own frame, %0.1f to %0.1f ns",
+                      egress, misses, records, low, high));
+endtask
+
+// Class 0 is preemptable and shares the first part of each cycle with express class 7, which
+// then runs alone. Short class-0 frames from the line and the host port can be taken by the MAC
+// merge and still wait behind hold or an express frame when class 0 closes, so they are
+// abandoned before their start and sent again in a later window.
+task automatic preempt_abandon_tag(int egress, int sources[$], longint cycle, longint shared,
+                                   real run_ns, real gbps, real host_gap_ns);
+  longint base;
+  closed_entry_t e[$];
+  int list_ports[$] = '{egress};
+  int mask = 1 << egress;
+  int checked_from;
+  int records;
+  int misses;
+  int state;
+  real low;
+  real high;
+  realtime end_at;
+  merge_counters_t c;
+  entry_t clock;
+  longint cycle_read;
+  bit active;
+  bit ok;
+
+  foreach (sources[i]) mask |= 1 << sources[i];
+  core_setup();
+  fork
+    table_handshake_watch();
+    abandon_count_resumes(egress);
+  join_none
+  host_on();
+  learn_stations(1, mask);
+  merge_attach();
+  regs_merge_configure(egress, 1, 1, 1, 0, 8'h01, ok);
+  if (!ok) core_finish(", MAC merge configuration refused");
+  e.push_back(closed_entry(8'h81, shared));
+  e.push_back(closed_entry(8'h80, cycle - shared));
+  closed_lists(list_ports, cycle, e, base);
+  regs_merge_status(egress, state, active, ok);
+  if (!active) sb.fail($sformatf("port %0d preemption not active (state %0d)", egress, state));
+  clock_read(clock_map_ptp, cycle_read, clock);
+  clock_map_sim = table_handshake_at / 1000.0 + 2.0 * 1.875;
+  do regs_table_read(TblHost, HostTblRecord, 0, clock, ok); while (ok && clock[127]);
+  taps_keep(1);
+  abandon_asked.delete();
+  checked_from = gate_check.checked[egress];
+  abandon_resumes = 0;
+  abandon_count_on = 1;
+
+  end_at = $realtime + run_ns * 1000.0;
+  foreach (sources[i]) abandon_line_frames(sources[i], egress, end_at, gbps / sources.size());
+  abandon_host_frames(egress, end_at, host_gap_ns);
+  wait (senders == 0);
+  drain(100_000);
+  wait_ns(real'(2 * cycle));
+  abandon_count_on = 0;
+
+  abandon_check_records(egress, records, misses, low, high);
+  if (gate_check.checked[egress] == checked_from) sb.fail("no frame checked at the MII");
+  if (abandon_resumes <= mm_tx[egress].errored_finals)
+    sb.fail($sformatf("port %0d: %0d returns after an abandon for %0d errored final fragments, no frame abandoned before its start",
+                      egress, abandon_resumes, mm_tx[egress].errored_finals));
+  regs_merge_counters(egress, c, ok);
+  if (ok && c.holds == 0) sb.fail($sformatf("port %0d: no hold counted", egress));
+  host_expect_counter(HostCntRecords, records, "records");
+  host_expect_counter(HostCntRecordsLost, 0, "records lost");
+  host_expect_counter(AbandonCntUnanswered, 0, "requests unanswered");
+  merge_check_resent(egress);
+  merge_check_sent(egress);
+  merge_protocol_checks();
+  final_checks();
+  regs_check_counters();
+  regs_check_no_loss();
+  core_finish($sformatf(", %0d records within %0.2f..%0.2f ns, %0d returns after an abandon, %0d holds, %0d SMD-S and %0d express frames",
+                        records, low, high, abandon_resumes, c.holds, mm_tx[egress].preemptable,
+                        mm_tx[egress].express));
+endtask
+
+// 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns
+task automatic test_preempt_abandon_tag();
+  int sources[$] = '{0, 2, 3};
+  real run_ns = 26_000;
+  void'($value$plusargs("abandon_ns=%f", run_ns));
+  max_cycles = core_cycles + 300_000 + longint'(run_ns);
+  preempt_abandon_tag(1, sources, 4_000, 3_000, run_ns, 6.0, 4_000);
+endtask
+
+// 1G: classes 0 and 7 for 6,000 ns, class 7 alone for 2,000 ns
+task automatic test_preempt_abandon_tag_gig();
+  int sources[$] = '{0, 2, NumXg + 1};
+  real run_ns = 80_000;
+  void'($value$plusargs("abandon_ns=%f", run_ns));
+  max_cycles = core_cycles + 300_000 + longint'(run_ns);
+  preempt_abandon_tag(NumXg, sources, 8_000, 6_000, run_ns, 0.6, 8_000);
+endtask
+
 task automatic run_closed_gate_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
@@ -802,6 +1011,8 @@ task automatic run_closed_gate_test(string name, output bit handled);
     "gate_too_long_rtag": test_gate_too_long_rtag();
     "gate_too_long_mass": test_gate_too_long_mass();
     "gate_too_long_fits_new": test_gate_too_long_fits_new();
+    "preempt_abandon_tag": test_preempt_abandon_tag();
+    "preempt_abandon_tag_gig": test_preempt_abandon_tag_gig();
     default: handled = 1'b0;
   endcase
 endtask
