@@ -472,6 +472,21 @@ violations, and each violation fails the test with its port, class, PTP times an
        800 to 1,522 bytes and 150 class-7 frames of 64 to 200 bytes 200 to 1,200 ns apart. On the
        design without the line ahead in the remaining times, it fails at seed 1 with one 101-byte
        SMD-C mPacket that ends 8.4 ns after the close.
+   * - ``top-preempt_abandon_tag``
+     - 10G port 1 with preemption active and class 0 alone preemptable, classes 0 and 7 open for
+       3,000 ns and class 7 alone for 1,000 ns. For 26 us, ports 0, 2 and 3 send class-0 frames
+       of 64 to 123 bytes and class-7 frames of 64 to 1,522 bytes at random, about 6 Gb/s
+       together, and the host port sends frames of 64 to 123 bytes of class 0 or 7 with
+       ``ts_req`` set about every 4 us. Every host record (table port 11) lies within 4 ns of the
+       SMD-S or SFD time at the MII of its own frame, the k-th record being that of the k-th
+       requested frame on the line, and names its port and MAC. No byte crosses a close, every
+       frame leaves once with its own bytes, at least one copy returns after an abandon with no
+       errored final fragment, no assertion fires, and the MAC merge, host, transmit and drop
+       counters agree with the line and the model
+   * - ``top-preempt_abandon_tag_gig``
+     - the same on 1G port 8 for 60 us at about 0.9 Gb/s from ports 0, 2 and 9, with the same
+       list, so that most class-0 closes fall while an express frame is on the wire and a short
+       class-0 frame can wait behind it
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
