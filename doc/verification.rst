@@ -574,6 +574,15 @@ against the realignment of an earlier step and so flagged one 10G frame that had
 the announcement band of its own step. The check now takes the last step only, and that form has
 not been run. ``top-gate_too_long_rtag`` was not run on this tree.
 
+``top-preempt_abandon_tag`` was run on the design before the mend of the abandon before a start,
+at seeds 1 to 5. It fails at each of them, at seed 1 with the first failing line "port 1: 3 of 6
+records more than 4 ns from the start of their own frame, -2.5 to 2757.1 ns", the records being
+422, 516 and 2,757 ns from the SMD-S times of their own host frames. Seeds 2 and 5 fail the same
+way (one record 104.5 and 926.5 ns away), seed 3 first with a record that names the express MAC
+for a preemptable frame and seed 4 with 6 records for 7 requested frames. At every seed the
+transmit counter of port 1 also counts one or two frames more than the line carries. Each run
+took 139 to 147 s of processor time.
+
 Single-bit upset campaign
 -------------------------
 
