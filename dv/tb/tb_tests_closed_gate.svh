@@ -988,13 +988,14 @@ task automatic test_preempt_abandon_tag();
   preempt_abandon_tag(1, sources, 4_000, 3_000, run_ns, 6.0, 4_000);
 endtask
 
-// 1G: classes 0 and 7 for 6,000 ns, class 7 alone for 2,000 ns
+// 1G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns, so that most closes fall while
+// an express frame is on the wire
 task automatic test_preempt_abandon_tag_gig();
   int sources[$] = '{0, 2, NumXg + 1};
-  real run_ns = 80_000;
+  real run_ns = 60_000;
   void'($value$plusargs("abandon_ns=%f", run_ns));
   max_cycles = core_cycles + 300_000 + longint'(run_ns);
-  preempt_abandon_tag(NumXg, sources, 8_000, 6_000, run_ns, 0.6, 8_000);
+  preempt_abandon_tag(NumXg, sources, 4_000, 3_000, run_ns, 0.9, 4_000);
 endtask
 
 task automatic run_closed_gate_test(string name, output bit handled);
