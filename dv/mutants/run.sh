@@ -8,8 +8,10 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=${MUTANT_WORK:-$root/build/mutants}
-# half the cores but at least two, so one mutant's run overlaps the next one's build
+# half the cores but at least two, so one mutant's run overlaps the next one's build, and the
+# cores shared out among them for each build
 jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 2 ? $(nproc) / 2 : 2 ))}
+build_jobs=$(( $(nproc) / jobs > 1 ? $(nproc) / jobs : 1 ))
 mkdir -p "$work"
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
@@ -32,7 +34,7 @@ run_one() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/\S.*//')
   NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
 
-  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=2 COVERAGE=0 >"$copy.log" 2>&1; then
+  if make -C "$copy" -s "$test" BUILD="$copy/build" JOBS=$build_jobs COVERAGE=0 >"$copy.log" 2>&1; then
     if [ -n "$waiver" ]; then
       echo "WAIVED m$id ($file:$line): $waiver"
     else
