@@ -74,14 +74,67 @@ module tb_top;
     return s;
   endfunction
 
-  // core clock: 1875 ps split 937/938
+  function automatic int unsigned period_of(int k);
+    if (k == 0) return CorePs;
+    return (k - 1) % NumLine < NumXg ? XgPs : GPs;
+  endfunction
+
+  // Every clock comes from this one process, and a port clock falls at the first core clock edge
+  // after the middle of its period instead of at the middle. Only rising port clock edges are
+  // used, and a fall of its own would cost a time step.
   initial begin
+    longint unsigned rise_at[NumClocks];
+    longint unsigned fall_at[NumClocks];
+    longint unsigned now;
+    longint unsigned next;
+    logic [NumClocks-1:0] level;
+
+    level = '0;
     clk_core = 0;
+    xg_rx_clk = '0;
+    xg_tx_clk = '0;
+    g_rx_clk = '0;
+    g_tx_clk = '0;
+
+    // phases need the seed, which is read at time 0
     #1;
-    #(phase_of(0, CorePs));
+    for (int k = 0; k < NumClocks; k++) begin
+      rise_at[k] = 1 + phase_of(k, period_of(k)) + (k == 0 ? 937 : period_of(k) / 2);
+      fall_at[k] = '1;
+    end
+
     forever begin
-      #(937 + take_shift(0)) clk_core = 1;
-      #938 clk_core = 0;
+      next = level[0] ? fall_at[0] : rise_at[0];
+      for (int k = 1; k < NumClocks; k++) if (!level[k] && rise_at[k] < next) next = rise_at[k];
+      now = $time;
+      #(next - now);
+
+      for (int k = 1; k < NumClocks; k++) begin
+        if (level[k] && fall_at[k] <= next) begin
+          level[k] = 0;
+          rise_at[k] = fall_at[k] + period_of(k) / 2 + take_shift(k);
+        end else if (!level[k] && rise_at[k] == next) begin
+          level[k] = 1;
+          fall_at[k] = rise_at[k] + period_of(k) / 2;
+        end
+      end
+      if (level[0] && fall_at[0] == next) begin
+        level[0] = 0;
+        rise_at[0] = next + 937 + take_shift(0);
+      end else if (!level[0] && rise_at[0] == next) begin
+        level[0] = 1;
+        fall_at[0] = next + 938;
+      end
+
+      clk_core = level[0];
+      for (int i = 0; i < NumXg; i++) begin
+        xg_rx_clk[i] = level[1+i];
+        xg_tx_clk[i] = level[1+NumLine+i];
+      end
+      for (int i = 0; i < NumG; i++) begin
+        g_rx_clk[i] = level[1+NumXg+i];
+        g_tx_clk[i] = level[1+NumLine+NumXg+i];
+      end
     end
   end
 
@@ -99,28 +152,8 @@ module tb_top;
   for (genvar i = 0; i < NumXg; i++) begin : g_xg
     logic rx_clk;
     logic tx_clk;
-    initial begin
-      rx_clk = 0;
-      tx_clk = 0;
-    end
-    initial begin
-      #1;
-      #(phase_of(1 + i, XgPs));
-      forever begin
-        #(XgPs / 2 + take_shift(1 + i)) rx_clk = 1;
-        #(XgPs / 2) rx_clk = 0;
-      end
-    end
-    initial begin
-      #1;
-      #(phase_of(1 + NumLine + i, XgPs));
-      forever begin
-        #(XgPs / 2 + take_shift(1 + NumLine + i)) tx_clk = 1;
-        #(XgPs / 2) tx_clk = 0;
-      end
-    end
-    assign xg_rx_clk[i] = rx_clk;
-    assign xg_tx_clk[i] = tx_clk;
+    assign rx_clk = xg_rx_clk[i];
+    assign tx_clk = xg_tx_clk[i];
 
     tsn_xgmii_if rx_if (.clk(rx_clk));
     tsn_xgmii_if tx_if (.clk(tx_clk));
@@ -137,28 +170,8 @@ module tb_top;
   for (genvar i = 0; i < NumG; i++) begin : g_g
     logic rx_clk;
     logic tx_clk;
-    initial begin
-      rx_clk = 0;
-      tx_clk = 0;
-    end
-    initial begin
-      #1;
-      #(phase_of(1 + NumXg + i, GPs));
-      forever begin
-        #(GPs / 2 + take_shift(1 + NumXg + i)) rx_clk = 1;
-        #(GPs / 2) rx_clk = 0;
-      end
-    end
-    initial begin
-      #1;
-      #(phase_of(1 + NumLine + NumXg + i, GPs));
-      forever begin
-        #(GPs / 2 + take_shift(1 + NumLine + NumXg + i)) tx_clk = 1;
-        #(GPs / 2) tx_clk = 0;
-      end
-    end
-    assign g_rx_clk[i] = rx_clk;
-    assign g_tx_clk[i] = tx_clk;
+    assign rx_clk = g_rx_clk[i];
+    assign tx_clk = g_tx_clk[i];
 
     tsn_gmii_if rx_if (.clk(rx_clk));
     tsn_gmii_if tx_if (.clk(tx_clk));
