@@ -1641,9 +1641,47 @@ their whole runs, seed 1) agree within 0.5% on every part.
 Triggers and sampled values are evaluated at every time step, whether or not a clock rises in it.
 The sampling copies 6,372 words of design state, about a third of them for the per-list
 assertions of the two gate copies and two fifths for the four 1G port wrappers. The 25 clocks
-with phases drawn from the seed give about eight time steps per nanosecond, and the core clock
-rises in one of every 15 of them. The falling edges of the port clocks make about 3.5 of the
-eight, although the design and the line drivers and monitors use only their rising edges.
+with phases drawn from the seed gave about eight time steps per nanosecond in this profile, and
+the core clock rose in one of every 15 of them. The falling edges of the port clocks made about
+3.5 of the eight, although the design and the line drivers and monitors use only their rising
+edges, which led to the clock generation below.
+
+Clock generation
+~~~~~~~~~~~~~~~~
+
+One process of ``tb_top`` generates all 25 clocks. Every rising edge is placed where a clock of
+50% duty cycle with the phase drawn from the seed places it, and a shift of the phase sweep
+delays the rise after the fall at which it is taken. A port clock falls at the first core clock
+edge at or after the middle of its period, so it is high for 50% to 65% of the period at 10G and
+50% to 62% at 1G. Its falling edge then shares the time step of a core clock edge. The design
+uses only the rising edges of the port clocks (the first-stage model of ``tsn_sync`` that draws
+at the falling edge is built only into ``unit-common``), and so do the line drivers and
+monitors. The tests that wait for a falling edge of a port clock only queue a frame for its next
+rising edge. The top-level testbench now has at most 4.6 time steps per nanosecond.
+
+Each pair of runs below used one binary with the 25 clock processes (this tree before the
+change) and one with the single process, at seed 1, side by side on the shared 8-core machine at
+a load average of 20 to 30. Both runs of every pair printed the same lines apart from Verilator's
+own report, so the rising edges and every result are unchanged. The other top-level tests, among
+them the receive reset tests that wait for a falling edge of a port clock and the phase sweep,
+and the formal top level were not run with the single process.
+
+.. list-table:: CPU time with separate and with merged clock processes, seed 1
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Simulated
+     - CPU, 25 processes
+     - CPU, one process
+   * - ``top-smoke_10g``
+     - 49 us
+     - 75 s
+     - 64 s
+   * - ``top-latency``
+     - 142 us
+     - 207 s
+     - 180 s
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
@@ -1710,6 +1748,18 @@ time, or some 2,600 s of CPU time over the 87 runs), the builds of the unit benc
 builds (1,949 s). Two extra seeds of the five reset tests, run from the same build the way
 ``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed at the CPU times of
 the 8-core run, so they are not added to CI while the two-core time is over the limit.
+
+The estimate for the current tree starts from the 8-core run of ``.ci/run`` at ``4ad5e5b`` on an
+otherwise idle machine, which took 56 min 12 s and 370 min of user CPU time. Its split by part
+was not recorded. The top-level test runs are taken at the 185 min of the 8-core run at
+``6c921b3``, and the single clock process saves 13% of them (``top-latency``, above), about 24 min
+of CPU time. The other parts keep their CPU time. A cold build of the full top level with two
+jobs took 1,389 s of CPU time on the loaded machine (131 s of it Verilator's conversion), and
+the formal top level, about 60% of its C++, was not built here. About 346 min of CPU time on two
+cores give at least 173 min, and with the serial start of the two builds and the idle core at
+the end of each phase about 175 to 190 min. The two-core limit of 120 minutes is therefore still
+not met. The mutant builds now take one job each on two cores, whose effect was not measured,
+and no compile flag was changed.
 
 At commit ``c67fda5`` on the loaded 8-core machine, ``top-host_reset`` passed at seed 3 (225 s of
 CPU time, 147 us). The four frames from before the core reset that the 1G ports sent whole ended 143
