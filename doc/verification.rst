@@ -1656,13 +1656,13 @@ edge at or after the middle of its period, so it is high for 50% to 65% of the p
 50% to 62% at 1G. Its falling edge then shares the time step of a core clock edge. The design
 uses only the rising edges of the port clocks (the first-stage model of ``tsn_sync`` that draws
 at the falling edge is built only into ``unit-common``), and so do the line drivers and
-monitors. The tests that wait for a falling edge of a port clock only queue a frame for its next
-rising edge. The top-level testbench now has at most 4.6 time steps per nanosecond.
+monitors. The upset injectors act at falling edges of the core clock, which holds every RAM. The
+tests that wait for a falling edge of a port clock queue a frame there for its next rising edge. The top-level testbench now has at most 4.6 time steps per nanosecond.
 
 Each pair of runs below used one binary with the 25 clock processes (this tree before the
 change) and one with the single process, at seed 1, side by side on the shared 8-core machine at
 a load average of 20 to 30. Both runs of every pair printed the same lines apart from Verilator's
-own report, so the rising edges and every result are unchanged. The other top-level tests, among
+own report, so the results of these tests are unchanged. The other top-level tests, among
 them the receive reset tests that wait for a falling edge of a port clock and the phase sweep,
 and the formal top level were not run with the single process.
 
@@ -1763,7 +1763,8 @@ the formal top level, about 60% of its C++, was not built here. About 346 min of
 cores give at least 173 min, and with the serial start of the two builds and the idle core at
 the end of each phase about 175 to 190 min. The two-core limit of 120 minutes is therefore still
 not met. The mutant builds now take one job each on two cores, whose effect was not measured,
-and no compile flag was changed.
+and no compile flag was changed (``-O2`` with ``--output-split-cfuncs`` was not tried). The order
+of ``.ci/run`` and its job counts are as before.
 
 At commit ``c67fda5`` on the loaded 8-core machine, ``top-host_reset`` passed at seed 3 (225 s of
 CPU time, 147 us). The four frames from before the core reset that the 1G ports sent whole ended 143
