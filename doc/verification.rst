@@ -1656,7 +1656,7 @@ edge at or after the middle of its period, so it is high for 50% to 65% of the p
 50% to 62% at 1G. Its falling edge then shares the time step of a core clock edge. The design
 uses only the rising edges of the port clocks (the first-stage model of ``tsn_sync`` that draws
 at the falling edge is built only into ``unit-common``), and so do the line drivers and
-monitors. The upset injectors act at falling edges of the core clock, which holds every RAM. The
+monitors. The upset injectors act at falling edges of the core clock, on which every RAM runs. The
 tests that wait for a falling edge of a port clock queue a frame there for its next rising edge. The top-level testbench now has at most 4.6 time steps per nanosecond.
 
 Each pair of runs below used one binary with the 25 clock processes (this tree before the
