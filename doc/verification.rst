@@ -1686,6 +1686,10 @@ and the formal top level were not run with the single process.
      - 149 us
      - 212 s
      - 184 s
+   * - ``top-preempt_latency``
+     - 301 us
+     - 342 s
+     - 298 s
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
@@ -1756,7 +1760,7 @@ the 8-core run, so they are not added to CI while the two-core time is over the 
 The estimate for the current tree starts from the 8-core run of ``.ci/run`` at ``4ad5e5b`` on an
 otherwise idle machine, which took 56 min 12 s and 370 min of user CPU time. Its split by part
 was not recorded. The top-level test runs are taken at the 185 min of the 8-core run at
-``6c921b3``, and the single clock process saves 13% of them (``top-latency`` and ``top-all_ports_mixed``, above), about 24 min
+``6c921b3``, and the single clock process saves 13% of them (``top-latency``, ``top-all_ports_mixed`` and ``top-preempt_latency``, above), about 24 min
 of CPU time. The other parts keep their CPU time. A cold build of the full top level with two
 jobs took 1,389 s of CPU time on the loaded machine (131 s of it Verilator's conversion), and
 the formal top level, about 60% of its C++, was not built here. About 346 min of CPU time on two

@@ -114,7 +114,7 @@ measured it.
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (966 used, 950 corrected, 15 reported uncorrectable, 1 missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a stream identification way whose lookup sent a record of another way of the same set only; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 56 min 12 s on 8 cores at commit `4ad5e5b`, the machine otherwise idle (370 min of user CPU time, with the two top-level builds, elaboration, 124 unit and top-level runs, 30 formal tasks, lint and 40 mutant rows); no two-core run was made. The testbench now generates its clocks in one process, which took 13% off the CPU time of `make top-latency` and `make top-all_ports_mixed` and 15% off `make top-smoke_10g` (seed 1, side by side with the previous testbench on the loaded machine), and with that saving on every top-level test a two-core run is expected at about 175 to 190 min, so the two-core limit is not met | `bash .ci/run` |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 56 min 12 s on 8 cores at commit `4ad5e5b`, the machine otherwise idle (370 min of user CPU time, with the two top-level builds, elaboration, 124 unit and top-level runs, 30 formal tasks, lint and 40 mutant rows); no two-core run was made. The testbench now generates its clocks in one process, which took 13% off the CPU time of `make top-latency`, `make top-all_ports_mixed` and `make top-preempt_latency` and 15% off `make top-smoke_10g` (seed 1, side by side with the previous testbench on the loaded machine), and with that saving on every top-level test a two-core run is expected at about 175 to 190 min, so the two-core limit is not met | `bash .ci/run` |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), scheduler -178 ps (copy list release pick, before its second change, whose run had not finished); the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate and editor units, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
