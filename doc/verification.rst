@@ -1661,10 +1661,11 @@ tests that wait for a falling edge of a port clock queue a frame there for its n
 
 Each pair of runs below used one binary with the 25 clock processes (this tree before the
 change) and one with the single process, at seed 1, side by side on the shared 8-core machine at
-a load average of 20 to 30. Both runs of every pair printed the same lines apart from Verilator's
-own report, so the results of these tests are unchanged. The other top-level tests, among
-them the receive reset tests that wait for a falling edge of a port clock and the phase sweep,
-and the formal top level were not run with the single process.
+a load average of 20 to 30 (under 10 for ``top-reset_rx``). Both runs of every pair printed the
+same lines apart from Verilator's own report, except that ``top-reset_rx`` gives the end of its
+two receive resets, taken at a falling edge, 0.2 ns and 0.7 ns later, with the same frame counts.
+The other top-level tests, among them the phase sweep, and the formal top level were not run
+with the single process.
 
 .. list-table:: CPU time with separate and with merged clock processes, seed 1
    :header-rows: 1
@@ -1690,6 +1691,10 @@ and the formal top level were not run with the single process.
      - 301 us
      - 342 s
      - 298 s
+   * - ``top-reset_rx``
+     - 111 us
+     - 86 s
+     - 63 s
 
 One build of the top-level testbench serves every top-level test, and each unit bench has one
 build for its test and its mutants. The precompiled header takes in the header of the test class,
