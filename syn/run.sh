@@ -23,7 +23,7 @@ synth_unit() {
   local unit=$1
   local dir=$build/$unit
   local newest
-  newest=$(ls -t rtl/*/*.sv rtl/*/*.svh rtl/*.f "$syn_dir"/{asap7.tcl,synth.tcl,units.txt} | head -1)
+  newest=$(ls -t rtl/*/*.sv rtl/*/*.svh rtl/*.f "$syn_dir"/{asap7.tcl,synth.tcl,units.txt,parts.txt} | head -1)
   mkdir -p "$dir"
   if [ ! -f "$dir/netlist.v" ] || [ ! "$dir/netlist.v" -nt "$newest" ]; then
     if ! TMPDIR=/tmp yosys -q -l "$dir/synth.log" -c "$syn_dir/synth.tcl" -- rtl/full.f "$unit" \

@@ -35,6 +35,16 @@ foreach macro $macro_names {
 read_slang {*}$slang_args
 hierarchy -top tsn_switch_top
 
+# Submodules that can be timed alone when their unit is too large for a quick run. They are
+# not part of the full build, whose unit netlists already contain them.
+set part_paths [dict create]
+set parts_file [open [file join [file dirname [info script]] parts.txt]]
+foreach line [split [string trim [read $parts_file]] "\n"] {
+  lassign $line name path
+  dict set part_paths $name $path
+}
+close $parts_file
+
 # slang names every instance's module after its path, so a unit is found by its instance path
 proc module_of {path} {
   set suffix "\$tsn_switch_top.$path"
@@ -67,8 +77,10 @@ if {$unit eq "top"} {
     }
   }
   set top tsn_switch_top
-} else {
+} elseif {[dict exists $unit_paths $unit]} {
   set top [module_of [dict get $unit_paths $unit]]
+} else {
+  set top [module_of [dict get $part_paths $unit]]
 }
 hierarchy -top $top
 
