@@ -77,14 +77,38 @@ module tsn_gate_left
   end
 
   // earliest candidate
+  // Every pair is compared at once and the winner is selected one-hot, because a chain of
+  // compares through the running minimum takes several clock periods. Of equal times the
+  // lowest candidate wins.
+  logic [7:0][7:0] ahead;
+  logic [7:0] earliest;
+
   always_comb begin
-    second       = '1;
-    second_valid = 1'b0;
+    ahead = '0;
     for (int i = 0; i < 8; i++) begin
-      if (later_q[i] && (!second_valid || !time_ge(later_time_q[i], second))) begin
-        second       = later_time_q[i];
-        second_valid = 1'b1;
+      for (int j = i + 1; j < 8; j++) begin
+        ahead[i][j] = time_ge(later_time_q[j], later_time_q[i]);
+        ahead[j][i] = !ahead[i][j];
       end
+    end
+  end
+
+  always_comb begin
+    second = '0;
+    for (int i = 0; i < 8; i++) begin
+      earliest[i] = later_q[i];
+      for (int j = 0; j < 8; j++) begin
+        if (j != i && later_q[j] && !ahead[i][j]) begin
+          earliest[i] = 1'b0;
+        end
+      end
+      if (earliest[i]) begin
+        second = second | later_time_q[i];
+      end
+    end
+    second_valid = later_q != '0;
+    if (!second_valid) begin
+      second = '1;
     end
   end
 
@@ -161,5 +185,12 @@ module tsn_gate_left
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) second_valid |-> next_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(earliest));
+  assert property (@(posedge clk) disable iff (!rst_n) second_valid |-> $onehot(earliest));
+  for (genvar i = 0; i < 8; i++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n) later_q[i] |-> time_ge(
+        later_time_q[i], second
+    ));
+  end
 
 endmodule

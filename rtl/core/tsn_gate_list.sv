@@ -491,6 +491,20 @@ module tsn_gate_list
   assign cyc_event = active && !extend_q;
   assign cur_event = active && !extend_q && !last_q;
 
+  // The change time is compared with both earlier events side by side instead of with the
+  // earlier pick, so the next time waits for one compare only.
+  logic take_cyc;
+  logic take_ct;
+  logic cur_ge_ct;
+  logic cyc_ge_ct;
+  logic earlier_ge_ct;
+
+  assign take_cyc = cyc_event && !(cur_event && !time_ge(cur_end_q, cyc_end_q));
+  assign cur_ge_ct = time_ge(cur_end_q, ct_q);
+  assign cyc_ge_ct = time_ge(cyc_end_q, ct_q);
+  assign earlier_ge_ct = take_cyc ? cyc_ge_ct : cur_ge_ct;
+  assign take_ct = ct_event && !((cur_event || cyc_event) && !earlier_ge_ct);
+
   always_comb begin
     next_time  = '1;
     next_open  = cur_q.states;
@@ -500,12 +514,12 @@ module tsn_gate_list
       next_open  = next_q.states;
       next_known = next_valid_q;
     end
-    if (cyc_event && !(cur_event && !time_ge(cur_end_q, cyc_end_q))) begin
+    if (take_cyc) begin
       next_time  = cyc_end_q;
       next_open  = extend_now ? cur_q.states : first_q.states;
       next_known = 1'b1;
     end
-    if (ct_event && !((cur_event || cyc_event) && !time_ge(next_time, ct_q))) begin
+    if (take_ct) begin
       next_time  = ct_q;
       next_open  = pend_first_q.states;
       next_known = 1'b1;
@@ -556,5 +570,8 @@ module tsn_gate_list
   assert property (@(posedge clk) disable iff (!rst_n) running_q |-> oper_q.length != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       ra_q == RaWalk |-> LengthW'(walk_addr_q) <= oper_q.length);
+  assert property (@(posedge clk) disable iff (!rst_n) cur_event |-> time_ge(cur_end_q, next_time));
+  assert property (@(posedge clk) disable iff (!rst_n) cyc_event |-> time_ge(cyc_end_q, next_time));
+  assert property (@(posedge clk) disable iff (!rst_n) ct_event |-> time_ge(ct_q, next_time));
 
 endmodule

@@ -84,8 +84,9 @@ module tsn_time_cycle
   assign ns_step = restore(ns_rem_q, ns_diff_q[bit_q[4:0]], cycle_q);
   assign sec_step = restore(sec_rem_q, NsPerSec[bit_q[4:0]], cycle_q);
 
-  // fold the seconds in, 2f + bit * (1e9 mod C) stays below 3C
-  assign fold_plain = {fold_q, 1'b0} + (sec_diff_q[bit_q] ? (RemW + 2)'(sec_rem_q) : '0);
+  // Fold the seconds in, 2f + bit * (1e9 mod C) stays below 3C. The seconds are shifted up a
+  // bit per step to keep a 48-way bit select out of the fold adder.
+  assign fold_plain = {fold_q, 1'b0} + (sec_diff_q[SecW-1] ? (RemW + 2)'(sec_rem_q) : '0);
   assign fold_one = fold_plain - (RemW + 2)'(cycle_q);
   assign fold_two = fold_plain - (RemW + 2)'({cycle_q, 1'b0});
 
@@ -173,6 +174,7 @@ module tsn_time_cycle
           end
 
           Fold: begin
+            sec_diff_q <= sec_diff_q << 1;
             if (!fold_two[RemW+1]) begin
               fold_q <= RemW'(fold_two);
             end else if (!fold_one[RemW+1]) begin
