@@ -32,6 +32,12 @@ its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. Once every netlist 
 ``make synth`` links the buffered netlists into the full hierarchy and times it against
 ``syn/tsn_switch_top.sdc``, which covers the paths between units.
 
+A unit that is too large for one run on a shared machine can be timed in parts.
+``syn/parts.txt`` names submodules by instance path, and ``make synth-<part>`` synthesizes,
+buffers and times such a submodule alone, in the same way as a unit. The full build does not use
+the parts. The ports of a part have the same 30% budgets as the ports of a unit, so a path that
+runs from one part into another is timed in neither of them.
+
 Common blocks
 ~~~~~~~~~~~~~
 
@@ -192,6 +198,38 @@ neighbouring unit.
      - -178
      - 27
      - ``u_copies.head_q[6]`` to ``u_copies.back_q[71]``
+   * - ``u_egress_sched.u_copies``, the copy list alone
+     - ``make synth-egress_copies``
+     - 78,795
+     - 10,249
+     - 0
+     - +304
+     - 22
+     - ``entry_q[1]``, the start-written flag of context 0 in slot 0, to ``release_req[11]``
+   * - ``u_gate.u_core_a.g_list[0].u_list``, port list of copy A
+     - ``make synth-gate_port_list``
+     - 16,150
+     - 2,191
+     - 0
+     - +598
+     - 20
+     - ``oper_q[42]`` to ``ra_cyc_off_q[31]``
+   * - ``u_gate.g_port[0].u_left``, time-left stage of port 0
+     - ``make synth-gate_left``
+     - 15,135
+     - 1,967
+     - 0
+     - +492
+     - 21
+     - ``now2_q[32]`` to ``second_left_q[11]``
+   * - ``u_gate.u_walk``
+     - ``make synth-gate_walk``
+     - 49,371
+     - 6,740
+     - 0
+     - +352
+     - 26
+     - ``list_q[0]`` to ``seg_length_q[10]``
    * - ``u_psfp``
      - ``make synth-psfp``
      - 69,563
@@ -256,6 +294,14 @@ neighbouring unit.
      - +509
      - 12
      - ``u_fdb.g_way[0].u_ram.g_macro.read_row_q[2]`` to ``u_fdb.g_way[0].u_ram.err_double``
+   * - ``u_egress_editor``
+     - ``make synth-egress_editor``
+     - 200,149
+     - 29,118
+     - 0
+     - +519
+     - 14
+     - ``u_in.rptr_q[0]`` to ``u_in.g_bank[2].u_bank.g_array.raw_q[237]``
    * - ``u_csr``
      - ``make synth-csr``
      - 21,546
@@ -289,12 +335,35 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The FRER, safety, PSFP, buffer manager and stream identification rows were measured on this
-RTL. The other rows are of units that those changes do not touch. The gate unit, the editor and
-the top-level glue were not synthesized on this RTL, and the whole design was not timed, so the
-paths between units are not measured on it. The gate unit was
-stopped in an earlier run after 41 minutes in the memory passes of Yosys, which its gate list
-arrays of up to 4,096 bits each keep busy. In the earlier runs every unit used less than 3.1 GB
+The editor, copy list and gate rows were measured on this RTL. The FRER, safety, PSFP, buffer
+manager and stream identification rows were measured before the changes to the gate unit and the
+copy list, which do not touch those units, and the other rows are of units that none of these
+changes touch. The scheduler row is of the copy list before its second change. The whole gate
+unit, the whole scheduler, the counter RAMs and the top-level glue were not synthesized on this
+RTL, and the whole design was not timed, so the paths between units are not measured on it.
+
+The gate unit is timed in parts, because it does not finish in one run on the shared machine.
+``make synth-gate`` was ended by the out-of-memory killer after 16 minutes in the memory passes
+of Yosys, at 3.8 GB while other jobs held the rest of the 24 GB, and an earlier run was stopped
+after 41 minutes in the same passes. Copy A of the list core alone (``u_gate.u_core_a``) reached
+1.7 million generic cells and 10 GB and was stopped after 19 minutes, before abc. The parts are
+the first port list and the cycle unit of copy A, the walk, and the time-left stage of port 0.
+The list RAMs, the table access, the comparator of the two copies, the arbitration of the
+shared cycle unit and the stream lists are in no part and were not timed. The copy list was
+timed alone for the same reason, because the run of ``make synth-egress_sched`` on its second
+change reached 406,371 cells and 4.4 GB and its timing step had not finished. Why that step
+stalls was not looked into.
+
+Paths through the ports of a part meet the 30% budgets of both sides only in part. In the port
+list, the event compares from ``now`` to the read address (``rd_addr``) have -88 ps, and the
+walk has -13 ps from the read data (``rd_data``) into ``seg_length_q``. In the unit ``now`` and
+the read data come from flip-flops and the read address meets the RAM select, so these paths
+are not measured. The next event time of a list leaves the list with 282 ps to spare under
+the output budget and is compared once more in the time-left stage before a register, which
+takes 514 ps to spare under the input budget. The two sides add up to about 1,830 ps of the
+1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of memory, the copy list 6 minutes with 1.6 GB,
+and each gate part 1 to 9 minutes with 1.2 GB, on a machine shared with other simulation and
+synthesis runs. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
 and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes
 and the FRER unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
@@ -327,11 +396,22 @@ the change, from the netlists of the unit:
        context one-hot
    * - release pick of the copy list, second change
      - -178
-     - not measured, the run had not finished
+     - +304, copy list alone
      - ``tsn_egress_copies`` lets each context take from its own pick bit and withdrawn flag,
        forms the report count and kinds for no take, a tail take and a head take ahead of the
        take, reads the held slots from a mask kept with the head and count, and finds the lowest
        ready context by a prefix OR
+   * - gate time-left stage, earliest later event (``later_q`` to ``second_q``)
+     - -2,423
+     - +492 for the stage, whose worst path is now the time left
+     - ``tsn_gate_left`` compares every pair of candidates at once and selects the earliest
+       one-hot
+   * - gate list, next event time of the view (``cur_end_q`` to ``view.next_time``), under the
+       30% output budget
+     - -228
+     - +282
+     - ``tsn_gate_list`` compares the change time with the current and the cycle end side by
+       side instead of with the earlier of the two
    * - statistics parity check into the fault register
      - -1,216
      - +190
@@ -430,10 +510,9 @@ rate is unchanged. A request that first appears in a read slot would wait for th
 register between admission and enqueue of the earlier RTL is the third admission stage of
 ``tsn_bufmgr_adm`` now, and its load enable is buffered inside the buffer manager. From the
 FRER unit's ready (``adm_out_ready``) it meets the period with 273 ps to spare under the 30%
-input budget, so it was left unchanged. The copy list's release pick of the scheduler missed
-by 178 ps after one change. The scheduler row of the results table is of the RTL before the
-second change, whose run of ``make synth-egress_sched`` reached the timing step but had not
-finished. After two changes the FRER unit misses by 108 ps from the forwarding
+input budget, so it was left unchanged. The copy list's release pick meets the period after its
+second change, with 304 ps to spare in the copy list alone (22 levels), where it was 178 ps
+short after the first. After two changes the FRER unit misses by 108 ps from the forwarding
 select of copy B through the recovery logic and the compare of the copies into the ``failed``
 flag of stage 5 (29 levels), and by 13 ps from the counter forwarding through the latent-error
 test into the fault FIFO. Both paths start with the priority select of the youngest matching
@@ -441,8 +520,8 @@ result, which could also be resolved one-hot a cycle ahead, but that was not tri
 copy-return path into the queue counts enters the buffer manager at ``requeue_req`` and
 ``deq_req``, and its slack in the whole design was not measured.
 
-The CRC-256 of the editor met the period in the earlier full run, with 734 ps to spare in the
-editor and 751 ps for the module alone between flip-flops (16 levels), so it is not pipelined.
+The CRC-256 of the editor is not pipelined. The worst path of the editor between flip-flops is
+in its input buffer, with 519 ps to spare, so the CRC paths have at least as much.
 
 Layout
 ------
