@@ -214,6 +214,14 @@ neighbouring unit.
      - +598
      - 20
      - ``oper_q[42]`` to ``ra_cyc_off_q[31]``
+   * - ``u_gate.u_core_a.u_cycle``, cycle unit of copy A
+     - ``make synth-gate_cycle``
+     - 7,149
+     - 905
+     - 0
+     - +285
+     - 23
+     - ``cycle_q[1]`` to ``sum_q[31]``
    * - ``u_gate.g_port[0].u_left``, time-left stage of port 0
      - ``make synth-gate_left``
      - 15,135
@@ -412,6 +420,11 @@ the change, from the netlists of the unit:
      - +282
      - ``tsn_gate_list`` compares the change time with the current and the cycle end side by
        side instead of with the earlier of the two
+   * - gate cycle unit, seconds fold (``bit_q`` to ``fold_q``)
+     - -93
+     - +285 for the unit, whose worst path is now the start of the end-time sum
+     - ``tsn_time_cycle`` shifts the seconds difference up a bit per fold step and folds its top
+       bit, instead of selecting the bit by the step index
    * - statistics parity check into the fault register
      - -1,216
      - +190

@@ -115,7 +115,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (966 used, 950 corrected, 15 reported uncorrectable, 1 missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a stream identification way whose lookup sent a record of another way of the same set only; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 56 min 12 s on 8 cores at commit `4ad5e5b`, the machine otherwise idle (370 min of user CPU time, with the two top-level builds, elaboration, 124 unit and top-level runs, 30 formal tasks, lint and 40 mutant rows); no two-core run was made, and from the CPU time a two-core run is expected at about 190 to 200 min, so the two-core limit is not met | `bash .ci/run` |
-| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), scheduler -178 ps (copy list release pick, before its second change, whose run had not finished); the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the gate and editor units, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
+| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test); the scheduler's copy list alone (+304 ps, `make synth-egress_copies`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the whole gate unit and the whole scheduler did not finish on the shared machine, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The full-length upset and timestamp runs are
@@ -140,7 +140,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 99.90% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (100.000% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
-| Timing | after synthesis of each unit alone FRER misses the core period after two attempts, and the scheduler's copy list release pick missed it by 178 ps before a second change, which was not timed (figures in the measured results, `make synth-<unit>`). The gate and editor units, the counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
+| Timing | after synthesis of each unit alone FRER misses the core period after two attempts (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) and the scheduler (`make synth-egress_sched`) did not finish in one run on the shared machine, so they were timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`, `make synth-egress_copies`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration, and the paths between parts, were not timed. The counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | `make pnr` has taken only the host timestamp unit into the flow (16,866 cells), which had not finished detailed routing after about 2 hours 10 minutes on the shared machine and was stopped to free memory (global route: setup +78 ps, hold +0.33 ps), so no unit has passed its report check yet; the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the other large units were not tried |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
