@@ -512,6 +512,19 @@ requeues and their order and cycles are unchanged, and ``make unit-sched`` (seed
 ``make top-release_abandon_gig``, ``make top-stats_sent_withdrawn``, ``make top-gate_queued``
 and ``make top-all_ports_uniform``. No equivalence proof was run on it.
 
+The three gate changes keep the function and the cycle of every register. The two core copies,
+their two-cycle stagger and their comparator are unchanged, because both copies use the changed
+list and cycle unit. The time-left stage asserts that its pick is one-hot whenever a candidate is
+valid and that no valid candidate is earlier than the picked time, and the list asserts that its
+next event time is no later than any event it reports. ``make unit-gate`` passes on this RTL at
+seed 1, with a transition error of -500 to +1,250 ps over 57,114 transitions, and gave the same
+figures and check count on the RTL with the list and time-left changes only. ``make lint-full``
+is clean on that RTL, and slang with ``-Werror`` is clean on this one. The top-level gate tests
+(``make top-gate_queued``, ``make top-gate_swap_past``, ``make top-gate_step_30us``) and
+``make top-gig_tag_insert`` were not run, because the top-level build does not finish in the
+time left on the shared machine. No equivalence proof was run on the gate changes. The editor
+and the copy list were not changed, so ``make unit-egress`` was not run.
+
 The buffer manager in the table was synthesized before the copies of the cell read request
 carried the ``keep`` attribute, and Yosys had merged them into one register, whose fanout the
 buffering step then spread over a buffer tree. With the attribute the copies stay separate in
