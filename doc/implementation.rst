@@ -521,8 +521,7 @@ seed 1, with a transition error of -500 to +1,250 ps over 57,114 transitions, an
 figures and check count on the RTL with the list and time-left changes only. ``make lint-full``
 is clean on that RTL, and slang with ``-Werror`` is clean on this one. The top-level gate tests
 (``make top-gate_queued``, ``make top-gate_swap_past``, ``make top-gate_step_30us``) and
-``make top-gig_tag_insert`` were not run, because the top-level build does not finish in the
-time left on the shared machine. No equivalence proof was run on the gate changes. The editor
+``make top-gig_tag_insert`` were not run, for lack of time. No equivalence proof was run on the gate changes. The editor
 and the copy list were not changed, so ``make unit-egress`` was not run.
 
 The buffer manager in the table was synthesized before the copies of the cell read request
