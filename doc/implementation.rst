@@ -517,9 +517,9 @@ their two-cycle stagger and their comparator are unchanged, because both copies 
 list and cycle unit. The time-left stage asserts that its pick is one-hot whenever a candidate is
 valid and that no valid candidate is earlier than the picked time, and the list asserts that its
 next event time is no later than any event it reports. ``make unit-gate`` passes on this RTL at
-seed 1, with a transition error of -500 to +1,250 ps over 57,114 transitions, and gave the same
-figures and check count on the RTL with the list and time-left changes only. ``make lint-full``
-is clean on that RTL, and slang with ``-Werror`` is clean on this one. The top-level gate tests
+seeds 1 and 2, each with a transition error of -500 to +1,250 ps over 57,114 transitions, and
+gave the same figures and check count on the RTL with the list and time-left changes only.
+``make lint-full`` is clean. The top-level gate tests
 (``make top-gate_queued``, ``make top-gate_swap_past``, ``make top-gate_step_30us``) and
 ``make top-gig_tag_insert`` were not run, for lack of time. No equivalence proof was run on the gate changes. The editor
 and the copy list were not changed, so ``make unit-egress`` was not run.
