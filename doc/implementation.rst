@@ -519,10 +519,10 @@ valid and that no valid candidate is earlier than the picked time, and the list 
 next event time is no later than any event it reports. ``make unit-gate`` passes on this RTL at
 seeds 1 and 2, each with a transition error of -500 to +1,250 ps over 57,114 transitions, and
 gave the same figures and check count on the RTL with the list and time-left changes only.
-``make lint-full`` is clean. The top-level gate tests
-(``make top-gate_queued``, ``make top-gate_swap_past``, ``make top-gate_step_30us``) and
-``make top-gig_tag_insert`` were not run, for lack of time. No equivalence proof was run on the gate changes. The editor
-and the copy list were not changed, so ``make unit-egress`` was not run.
+``make lint-full`` is clean. The top-level gate tests (``make top-gate_queued``,
+``make top-gate_swap_past``, ``make top-gate_step_30us``) and ``make top-gig_tag_insert`` were
+not run, for lack of time. No equivalence proof was run on the gate changes. The editor and the
+copy list were not changed, so ``make unit-egress`` was not run.
 
 The buffer manager in the table was synthesized before the copies of the cell read request
 carried the ``keep`` attribute, and Yosys had merged them into one register, whose fanout the
