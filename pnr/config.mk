@@ -29,7 +29,12 @@ TSN_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fa
 export ADDITIONAL_LEFS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The fakeram and fakeregfile pins sit on M4 every 96 nm along one long edge (about 290 pins on
+# a fakeregfile_64x64), so the macros keep the platform halo of 10 um to leave the router room
+# to fan the pins out. A 2 um halo left cells against the pin edge and detailed route did not
+# converge.
+export MACRO_PLACE_HALO = 10 10
 
 # slow corner for optimization, both corners for sign-off
 export CORNER = WC
@@ -37,6 +42,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+# floorplan, sized for the halo and the hold buffers of the port paths
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.55
