@@ -45,3 +45,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan, sized for the halo and the hold buffers of the port paths
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+
+# The register unit has 5,035 ports, which need a die perimeter of 484 um at the pin pitch of
+# the I/O placer, so its die is sized by the ports and not by the cells.
+ifeq ($(TSN_UNIT),csr)
+export CORE_UTILIZATION = 20
+endif
