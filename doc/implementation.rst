@@ -465,12 +465,18 @@ file (``pnr/constraint.sdc``). The results go to ``$(BUILD)/pnr``. The target do
      - ``WC`` for optimization, ``WC`` and ``BC`` for timing (``CORNERS``)
    * - Macros
      - the fakeram and fakeregfile LEF and Liberty views that the RAM wrappers can place
-       (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), ``MACRO_PLACE_HALO = 2 2``,
+       (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), ``MACRO_PLACE_HALO = 10 10``,
        ``GDS_ALLOW_EMPTY = fake.*``
    * - Memory limit
      - ``SYNTH_MEMORY_MAX_BITS = 4240``, the 10G receive FIFO
    * - Floorplan
-     - 40% core utilization, placement density 0.60
+     - 30% core utilization (20% for ``csr``), placement density 0.55
+
+The macro halo is the platform's 10 um. A fakeregfile has its signal pins on M4 at a 96 nm pitch
+along one long edge (about 290 pins on a ``fakeregfile_64x64``), and the router needs the halo
+to fan them out. The lower utilization and density leave room for the halo and for the hold
+buffers of the port paths (see Layout results). The register unit has 5,035 ports, which need a
+die perimeter of 484 um at the pitch of the I/O placer, so its die is sized by the ports.
 
 The constraint file names the clocks by port. The core units have one clock (``clk``), and the
 port wrappers have ``clk_core``, ``clk_rx`` and ``clk_tx``, with the line period chosen by the
@@ -497,27 +503,76 @@ corners.
 Layout results
 ~~~~~~~~~~~~~~
 
-The host timestamp unit (``make pnr-host_ts``) was the one unit started in the layout flow, on
-cores shared with synthesis runs. It reached detailed routing, which had not finished when
-these figures were taken, so the unit has no pass from ``pnr/check_reports.py`` yet.
+The host timestamp unit was run with ``make pnr-host_ts`` on eight cores shared with other
+simulation and synthesis runs, at a load average of about 25. Synthesis in the flow gave 17,120
+standard cells and two ``fakeregfile_64x64`` macros in 41 s, and the die is 98.4 um square. The
+cell counts include the tie, tap and end cells and the buffers of each step. The slack of a step
+is the worst over both corners, and the corner is named where it was read separately.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Figure
-   * - synthesis
-     - 16,866 cells and 2 ``fakeregfile_64x64`` macros, 41 s
+     - Cells
+     - Utilization
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Wall time
+     - Peak memory
    * - floorplan
-     - die of 7,259 um2 at 41% utilization, macros placed in 3 min 50 s
+     - 18,424
+     - 30.7%
+     - -1,439 (no placement)
+     - -8.2
+     - 4 min 30 s
+     - 0.40 GB
    * - placement
-     - setup slack +132 ps, hold slack +19 ps, 17 min
+     - 19,328
+     - 30.7%
+     - +131
+     - +9.0
+     - 11 min 15 s
+     - 0.70 GB
    * - clock tree
-     - setup slack +147 ps, hold slack +0.014 ps after 2,914 hold buffers, 4 min
+     - 23,361
+     - 34.6%
+     - +90
+     - +0.06
+     - 3 min 48 s
+     - 0.62 GB
    * - global route
-     - 20,925 nets, setup slack +78 ps, hold slack +0.33 ps, 21 min
+     - 23,361
+     - 34.6%
+     - +8.1 (WC), +422 (BC)
+     - +69 (WC), +19.5 (BC)
+     - 10 min 24 s
+     - 0.83 GB
    * - detailed route
-     - 2,632 violations left by the first iteration after about 30 min, with 6.7 GB of memory
+     - 23,361
+     - 34.6%
+     - not finished
+     - not finished
+     - more than 17 min
+     - 7.5 GB so far
+
+Global route found no overflow on any layer, with 22,029 nets and at most 22.5% of the M2
+capacity used. With a 2 um macro halo, 40% utilization and a density of 0.60, the same unit had
+left 2,632 violations after the first iteration of detailed routing and was stopped after
+2 h 10 min without converging.
+
+The clock tree step inserts 3,749 hold buffers (9.3% of the cell area) at 2,615 endpoints. The
+tree has a latency of up to 277 ps at the flip-flops, balanced against the clock pins of the
+macros, while an input changes at 0 ps against the ideal clock. A path from an input port
+therefore needs up to that latency in delay, and the worst one (``rst_n`` to the reset pin of
+``request_q[252]``) needed 265 ps, whereas a path between flip-flops of the unit sees the latency
+at both ends. How many of the buffered endpoints are fed from ports was not counted. In the
+switch the driving flip-flop of the neighbouring unit sits behind a clock tree too, so most of
+these buffers will not be needed. The constraints do not model the latency of the launching
+clock, and the buffers stay until a budget of the top-level tree is known.
+
+The register unit (``make pnr-csr``) has 26,355 cells and no macros after synthesis in the flow.
+At 30% utilization I/O placement stopped with ``PPL-0024``, because the die perimeter of 426 um
+holds 4,372 pin positions for its 5,035 ports. At 20% it was started again and had not finished placement when these figures were taken.
 
 A run of the safety unit was stopped in global placement, because Yosys in the flow gave it
 175,303 cells, far more than a single run takes in this time.
