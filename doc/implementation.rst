@@ -552,13 +552,16 @@ is the worst over both corners, and the corner is named where it was read separa
      - 34.6%
      - not finished
      - not finished
-     - more than 17 min
-     - 7.5 GB so far
+     - more than 36 min
+     - 8.8 GB so far
 
 Global route found no overflow on any layer, with 22,029 nets and at most 22.5% of the M2
-capacity used. With a 2 um macro halo, 40% utilization and a density of 0.60, the same unit had
-left 2,632 violations after the first iteration of detailed routing and was stopped after
-2 h 10 min without converging.
+capacity used. The first pass of detailed routing took 31 min and left 4,698 violations, nearly
+all on M2 between standard cells (1,968 end-of-line keep-out, 839 to recheck, 369 shorts and
+330 end-of-line). The second iteration (4 min 28 s) brought them down to 434, and the run had not
+finished when these figures were taken. With a 2 um macro halo, 40% utilization and a density
+of 0.60, the same unit had left 2,632 violations after the first iteration and was stopped
+after 2 h 10 min without converging.
 
 The clock tree step inserts 3,749 hold buffers (9.3% of the cell area) at 2,615 endpoints. The
 tree has a latency of up to 277 ps at the flip-flops, balanced against the clock pins of the
@@ -572,7 +575,51 @@ clock, and the buffers stay until a budget of the top-level tree is known.
 
 The register unit (``make pnr-csr``) has 26,355 cells and no macros after synthesis in the flow.
 At 30% utilization I/O placement stopped with ``PPL-0024``, because the die perimeter of 426 um
-holds 4,372 pin positions for its 5,035 ports. At 20% it was started again and had not finished placement when these figures were taken.
+holds 4,372 pin positions for its 5,035 ports. At 20% the die is 129.9 um square, and the run
+was given four threads at the lowest priority. It was stopped when it reached detailed routing,
+so that the two routers would not hold memory at once while the host timestamp unit routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Utilization
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Wall time
+     - Peak memory
+   * - floorplan
+     - 28,462
+     - 20.6%
+     - -5,148 (no placement)
+     - -1.8
+     - 1 min 12 s
+     - 0.46 GB
+   * - placement
+     - 32,388
+     - 21.9%
+     - +537
+     - +19.1
+     - 11 min 18 s
+     - 0.91 GB
+   * - clock tree
+     - 37,528
+     - 24.6%
+     - +183
+     - +0.12
+     - 4 min 35 s
+     - 0.81 GB
+   * - global route
+     - 37,530
+     - 24.6%
+     - +72.8
+     - +22.1
+     - 12 min
+     - 1.23 GB
+
+Its clock tree step inserts 4,834 hold buffers, and global route routed 37,435 nets with no
+overflow and at most 18.8% of the routing capacity used.
 
 A run of the safety unit was stopped in global placement, because Yosys in the flow gave it
 175,303 cells, far more than a single run takes in this time.
