@@ -30,10 +30,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(TSN_MACROS),$(TSN_PLATFORM)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The fakeram and fakeregfile pins sit on M4 every 96 nm along one long edge (about 290 pins on
-# a fakeregfile_64x64), so the macros keep the platform halo of 10 um to leave the router room
-# to fan the pins out. A 2 um halo left cells against the pin edge and detailed route did not
-# converge.
+# The fakeregfile pins sit on M4 every 96 nm along one long edge (about 290 pins on a
+# fakeregfile_64x64), so the macros keep the platform halo of 10 um to leave the router room
+# to fan the pins out.
 export MACRO_PLACE_HALO = 10 10
 
 # slow corner for optimization, both corners for sign-off
