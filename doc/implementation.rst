@@ -475,8 +475,8 @@ file (``pnr/constraint.sdc``). The results go to ``$(BUILD)/pnr``. The target do
 The macro halo is the platform's 10 um. A fakeregfile has its signal pins on M4 at a 96 nm pitch
 along one long edge (about 290 pins on a ``fakeregfile_64x64``), and the halo leaves the router
 room to fan them out. The lower utilization and density leave room for the halo and for the hold
-buffers of the port paths (see Layout results). The register unit has 5,035 ports, which need a
-die perimeter of 484 um at the pitch of the I/O placer, so its die is sized by the ports.
+buffers of the port paths (see Layout results). The register unit has 5,035 ports, which need a die
+perimeter of 484 um at the pitch of the I/O placer, so its die is sized by the ports.
 
 The constraint file names the clocks by port. The core units have one clock (``clk``), and the
 port wrappers have ``clk_core``, ``clk_rx`` and ``clk_tx``, with the line period chosen by the
@@ -555,14 +555,14 @@ is the worst over both corners, and the corner is named where it was read separa
      - more than 36 min
      - 8.8 GB so far
 
-Global route found no overflow on any layer, with 22,029 nets and at most 22.5% of the M2
-capacity used. The first pass of detailed routing took 31 min and left 4,698 violations, 3,606
-of them on M2 (1,968 end-of-line keep-out, 839 to recheck, 369 shorts and 330 end-of-line) and
-132 on M4, the layer of the macro pins. The second iteration (4 min 28 s) brought them down to 434, and the run had not
-finished when these figures were taken. With a 2 um macro halo, 40% utilization and a density
-of 0.60, the same unit had left 2,632 violations after the first iteration and was stopped
-after 2 h 10 min without converging. The three settings were changed together, so the share of
-each in the faster convergence is not known.
+Global route found no overflow on any layer, with 22,029 nets and at most 22.5% of the M2 capacity
+used. The first pass of detailed routing took 31 min and left 4,698 violations, 3,606 of them on M2
+(1,968 end-of-line keep-out, 839 to recheck, 369 shorts and 330 end-of-line) and 132 on M4, the
+layer of the macro pins. The second iteration (4 min 28 s) brought them down to 434, and the run
+had not finished when these figures were taken. With a 2 um macro halo, 40% utilization and a
+density of 0.60, the same unit had left 2,632 violations after the first iteration and was stopped
+after 2 h 10 min without converging. The three settings were changed together, so the share of each
+in the faster convergence is not known.
 
 The clock tree step inserts 3,749 hold buffers (9.3% of the cell area) at 2,615 endpoints. The
 tree has a latency of up to 277 ps at the flip-flops, balanced against the clock pins of the
