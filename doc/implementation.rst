@@ -503,7 +503,7 @@ corners.
 Layout results
 ~~~~~~~~~~~~~~
 
-The host timestamp unit was run with ``make pnr-host_ts`` on eight cores shared with other
+The host timestamp unit passes its report check. It was run with ``make pnr-host_ts`` on eight cores shared with other
 simulation and synthesis runs, at a load average of about 25. Synthesis in the flow gave 17,120
 standard cells and two ``fakeregfile_64x64`` macros in 41 s, and the die is 98.4 um square. The
 cell counts include the tie, tap and end cells and the buffers of each step. The slack of a step
@@ -550,16 +550,24 @@ is the worst over both corners, and the corner is named where it was read separa
    * - detailed route
      - 23,361
      - 34.6%
-     - not finished
-     - not finished
-     - more than 36 min
-     - 8.8 GB so far
+     - 0 violations
+     - 0 violations
+     - 47 min 57 s
+     - 9.1 GB
+   * - fill and final report
+     - 23,361
+     - 34.6%
+     - +29.0
+     - +14.3
+     - 2 min 5 s
+     - 1.0 GB
 
 Global route found no overflow on any layer, with 22,029 nets and at most 22.5% of the M2 capacity
 used. The first pass of detailed routing took 31 min and left 4,698 violations, 3,606 of them on M2
 (1,968 end-of-line keep-out, 839 to recheck, 369 shorts and 330 end-of-line) and 132 on M4, the
-layer of the macro pins. The second iteration (4 min 28 s) brought them down to 434, and the run
-had not finished when these figures were taken. With a 2 um macro halo, 40% utilization and a
+layer of the macro pins. The second iteration (4 min 28 s) brought them down to 434, and the fourth
+to none. The whole run took 1 h 21 min, and ``pnr/check_reports.py`` passes it with every one of
+the 22,029 nets routed, no DRC or antenna violation and no negative slack. With a 2 um macro halo, 40% utilization and a
 density of 0.60, the same unit had left 2,632 violations after the first iteration and was stopped
 after 2 h 10 min without converging. The three settings were changed together, so the share of each
 in the faster convergence is not known.
