@@ -550,15 +550,15 @@ is the worst over both corners, and the corner is named where it was read separa
    * - detailed route
      - 23,361
      - 34.6%
-     - 0 violations
-     - 0 violations
+     - not read
+     - not read
      - 47 min 57 s
      - 9.1 GB
    * - fill and final report
      - 23,361
      - 34.6%
-     - +29.0
-     - +14.3
+     - +29.0 (WC), +444 (BC)
+     - +65.4 (WC), +14.3 (BC)
      - 2 min 5 s
      - 1.0 GB
 
