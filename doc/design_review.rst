@@ -1071,7 +1071,8 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
      - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, four frames in a row abandoned
        while they wait behind hold, each copy sent with its own tag, and three closes in the
        cycle in which hold falls, each frame abandoned whole and sent once later) and
-       ``top-preempt_abandon_tag``. Before the change, at seed 1 on each port, the first case
+       ``top-preempt_abandon_tag`` (its records pass; it is listed for the transmit count of the
+       abandoned frame). Before the change, at seed 1 on each port, the first case
        failed at the first copy, whose SMD-S event carried the tag of the abandoned frame, and
        then at ``start[f] |-> keep``, and the second case at the assertion of
        ``tsn_mm_tx_pack`` that every word inside a packet is emitted.

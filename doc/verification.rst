@@ -588,7 +588,11 @@ records more than 4 ns from the start of their own frame, -2.5 to 2757.1 ns", th
 way (one record 104.5 and 926.5 ns away), seed 3 first with a record that names the express MAC
 for a preemptable frame and seed 4 with 6 records for 7 requested frames. At every seed the
 transmit counter of port 1 also counts one or two frames more than the line carries. Each run
-took 139 to 147 s of processor time.
+took 139 to 147 s of processor time. With the mend, at seed 1, the six records lie within -2.5
+to -0.7 ns of their own frames and the one failing line is the transmit counter (56 frames
+started, 55 on the line), so the test is listed in ``dv/known_issues.txt``. At seed 1
+``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
+as unanswered, and is listed too.
 
 Single-bit upset campaign
 -------------------------
