@@ -760,11 +760,13 @@ module tsn_egress_sched #(
   // The buffer manager can serve a dequeue and a return of one queue in either order, so the
   // two never wait for the same queue at once outside a flush.
   logic [PortW-1:0] deq_port;
+  logic [2**PortW-1:0] down_by_port;
 
   assign deq_port = deq_req.queue[QueueW-1:ClassW];
+  assign down_by_port = (2 ** PortW)'(down);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   deq_valid && requeue_valid && 32'(deq_port) < NP && !down[deq_port] |->
+                   deq_valid && requeue_valid && 32'(deq_port) < NP && !down_by_port[deq_port] |->
                    deq_req.queue != requeue_req.queue);
 
 endmodule
