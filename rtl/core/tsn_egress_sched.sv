@@ -45,6 +45,8 @@ module tsn_egress_sched #(
     // ports
     input  logic                [NP-1:0][1:0][                4:0] tx_space,
     input  logic                [NP-1:0][1:0]                      tx_started,
+    // a frame left on the line (SFD or SMD-S); the host port gives its own starts here
+    input  logic                [NP-1:0]                           tx_line_start,
     input  logic                [NP-1:0][1:0]                      tx_report_valid,
     input  tsn_pkg::tx_report_e [NP-1:0][1:0]                      tx_report,
     input  logic                [NP-1:0][1:0]                      tx_lost,
@@ -111,6 +113,7 @@ module tsn_egress_sched #(
   logic [NQ-1:0] nonempty_q;
   logic [NP-1:0][1:0][4:0] space_q;
   logic [NP-1:0][1:0] started_q;
+  logic [NP-1:0] line_start_q;
   logic [NP-1:0] underrun_q;
   logic [NP-1:0] clear_q;
   logic [NP-1:0] up_q;
@@ -124,6 +127,7 @@ module tsn_egress_sched #(
       nonempty_q <= '0;
       space_q <= '0;
       started_q <= '0;
+      line_start_q <= '0;
       underrun_q <= '0;
       clear_q <= '0;
       up_q <= '0;
@@ -135,6 +139,7 @@ module tsn_egress_sched #(
       nonempty_q <= queue_nonempty;
       space_q <= tx_space;
       started_q <= tx_started;
+      line_start_q <= tx_line_start;
       underrun_q <= tx_underrun;
       clear_q <= tx_clear;
       up_q <= port_up;
@@ -704,9 +709,18 @@ module tsn_egress_sched #(
   );
 
   // per port counters
+  // A preemptable frame is reported started when the MAC merge takes its first word, and it can
+  // still be abandoned before its first byte, so the frame count follows the line instead.
   logic [PortW-1:0] fin_port;
+  logic [NP-1:0][1:0] line_started;
 
   assign fin_port = edit_fin.context_id[ContextW-1:1];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      line_started[p] = {1'b0, line_start_q[p]};
+    end
+  end
 
   tsn_pkg::fault_t counter_fault;
   logic counter_fault_taken;
@@ -718,7 +732,7 @@ module tsn_egress_sched #(
   ) u_counters (
       .clk          (clk),
       .rst_n        (rst_n),
-      .started      (started_q),
+      .started      (line_started),
       .underrun     (underrun_q),
       .drop_valid   (edit_fin_valid && edit_fin.drop),
       .drop_port    (fin_port),

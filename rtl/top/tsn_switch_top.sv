@@ -375,6 +375,7 @@ module tsn_switch_top
   tx_beat_t                                                                   editor_tx_beat;
   logic                       [       NumPorts-1:0][         1:0][       4:0] sched_tx_space;
   logic                       [       NumPorts-1:0][         1:0]             sched_tx_started;
+  logic                       [       NumPorts-1:0]                           sched_line_start;
   logic                       [       NumPorts-1:0][         1:0]             sched_tx_report_valid;
   logic                       [       NumPorts-1:0][         1:0]             sched_tx_lost;
   tx_report_e                 [       NumPorts-1:0][         1:0]             sched_tx_report;
@@ -687,6 +688,7 @@ module tsn_switch_top
   always_comb begin
     sched_tx_space        = '0;
     sched_tx_started      = '0;
+    sched_line_start      = '0;
     sched_tx_report_valid = '0;
     sched_tx_lost         = '0;
     sched_tx_report       = '{default: '{default: ReportSent}};
@@ -695,6 +697,7 @@ module tsn_switch_top
     for (int port = 0; port < NumLine; port++) begin
       sched_tx_space[port]        = tx_space[port];
       sched_tx_started[port]      = tx_started[port];
+      sched_line_start[port]      = tx_sfd_valid[port];
       sched_tx_report_valid[port] = tx_report_valid[port];
       sched_tx_lost[port]         = tx_lost[port];
       sched_tx_report[port]       = tx_report[port];
@@ -703,6 +706,7 @@ module tsn_switch_top
     end
     sched_tx_space[HostPort][0]   = host_tx_space;
     sched_tx_started[HostPort][0] = host_tx_started;
+    sched_line_start[HostPort]    = host_tx_started;
     sched_tx_clear[HostPort]      = 1'b0;
   end
 
@@ -731,6 +735,7 @@ module tsn_switch_top
       .requeue_req    (requeue_req),
       .tx_space       (sched_tx_space),
       .tx_started     (sched_tx_started),
+      .tx_line_start  (sched_line_start),
       .tx_report_valid(sched_tx_report_valid),
       .tx_report      (sched_tx_report),
       .tx_lost        (sched_tx_lost),

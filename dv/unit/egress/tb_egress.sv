@@ -63,6 +63,7 @@ module tb_egress;
   release_req_t requeue_req;
   logic [NP-1:0][1:0][4:0] tx_space;
   logic [NP-1:0][1:0] tx_started;
+  logic [NP-1:0] tx_line_start;
   logic [NP-1:0][1:0] tx_report_valid;
   tx_report_e [NP-1:0][1:0] tx_report;
   logic [NP-1:0][1:0] tx_lost;
@@ -122,6 +123,7 @@ module tb_egress;
       .requeue_req    (requeue_req),
       .tx_space       (tx_space),
       .tx_started     (tx_started),
+      .tx_line_start  (tx_line_start),
       .tx_report_valid(tx_report_valid),
       .tx_report      (tx_report),
       .tx_lost        (tx_lost),
@@ -578,6 +580,7 @@ module tb_egress;
   int sof_written[NC];
   int permits[NC];
   int starts[NC];
+  int line_starts_owed[NP];
   int underruns[NP];
   bit allow_underrun[NP];
   int beats_written[NC];
@@ -756,6 +759,12 @@ module tb_egress;
 
   task automatic tx_step();
     tx_started  = '0;
+    // a port sends at most one start delimiter a cycle, so starts of both FIFOs in one cycle
+    // reach the line one after the other
+    for (int p = 0; p < NP; p++) begin
+      tx_line_start[p] = line_starts_owed[p] != 0;
+      if (line_starts_owed[p] != 0) line_starts_owed[p]--;
+    end
     tx_underrun = '0;
     tx_report_valid = '0;
     tx_report = '{default: '{default: ReportSent}};
@@ -913,6 +922,7 @@ module tb_egress;
         timer[c] = 0;
         mac_bytes[c] = 0;
         starts[c]++;
+        line_starts_owed[p]++;
         tx_started[p][c%2] = 1'b1;
       end else if (busy[c]) begin
         timer[c]++;
@@ -1147,6 +1157,7 @@ module tb_egress;
     rd_rsp = '0;
     tx_space = '0;
     tx_started = '0;
+    tx_line_start = '0;
     tx_report_valid = '0;
     tx_report = '{default: '{default: ReportSent}};
     tx_lost = '0;
