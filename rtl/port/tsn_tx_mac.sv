@@ -397,7 +397,9 @@ module tsn_tx_mac #(
         report_ready && head_valid && head.sof && !head_marker && tokens_q == '0;
     assign beat_last_word = head.eof ? head.last_byte[4:3] : WordIdxW'(BeatWords - 1);
     assign word_is_last = word_q == beat_last_word;
-    assign abandon_now = (f == 1) && tx_abandon && state_q == StSend && !crossing_reset;
+    // An abandon is carried out also while a core reset clears the crossings, because the MAC
+    // merge has then let the frame go and would never take its abort word.
+    assign abandon_now = (f == 1) && tx_abandon && state_q == StSend;
     assign abort = state_q == StSend && !abandon_now && (!head_valid || head.err || flushing);
     assign word = head.data[tsn_pkg::WordBits*word_q+:tsn_pkg::WordBits];
     assign transfer = out_valid[f] && out_ready[f];
@@ -622,6 +624,10 @@ module tsn_tx_mac #(
                      permit_tx |-> !withdraw_q);
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n || crossing_reset)
                      abandon_now |-> report_ready);
+    if (f == 1) begin : g_abandon_taken
+      assert property (@(posedge clk_tx) disable iff (!rst_tx_n)
+                       tx_abandon && state_q == StSend |=> state_q == StDiscard);
+    end
     // a frame starts only with a permit and with the gate of its class open
     assert property (@(posedge clk_tx) disable iff (!rst_tx_n)
                      state_q == StIdle && transfer |-> tokens_q != '0);

@@ -2470,6 +2470,7 @@ module tb_mac;
   endtask
 
   `include "tb_mac_stop.svh"
+  `include "tb_mac_reset_abandon.svh"
 
   // ---------------------------------------------------------------- main
   initial begin
@@ -2723,6 +2724,7 @@ module tb_mac;
              rx_model[PortXg].reassembled, rx_model[PortG].reassembled);
 
     // MAC merge transmit without verification, every add_frag_size
+    t0 = $time;
     for (int size = 0; size < 4; size++) begin
       for (int p = 0; p < NumPorts; p++) mm_configure(p, 1, 1, size);
       for (int p = 0; p < NumPorts; p++) begin
@@ -2785,6 +2787,16 @@ module tb_mac;
     join
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the abandons before the start");
     $display("abandons before the start done at %0t", $time);
+    for (int p = 0; p < NumPorts; p++) check_start_events(p, t0, $time, "under preemption");
+
+    // core reset around an abandon, one port at a time
+    tx_abandon_in_core_reset_sweep(PortXg);
+    tx_abandon_in_core_reset_sweep(PortG);
+    for (int p = 0; p < NumPorts; p++) begin
+      check_reports(p);
+      check_mm_counts(p, "after the core resets around an abandon");
+    end
+    $display("core resets around an abandon done at %0t", $time);
 
     // rules of the transmit MAC merge after preemption stops
     fork
