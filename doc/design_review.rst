@@ -322,6 +322,8 @@ closed-gate check with preemption active, the gate lead and the formal build, C-
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
 preemptable frame before its start, and C-73 from the one miss of the fault campaign.
+Rows C-76 and C-77 come from the transmit count of a frame abandoned before its start and from
+an abandon that reaches the transmit MAC while a core reset clears its crossings.
 
 .. list-table::
    :header-rows: 1
@@ -1071,11 +1073,11 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
      - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, four frames in a row abandoned
        while they wait behind hold, each copy sent with its own tag, and three closes in the
        cycle in which hold falls, each frame abandoned whole and sent once later) and
-       ``top-preempt_abandon_tag`` (its records pass; it is listed for the transmit count of the
-       abandoned frame). Before the change, at seed 1 on each port, the first case
-       failed at the first copy, whose SMD-S event carried the tag of the abandoned frame, and
-       then at ``start[f] |-> keep``, and the second case at the assertion of
-       ``tsn_mm_tx_pack`` that every word inside a packet is emitted.
+       ``top-preempt_abandon_tag`` (its records pass, and its transmit count since C-76).
+       Before the change, at seed 1 on each port, the first case failed at the first copy,
+       whose SMD-S event carried the tag of the abandoned frame, and then at
+       ``start[f] |-> keep``, and the second case at the assertion of ``tsn_mm_tx_pack`` that
+       every word inside a packet is emitted.
    * - C-73
      - In ``top-fault_campaign`` (seed 1) an upset in word 68 of way 0 of the stream
        identification hash RAM was read by a lookup that also read an earlier, not yet scrubbed
@@ -1094,3 +1096,32 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
      - ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
        indexes reported; an upset in copy A of way 0 read by a table read of way 3: index of way
        0 only). No test covers the loss at the holding register.
+   * - C-76
+     - The frames started on a port (table port 3, select 0) were counted from ``tx_started`` of
+       the transmit MAC, which is raised when the MAC merge takes the first word of a frame. A
+       preemptable frame abandoned after that but before its first byte was counted, and counted
+       again when its copy was sent, so the count was one too high for each such abandon
+       (``top-preempt_abandon_tag``, seed 1, 56 counted for 55 frames seen on the port).
+     - minor
+     - ``tsn_egress_sched`` counts the start events of the line ports (``tx_sfd_valid``, one for
+       every SFD and SMD-S that leaves the encoder) and the starts of the host adapter.
+       ``tx_started`` still retires the scheduler's shadow of the TX FIFOs. The events cross in a
+       four-entry FIFO whose slots free faster than starts can follow one another on either port
+       kind, and they are lost only in a reset of the port or the core.
+     - ``top-preempt_abandon_tag`` (counter against the frames seen on the port), ``unit-mac``
+       (one event for every SFD and SMD-S on the wire and none for an SMD-C, at every
+       ``add_frag_size``, with hold and abandons, on both ports), ``unit-egress``.
+   * - C-77
+     - An abandon that reached the transmit MAC while a core reset cleared its crossings was
+       ignored there. The MAC merge had by then sent the errored final fragment and let the
+       frame go, so it never took the abort word that the MAC kept offering. After the reset
+       the MAC offered the first word of the next preemptable frame as a word inside the old
+       frame, which the MAC merge took as the start of nothing (``unit-mac``, seed 1, assertion
+       of ``tsn_mm_tx`` that an idle buffer head is a frame start, with the reset one to three
+       core cycles after the close on the 10G port).
+     - major
+     - The transmit MAC carries out an abandon also during the clear, leaving the frame for its
+       discard state, and reports nothing for it because the core counts the FIFO lost. An
+       assertion checks that every abandon that finds the preemptable FIFO in a frame leaves it.
+     - ``unit-mac`` at seeds 1 to 3 (a core reset 0 to 9 core cycles after the close of a held
+       remainder, on both ports, a frame of each FIFO sent after every reset).

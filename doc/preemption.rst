@@ -142,6 +142,12 @@ A link loss or a transmit reset ends the preemptable frame in progress without a
 flushes the port's queued copies, as for an express frame. Verification starts again when the
 link comes up.
 
+A core reset ends a held remainder with an error once the remainder resumes, because the core
+leaves reset with hold low and every gate open to preemptable frames. When the gate of the
+remainder closes just before the reset, the abandon that results is carried out by the transmit
+MAC even while the core reset clears its crossings, and the remainder ends with its errored
+final fragment instead. Both FIFOs send again from the first frame written after the reset.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -214,7 +220,8 @@ when ``verify_disable`` is cleared in the disabled state.
 A preemptable frame counts as started when the MAC merge takes its first word, which is also when
 the transmit MAC reports the start to the scheduler. A link loss needs none of these rules,
 because it flushes the port. The rules are checked by ``unit-mac`` (one case for each, on both
-ports).
+ports). The transmit counters of table port 3 count a frame later, from the SMD-S event of the
+port, so a frame abandoned before its first byte is not among the frames started on the port.
 
 The transmit MAC can take back the offer of the first word of a frame at a flush or when the gate
 of the frame's class is closed, because the MAC merge keeps nothing of an offer before it takes

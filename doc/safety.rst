@@ -596,7 +596,8 @@ needs no bypass.
 The RAM wrapper keeps an array of up to 4,096 bits in flip-flops, so the receive and transmit
 counters are not in macros. The widths are sized for the most that the event inputs can carry
 in every cycle of a visit interval, which is above the line rate. Each source gives at most one
-event per cycle to a counter, except the frames started on a port, which can be two. A byte
+event per cycle to a counter. The increment of the frames started on a port has room for two a
+cycle, one more than its start events can bring. A byte
 counter takes at most one frame of 2,047 bytes per cycle (the 11-bit length). A burst of drops
 at the dequeue or release rate, such as the discard of many queued copies after a list swap,
 therefore cannot overflow an increment register. An assertion in every increment register checks

@@ -221,6 +221,11 @@ Egress (table port 3)
    * - 127:96
      - transmission overruns, copies discarded at the queue head as too long for their class
 
+A frame is counted as started when its SFD or SMD-S leaves the port. A preemptable frame
+abandoned before its first byte is therefore not counted, and a frame whose remainder was
+abandoned is counted again when it is sent again. The host port counts a frame when the host
+adapter starts it.
+
 A write of any data clears the counters of that port. The counters of a port are one word of a
 counter RAM (Counter RAMs in the safety chapter). A parity error in the word raises an
 uncorrectable fault of the scheduler with index 0x0400 + port, and reads of the port get an

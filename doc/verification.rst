@@ -51,7 +51,11 @@ Unit testbenches
        ``pre_open`` falls while the remainder is held, four frames in a row that wait unstarted
        behind hold and are abandoned whole, each copy then sent with its own tag, three closes
        that reach the MAC merge in the transmit cycle in which hold falls for a waiting frame,
-       which is abandoned whole and sent once later, verification that succeeds, that fails
+       which is abandoned whole and sent once later, one egress SFD event for every SFD and
+       SMD-S on the wire and none for an SMD-C while preemption is active, a core reset placed 0
+       to 9 core cycles after the close of a held remainder (both outcomes, the errored final
+       fragment and the error at the reset, must occur, and a frame of each FIFO must leave after
+       the reset), verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
@@ -589,8 +593,9 @@ way (one record 104.5 and 926.5 ns away), seed 3 first with a record that names 
 for a preemptable frame and seed 4 with 6 records for 7 requested frames. At every seed the
 transmit counter of port 1 also counts one or two frames more than the line carries. Each run
 took 139 to 147 s of processor time. With the mend, at seed 1, the six records lie within -2.5
-to -0.7 ns of their own frames and the one failing line is the transmit counter (56 frames
-started, 55 on the line), so the test is listed in ``dv/known_issues.txt``. At seed 1
+to -0.7 ns of their own frames. The transmit counter, which counted 56 frames started for 55 on
+the line at seed 1, now counts the start delimiters on the line, and the test passes at seed 1
+(57 s of processor time). At seed 1
 ``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
 as unanswered, and is listed too.
 
