@@ -1117,11 +1117,13 @@ an abandon that reaches the transmit MAC while a core reset clears its crossings
        frame go, so it never took the abort word that the MAC kept offering. After the reset
        the MAC offered the first word of the next preemptable frame as a word inside the old
        frame, which the MAC merge took as the start of nothing (``unit-mac``, seed 1, assertion
-       of ``tsn_mm_tx`` that an idle buffer head is a frame start, with the reset one to three
-       core cycles after the close on the 10G port).
+       of ``tsn_mm_tx`` that an idle buffer head is a frame start, in the sweep of the 10G
+       port).
      - major
      - The transmit MAC carries out an abandon also during the clear, leaving the frame for its
        discard state, and reports nothing for it because the core counts the FIFO lost. An
        assertion checks that every abandon that finds the preemptable FIFO in a frame leaves it.
      - ``unit-mac`` at seeds 1 to 3 (a core reset 0 to 9 core cycles after the close of a held
-       remainder, on both ports, a frame of each FIFO sent after every reset).
+       remainder, on both ports, a frame of each FIFO sent after every reset). At seed 1 the
+       remainder ends with an error at the reset up to a delay of 1 core cycle on the 10G port
+       and 2 on the 1G port, and with its errored final fragment from there on.

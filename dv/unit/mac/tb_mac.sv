@@ -778,6 +778,8 @@ module tb_mac;
   time tx_event_time[NumPorts][2][$];
   int tx_withdrawn_expected[NumPorts][2] = '{default: 0};
   bit tx_window[NumPorts] = '{default: 0};
+  // a core reset may end a preemptable mPacket with an error, while every packet is still checked
+  bit tx_core_reset[NumPorts] = '{default: 0};
   bit tx_hold_valid[NumPorts] = '{default: 0};
   int tx_markers[NumPorts] = '{default: 0};
   bit tx_after_marker[NumPorts] = '{default: 0};
@@ -1170,7 +1172,7 @@ module tb_mac;
     // an mPacket ended with an error is a link loss or a reset
     if (aborted && code != Sfd) begin
       tx_errored_packets[port]++;
-      if (!tx_window[port])
+      if (!tx_window[port] && !tx_core_reset[port])
         fail($sformatf("port %0d: mPacket with SMD 0x%02h ended with an error", port, code));
       tx_model[port].link_loss();
       tx_fragment_open[port] = 0;

@@ -56,7 +56,7 @@
     // close, then reset
     for (int q = 0; q < NumPorts; q++) begin
       mark_tx_stale(q);
-      tx_window[q] = 1;
+      tx_core_reset[q] = 1;
       aborts_at_reset[q] = tx_aborts[q];
     end
     @(negedge clk_core);
@@ -86,7 +86,7 @@
     wait_tx_idle(port);
     for (int q = 0; q < NumPorts; q++) begin
       tx_unreported[q] += tx_aborts[q] - aborts_at_reset[q];
-      tx_window[q] = 0;
+      tx_core_reset[q] = 0;
     end
 
     // The report of an abandon taken before the clear may reach the core before its reset, and
@@ -98,7 +98,8 @@
     tx_flexible[port]++;
 
     // Transmit events that crossed while the core was in reset are lost with its counters, so
-    // the counts are taken up again from the model.
+    // the counts are taken up again from the model, and the lost ones join the base of the table
+    // counters.
     begin
       int want[8];
       expected_counts(port, want);
@@ -108,12 +109,13 @@
           fail($sformatf("port %0d %s: %0d %s counted, model %0d", port, name,
                          mm_count[port][k] - counts_before[k], EvName[k],
                          want[k] - model_before[k]));
+        mm_table_base[port][k] += want[k] - mm_count[port][k];
         mm_count[port][k] = want[k];
       end
       abandoned = want[EvAbandoned] != model_before[EvAbandoned];
     end
-    $display("port %0d %s: remainder ended by %s", port, name,
-             abandoned ? "its errored final fragment" : "an error at the reset");
+    if (abandoned) $display("port %0d %s: remainder ended by its errored final fragment", port, name);
+    else $display("port %0d %s: remainder ended by an error at the reset", port, name);
   endtask
 
   // The sweep must reach both outcomes, so that it spans the transmit cycle in which the close
