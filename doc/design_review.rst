@@ -1124,6 +1124,6 @@ an abandon that reaches the transmit MAC while a core reset clears its crossings
        discard state, and reports nothing for it because the core counts the FIFO lost. An
        assertion checks that every abandon that finds the preemptable FIFO in a frame leaves it.
      - ``unit-mac`` at seeds 1 to 3 (a core reset 0 to 9 core cycles after the close of a held
-       remainder, on both ports, a frame of each FIFO sent after every reset). At seed 1 the
-       remainder ends with an error at the reset up to a delay of 1 core cycle on the 10G port
-       and 2 on the 1G port, and with its errored final fragment from there on.
+       remainder, on both ports, a frame of each FIFO sent after every reset). At seeds 1 to 3
+       the remainder ends with an error at the reset for delays of 0 to 1 or 0 to 2 core cycles
+       and with its errored final fragment for the longer ones, on both ports.
