@@ -1118,7 +1118,8 @@ an abandon that reaches the transmit MAC while a core reset clears its crossings
        the MAC offered the first word of the next preemptable frame as a word inside the old
        frame, which the MAC merge took as the start of nothing (``unit-mac``, seed 1, assertion
        of ``tsn_mm_tx`` that an idle buffer head is a frame start, in the sweep of the 10G
-       port).
+       port). With the sweep of the 1G port run first, the new assertion of the transmit MAC
+       failed at a delay of 2 core cycles.
      - major
      - The transmit MAC carries out an abandon also during the clear, leaving the frame for its
        discard state, and reports nothing for it because the core counts the FIFO lost. An
