@@ -121,12 +121,13 @@ $(addprefix unit-sched-seed,$(SCHED_SEEDS)): unit-sched-seed%: unit-sched
 GATE_RULE := dv/formal/tsn_formal_gate_rule.sv dv/formal/tsn_formal_gate_bind.sv
 TOP_BIN := $(BUILD)/top/obj/Vtb_top
 MODEL_C := $(filter-out %_test.c,$(wildcard dv/model/*.c))
+TB_C := $(wildcard dv/tb/*.c)
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/full.f \
-	dv/tb/tb_top.f
+	dv/tb/tb_top.f $(TB_C)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/full.f -f dv/tb/tb_top.f \
-		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
+		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C) $(TB_C)) \
 		>$(BUILD)/top/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top/build.log; echo "FAIL  top (build)"; exit 1)
 
@@ -138,10 +139,10 @@ TOPF_TESTS ?= two_long_frames
 TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
 
 $(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/formal.f \
-	rtl/full.f dv/tb/tb_top.f
+	rtl/full.f dv/tb/tb_top.f $(TB_C)
 	mkdir -p $(BUILD)/top-formal
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f \
-		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C)) \
+		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C) $(TB_C)) \
 		>$(BUILD)/top-formal/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top-formal/build.log; echo "FAIL  top-formal (build)"; exit 1)
 
@@ -184,8 +185,30 @@ top-release_abandon_gig top-preempt_gate_close_10g unit-gate: \
 top-fault_campaign top-safety_scrub_pass top-preempt_gate_close_gig: export TEST_TIMEOUT := 1500
 
 top-%: $(TOP_BIN)
-	$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
-		+out=$(BUILD)/top/$* $(TOP_ARGS_$*) $(call cov_file,top-$*)
+	$(if $(PLAN),echo "$* $${TEST_TIMEOUT:-480} $(TOP_ARGS_$*) $(call cov_file,top-$*)" >>$(PLAN), \
+		$(RUN) top-$* $(BUILD)/top/$*.log $(TOP_BIN) $(RUNFLAGS) +test=$* +seed=$(SEED) \
+		+out=$(BUILD)/top/$* $(TOP_ARGS_$*) $(call cov_file,top-$*))
+
+# make test runs the top-level tests in TOP_GROUPS groups, dealt out in the order of TOP_TESTS so
+# that the groups take about equal time. A group brings the switch up once and then runs each test
+# in a copy of the simulator forked at the end of the bring-up, from where it goes on exactly as a
+# run of its own. Each recipe line of a group names one test, so make applies that test's limit
+# and arguments, and a test with arguments of its own runs alone.
+TOP_GROUPS ?= 18
+top_groups := $(shell seq 1 $(TOP_GROUPS))
+group_tests = $(foreach i,$(shell seq $(1) $(TOP_GROUPS) $(words $(TOP_TESTS))),$(word $(i),$(TOP_TESTS)))
+
+.PHONY: top-groups $(addprefix topg-,$(top_groups))
+
+top-groups: $(addprefix topg-,$(top_groups))
+
+$(addprefix topg-,$(top_groups)): topg-%: $(TOP_BIN)
+	mkdir -p $(BUILD)/top
+	rm -f $(BUILD)/top/group$*.plan
+	$(foreach t,$(call group_tests,$*),$(MAKE) -s --no-print-directory top-$(t) \
+		PLAN=$(BUILD)/top/group$*.plan &&) true
+	dv/scripts/run_group.sh $(BUILD)/top/group$*.plan $(BUILD)/top $(TOP_BIN) $(RUNFLAGS) \
+		+seed=$(SEED)
 
 # full-length measurements, outside CI, with a limit of processor time per part
 UPSETS ?= 10000
@@ -225,12 +248,12 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 		+test=fault_campaign +upsets=$(call part_share,$*,$(UPSET_PARTS),$(UPSETS)) \
 		+seed=$$(( $(SEED) + $* - 1 )) +out=$(BUILD)/measure/upsets-$*
 
-# Make starts the jobs of make test in this order. The longest jobs on two cores come first, and
-# the unit benches, whose builds take one to five minutes, and the tests on the formal build start
-# after the longest top-level tests, so that the last jobs to start are short ones.
-test: top-fault_campaign unit-gate $(addprefix top-,$(wordlist 1,16,$(TOP_TESTS))) \
+# Make starts the jobs of make test in this order. The longest jobs on two cores come first, then
+# the groups of top-level tests, and the unit benches, whose builds take one to five minutes, and
+# the tests on the formal build start last, so that the last jobs to start are short ones.
+test: top-fault_campaign unit-gate top-groups \
 	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
-	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf top
+	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_test.sh NAME LOG CMD...
+#        run_test.sh --result STATUS WALL CPU NAME LOG   (judges a run made elsewhere)
 # A test passes when its log holds exactly one PASS line and no FAIL, %Error or assertion line.
 # A test listed in dv/known_issues.txt does not fail the suite while it fails exactly as its line
 # says (known_issue.sh); any other failure of it fails. A run that reaches its limit of processor time (TEST_TIMEOUT seconds, 480 by default) or of wall-clock time
@@ -7,22 +8,32 @@
 # that a loaded machine does not stop a test that would pass, while a hung simulation still ends
 # at the same cost.
 set -u
-name=$1
-log=$2
-shift 2
 limit=${TEST_TIMEOUT:-480}
 wall=$((4 * limit))
-mkdir -p "$(dirname "$log")"
-start=$(date +%s)
-cpu_file=$(mktemp)
-TIMEFORMAT='%U %S'
-{ time (ulimit -t "$limit" && timeout "$wall" "$@" >"$log" 2>&1); } 2>"$cpu_file"
-status=$?
-secs=$(( $(date +%s) - start ))
+if [ "$1" = "--result" ]; then
+  status=$2
+  secs=$3
+  cpu=$4
+  name=$5
+  log=$6
+else
+  name=$1
+  log=$2
+  shift 2
+  mkdir -p "$(dirname "$log")"
+  start=$(date +%s)
+  cpu_file=$(mktemp)
+  TIMEFORMAT='%U %S'
+  { time (ulimit -t "$limit" && timeout "$wall" "$@" >"$log" 2>&1); } 2>"$cpu_file"
+  status=$?
+  secs=$(( $(date +%s) - start ))
 
-# user and system time of the run, and the simulated time of Verilator's report
-cpu=$(awk 'END { printf "%.0f", $1 + $2 }' "$cpu_file")
-rm -f "$cpu_file"
+  # user and system time of the run
+  cpu=$(awk 'END { printf "%.0f", $1 + $2 }' "$cpu_file")
+  rm -f "$cpu_file"
+fi
+
+# the simulated time of Verilator's report
 simulated=$(grep -oE 'finish at [0-9.]+ ?[munpf]?s' "$log" | tail -1 | sed -E 's/finish at //; s/([0-9])([munpf]?s)$/\1 \2/')
 figures="${secs}s wall, ${cpu}s cpu, ${simulated:-no} simulated"
 

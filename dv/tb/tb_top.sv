@@ -17,6 +17,7 @@ module tb_top;
   // run control
   string test_name;
   string out_dir;
+  string plan;
   int seed;
   int verbose;
   longint max_cycles;
@@ -59,6 +60,12 @@ module tb_top;
   logic fault_rec_valid;
   fault_rec_t fault_rec;
   logic [NumLine-1:0] port_isolated;
+
+  import "DPI-C" function string tsn_tb_fork_plan(
+    input string plan,
+    input string results
+  );
+  import "DPI-C" function string tsn_tb_fork_out();
 
   function automatic int unsigned phase_of(int k, int period);
     bit [31:0] h = (32'(seed) * 32'h9E37_79B9) ^ (32'(k + 1) * 32'h85EB_CA6B);
@@ -737,10 +744,25 @@ module tb_top;
     tsn_dpi_gen_init(seed, PatUniform, 4, 64, 1522);
     $display("%s seed %0d, %0d cells, clock phases from the seed", test_name, seed, Cfg.num_cells);
     bring_up();
-    test_t0 = $realtime;
-    tests = new();
-    tests.run_feature_test(test_name);
-    finish();
+
+    // tests of a plan share this bring-up, each in its own copy of the simulator
+    if ($value$plusargs("plan=%s", plan)) begin
+      test_name = tsn_tb_fork_plan(plan, {plan, ".results"});
+      if (test_name != "") begin
+        out_dir = tsn_tb_fork_out();
+        if ($system({"mkdir -p ", out_dir}) != 0) $display("FAIL cannot create %s", out_dir);
+        $display("%s seed %0d, from the bring-up shared at %0t", test_name, seed, $realtime);
+      end
+    end
+
+    if (test_name != "") begin
+      test_t0 = $realtime;
+      tests = new();
+      tests.run_feature_test(test_name);
+      finish();
+    end else begin
+      $finish;
+    end
   end
 
 endmodule
