@@ -1288,6 +1288,25 @@ Every testbench is a Verilator binary built by ``make`` into the build folder (`
 every ``top-<name>`` target runs it with ``+test=<name>``, so ``make -j`` runs the top-level tests
 in parallel on one build.
 
+``make test`` runs the top-level tests in ``TOP_GROUPS`` groups (18), dealt out in the order of
+``TOP_TESTS``, so the groups take about equal time and each holds some long and some short tests.
+A group (``make topg-<n>``) starts the binary once with ``+plan``. The binary brings the switch up
+as for any test and then calls ``tsn_tb_fork_plan`` (``dv/tb/tsn_tb_fork.c``), which forks one
+copy of the process per test, one after another, and waits for each. A copy takes its test name
+and output folder from the plan, writes its own log and runs its test from the state that a run
+of its own would have at that point, with the same clock phases, random start values, model state
+and random streams. Its log starts with the output of the bring-up, so it differs from the log of
+a run of its own only in the header line that names the group. The copy gets its test's limit of
+processor time (``setrlimit``) and a wall-clock limit four times as long (``alarm``), and
+``run_test.sh --result`` judges every log exactly as it judges a run of its own.
+
+A test whose ``TOP_ARGS_<name>`` sets plusargs (the throughput tests and the upset campaign) runs
+alone within its group, because the testbench reads some of them before the bring-up. So does
+every test under ``COVERAGE=1``, whose coverage file is named on its command line. The group
+collects each test's limit and arguments by running ``make top-<name> PLAN=<file>``, which then
+appends the test to the plan instead of running it, so the lists of limits and arguments stay in
+one place.
+
 The test tasks of ``dv/tb/tb_tests.svh`` and ``dv/tb/tb_tests_core.svh`` are included inside the
 class ``test_set`` of ``tb_top``, and ``tb_top`` calls ``run_test`` on one object of it. Verilator
 inlines every task and function of a module into its caller, which made all tests one coroutine
@@ -1321,17 +1340,16 @@ CI runs ``.ci/run``, which installs the missing tools and then runs:
 
 .. code-block:: sh
 
-   make -j$(nproc) build/top/obj/Vtb_top
+   make -j$(nproc) build/top/obj/Vtb_top build/top-formal/obj/Vtb_top
    make -j$(nproc) JOBS=2 elab test formal lint
    make mutants
 
-The top-level build runs alone first, with one compile job per core. The second make starts its
+The two top-level builds run alone first, with one compile job per core. The second make starts its
 jobs in the order of its goals and their prerequisites. ``make elab`` is one job that checks the
 three builds one after another and keeps one core busy for about ten minutes, so it starts first.
 ``make test``
-then starts the upset campaign, ``unit-gate``, the first 16 tests of ``TOP_TESTS``, the other unit
-benches and the rest of ``TOP_TESTS``, which lists the top-level tests by their simulated time,
-longest first. The formal tasks and lint come last.
+then starts the upset campaign, ``unit-gate``, the 18 groups of top-level tests, the other unit
+benches and the tests on the formal build. The formal tasks and lint come last.
 
 The mutant runner runs ``MUTANT_JOBS`` mutants at once (half the cores, at least two), each
 building its unit test with ``JOBS=2`` in its own copy. It takes the rows test by test in the order
@@ -1358,9 +1376,10 @@ Run time
 
 CI is stopped after 120 minutes and must also finish on a machine with two cores, where the CPU
 time of the suite sets its run time. The top-level testbench simulates about 1.1 us per second of
-CPU time (12,004 us in 11,072 s over the 87 top-level runs of the 8-core run below), and every
-top-level test spends about 30 us on its reset, the table walk and its configuration before its
-own traffic starts, so a test is kept to the simulated time that its checks need. The throughput
+CPU time (12,004 us in 11,072 s over the 87 top-level runs of the 8-core run below). The reset,
+the table walk and the configuration take 31.1 us of simulated time before a test starts (seed
+1), and in ``make test`` they are simulated once per group. A test is kept to the simulated time
+that its checks need. The throughput
 tests, the upset campaign and the timestamp sweep run at full length only in the ``measure-*``
 targets.
 
@@ -1764,77 +1783,170 @@ whole top-level build unless ccache finds the unchanged files. After a change to
 ``dv/tb/tb_tests_preempt.svh`` it found them, and the rebuild took 496 s on the loaded machine,
 384 s of Verilator's conversion and 57 s of C++ with three jobs.
 
+Shared bring-up
+~~~~~~~~~~~~~~~
+
+The reset, the walk of the copy descriptor table and the configuration are the same in every
+top-level test of one seed, and at 31.1 us they are a quarter to two thirds of the simulated time
+of most tests. ``make test`` therefore simulates them once per group of tests (see "Build flow").
+Verilator's ``--savable`` would serve the same purpose, but it refuses ``--timing``, and it would
+not hold the state of the C model either. A forked copy holds both, because it is the whole
+process.
+
+Twelve tests were run at seed 1 as ``make top-<name>`` runs them and as two groups
+(``make topg-1 TOP_GROUPS=1 TOP_TESTS="..."``) of six, each group side by side with the six runs
+of its own on the 8-core machine at a load average of 7 to 20. Every grouped test gave the result
+of its run of its own, and its log matched line for line apart from the header lines and
+Verilator's report of wall-clock time, CPU time and allocated memory. The capture files and expected frame lists of ``pcap_cases``,
+``host_to_line``, ``ts_flush_tagged``, ``first_access``, ``psfp_ipv`` and ``flood_multicast``
+were the same byte for byte. The bring-up took 12 s to 16 s of CPU time in each group.
+
+.. list-table:: CPU time of tests alone and in a group, seed 1
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test
+     - Simulated
+     - Result
+     - CPU alone
+     - CPU in group
+   * - ``top-smoke_10g``
+     - 49 us
+     - pass
+     - 22 s
+     - 8 s
+   * - ``top-csr_access``
+     - 66 us
+     - pass
+     - 32 s
+     - 16 s
+   * - ``top-vlan_filter``
+     - 43 us
+     - pass
+     - 25 s
+     - 10 s
+   * - ``top-fdb_learn_forward``
+     - 63 us
+     - pass
+     - 34 s
+     - 16 s
+   * - ``top-gate_queued``
+     - 90 us
+     - pass
+     - 47 s
+     - 30 s
+   * - ``top-preempt_abandon_tag``
+     - 101 us
+     - listed, fails as listed
+     - 52 s
+     - 40 s
+   * - bring-up of the first group
+     - 31 us
+     -
+     -
+     - 12 s
+   * - ``top-pcap_cases``
+     - 83 us
+     - pass
+     - 43 s
+     - 26 s
+   * - ``top-host_to_line``
+     - 57 us
+     - pass
+     - 25 s
+     - 11 s
+   * - ``top-ts_flush_tagged``
+     - 67 us
+     - pass
+     - 34 s
+     - 17 s
+   * - ``top-first_access``
+     - 68 us
+     - pass
+     - 33 s
+     - 19 s
+   * - ``top-psfp_ipv``
+     - 111 us
+     - pass
+     - 52 s
+     - 36 s
+   * - ``top-flood_multicast``
+     - 80 us
+     - pass
+     - 39 s
+     - 23 s
+   * - bring-up of the second group
+     - 31 us
+     -
+     -
+     - 16 s
+   * - total
+     -
+     -
+     - 438 s
+     - 280 s
+
+The twelve tests used 36% less CPU time in groups. Of the 105 tests of ``TOP_TESTS``, the four
+throughput tests run alone, and the other 101 share 18 bring-ups, so ``make test`` simulates 83
+bring-ups (2,581 us) fewer. At the rate of the 8-core run at ``6c921b3`` (0.92 s of CPU time per
+simulated us) that is about 40 min of CPU time. The long tests gain less in proportion than the
+twelve above, and the suite as a whole was not run in groups.
+
+The copy forked for a test shares the memory pages of the bring-up until it writes them. A copy
+of ``top-smoke_10g`` reported 23 MB allocated, and a group peaked at 155 MB resident, so memory
+sets no limit on the groups.
+
 Expected run time on two cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole suite has not run on two cores. Its expected run time is the serial part plus half of
-the CPU time of the jobs that run two at a time, with the CPU times of the 8-core run at
-``6c921b3``, whose sharing of the cache makes them an upper bound for an idle two-core machine.
-The serial build is taken from the two-core run (901 s on the loaded machine) and from the 8-core
-run (85 s of conversion and 168 s of C++ with eight jobs). The CPU time of the unit bench builds
-is not known and is taken as one to two times their 1,017 s of wall-clock time with two jobs each.
-For this version the tests save the CPU time of ``top-preempt_latency`` and
-``top-preempt_reassembly`` in proportion to the simulated time they lost. The closed-gate proof
-now passes as 27 tasks in 171 s of processor time in all (see "Formal proofs"), so the formal
-row of the table is higher than the tasks need.
+the CPU time of the jobs that run two at a time. The CPU times are those of the 8-core runs, whose
+sharing of the cache makes them an upper bound for an idle two-core machine. The top-level tests
+are taken at the 185 min of the 8-core run at ``6c921b3``, less the 13% that the single clock
+process saves (about 24 min, see "Clock generation") and the 83 bring-ups that the groups no
+longer simulate (about 40 min, see "Shared bring-up"). A cold build of the full top level with
+two jobs (``make -j2 JOBS=2 build/top/obj/Vtb_top``) took 1,378 s of CPU time on this tree on the
+loaded machine, and the formal top level, with about 60% of its C++, is taken at 60% of that. The
+CPU time of the unit bench builds is not known and is taken as one to two times their 1,017 s of
+wall-clock time with two jobs each.
 
 .. list-table:: Expected run time of ``.ci/run`` on two cores
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 60 40
 
    * - Part
-     - Commit ``c67fda5``
-     - This version
-   * - install and top-level build, serial
-     - 12 min to 15 min
-     - 12 min to 15 min
+     - Time
+   * - install and the two top-level builds, serial (about 2,200 s of CPU time)
+     - 19 min to 22 min
    * - top-level tests, CPU
-     - 185 min
-     - 180 min
+     - 121 min
    * - unit test runs, CPU
-     - 12 min
      - 12 min
    * - unit bench builds, CPU
      - 17 min to 34 min
-     - 17 min to 34 min
    * - elaboration checks, CPU
      - 11 min
-     - 11 min
    * - formal tasks, CPU
-     - 16 min
      - 4 min
    * - lint, CPU
      - 4 min
-     - 4 min
    * - the six rows above, two at a time
-     - 123 min to 131 min
-     - 114 min to 123 min
+     - 85 min to 93 min
    * - mutants, 2,783 s of mutant time, two at a time
      - 23 min
-     - 23 min
    * - total
-     - about 158 min to 169 min
-     - about 149 min to 161 min
+     - about 127 min to 138 min
 
-Both are well over the limit of 120 minutes. The largest parts that no change here reduces are the
-reset, table walk and configuration at the start of every top-level test (about 30 us of simulated
-time, or some 2,600 s of CPU time over the 87 runs), the builds of the unit benches and the mutant
-builds (1,949 s). Two extra seeds of the five reset tests, run from the same build the way
-``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed at the CPU times of
-the 8-core run, so they are not added to CI while the two-core time is over the limit.
-
-The estimate for the current tree starts from the 8-core run of ``.ci/run`` at ``4ad5e5b`` on an
-otherwise idle machine, which took 56 min 12 s and 370 min of user CPU time. Its split by part
-was not recorded. The top-level test runs are taken at the 185 min of the 8-core run at
-``6c921b3``, and the single clock process saves 13% of them (``top-latency``, ``top-all_ports_mixed`` and ``top-preempt_latency``, above), about 24 min
-of CPU time. The other parts keep their CPU time. A cold build of the full top level with two
-jobs took 1,389 s of CPU time on the loaded machine (131 s of it Verilator's conversion), and
-the formal top level, about 60% of its C++, was not built here. About 346 min of CPU time on two
-cores give at least 173 min, and with the serial start of the two builds and the idle core at
-the end of each phase about 175 to 190 min. The two-core limit of 120 minutes is therefore still
-not met. The mutant builds now take one job each on two cores, whose effect was not measured,
-and no compile flag was changed (``-O2`` with ``--output-split-cfuncs`` was not tried). The order
-of ``.ci/run`` and its job counts are as before.
+The sum of the parts is lower than the total CPU time of the last complete 8-core run with a cold
+cache (``4ad5e5b``, 56 min 12 s and 370 min of user CPU time, not split by part). Taken from that
+total, less the 64 min above, the two-core run is expected at about 155 min to 170 min. Either way
+the two-core limit of 120 minutes is not met. The largest parts left are the top-level tests
+themselves, the builds of the unit benches and the mutant builds (1,949 s). The runtime library
+compiled at ``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of ``top-smoke_10g``,
+``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and 31 s, side by side),
+so it is not used. Two extra seeds of the five reset tests, run from the same build the way
+``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed, so they are not
+added to CI while the two-core time is over the limit.
 
 At commit ``c67fda5`` on the loaded 8-core machine, ``top-host_reset`` passed at seed 3 (225 s of
 CPU time, 147 us). The four frames from before the core reset that the 1G ports sent whole ended 143
