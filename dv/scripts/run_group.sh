@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_group.sh PLAN DIR CMD...
-# PLAN lines: test name, processor time limit, arguments of the test's own. The tests without own
-# arguments share one bring-up, each in a copy of the simulator (tsn_tb_fork_plan), and the others
-# run alone. Every test is judged by run_test.sh and writes DIR/NAME.log.
+# PLAN holds one line per test: its name, its limit of processor time and its own arguments.
 set -u
 plan=$1
 dir=$2
@@ -14,6 +12,7 @@ status=0
 mkdir -p "$dir"
 : >"$shared"
 
+# tests with arguments of their own run alone, the others share one bring-up
 while read -r test limit args; do
   [ -n "$test" ] || continue
   if [ -n "$args" ]; then
