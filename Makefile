@@ -192,8 +192,9 @@ top-%: $(TOP_BIN)
 # make test runs the top-level tests in TOP_GROUPS groups, dealt out in the order of TOP_TESTS so
 # that the groups take about equal time. A group brings the switch up once and then runs each test
 # in a copy of the simulator forked at the end of the bring-up, from where it goes on exactly as a
-# run of its own. Each recipe line of a group names one test, so make applies that test's limit
-# and arguments, and a test with arguments of its own runs alone.
+# run of its own. The group takes each test's line of the plan from make top-<name> PLAN=<file>,
+# so every test keeps the limit and arguments of its own target, and a test with arguments of its
+# own runs alone.
 TOP_GROUPS ?= 18
 top_groups := $(shell seq 1 $(TOP_GROUPS))
 group_tests = $(foreach i,$(shell seq $(1) $(TOP_GROUPS) $(words $(TOP_TESTS))),$(word $(i),$(TOP_TESTS)))
