@@ -1886,6 +1886,11 @@ were the same byte for byte. The bring-up took 12 s to 16 s of CPU time in each 
      - 438 s
      - 280 s
 
+Two of the 18 groups of ``make test``, ``make topg-17`` (``frer_wrap``, ``reset_rx``,
+``port_fault``, ``smoke_10g``, ``preempt_rx_errors``) and ``make topg-18`` (``preempt_verify``,
+``reset_tx``, ``psfp_max_sdu``, ``host_from_line``, ``gig_tag_insert``), passed every one of their
+tests at seed 1, in 306 s and 249 s of CPU time. The other groups were not run.
+
 The twelve tests used 36% less CPU time in groups. Of the 105 tests of ``TOP_TESTS``, the four
 throughput tests run alone, and the other 101 share 18 bring-ups, so ``make test`` simulates 83
 bring-ups (2,581 us) fewer. At the rate of the 8-core run at ``6c921b3`` (0.92 s of CPU time per
