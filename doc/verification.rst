@@ -1886,10 +1886,32 @@ were the same byte for byte. The bring-up took 12 s to 16 s of CPU time in each 
      - 438 s
      - 280 s
 
-Two of the 18 groups of ``make test``, ``make topg-17`` (``frer_wrap``, ``reset_rx``,
-``port_fault``, ``smoke_10g``, ``preempt_rx_errors``) and ``make topg-18`` (``preempt_verify``,
-``reset_tx``, ``psfp_max_sdu``, ``host_from_line``, ``gig_tag_insert``), passed every one of their
-tests at seed 1, in 306 s and 249 s of CPU time. The other groups were not run.
+Four of the 18 groups of ``make test`` were run at seed 1 on this tree.
+
+.. list-table:: Groups of ``make test``, seed 1
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Target
+     - Tests and result
+     - CPU
+   * - ``make topg-13``
+     - ``rx_reset_count``, ``safety_stats``, ``pcap_cases``, ``corner_frer_wrap_window`` and
+       ``gate_too_long_mass`` pass, ``preempt_abandon_tag_gig`` fails as listed
+     - 417 s
+   * - ``make topg-14``
+     - ``bad_frames``, ``flood_multicast``, ``host_to_line``, ``gate_too_long_fits_new`` pass,
+       and ``all_ports_hotspot``, run alone for its arguments, passes
+     - 251 s
+   * - ``make topg-17``
+     - ``frer_wrap``, ``reset_rx``, ``port_fault``, ``smoke_10g`` and ``preempt_rx_errors`` pass
+     - 306 s
+   * - ``make topg-18``
+     - ``preempt_verify``, ``reset_tx``, ``psfp_max_sdu``, ``host_from_line`` and
+       ``gig_tag_insert`` pass
+     - 249 s
+
+The other 14 groups were not run.
 
 The twelve tests used 36% less CPU time in groups. Of the 105 tests of ``TOP_TESTS``, the four
 throughput tests run alone, and the other 101 share 18 bring-ups, so ``make test`` simulates 83
