@@ -95,6 +95,7 @@ rtl/core/tsn_psfp_blocked.sv
 rtl/core/tsn_psfp_isolate.sv
 rtl/core/tsn_psfp_meter.sv
 rtl/core/tsn_safety.sv
+rtl/core/tsn_safety_hold.sv
 rtl/core/tsn_safety_marks.sv
 rtl/core/tsn_safety_record.sv
 rtl/core/tsn_safety_residence.sv

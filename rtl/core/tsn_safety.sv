@@ -68,6 +68,7 @@ module tsn_safety #(
   localparam int unsigned DirectSource = tsn_pkg::SourceGateUpper;
   localparam logic [NumHolds-1:0] DirectHold = NumHolds'(1) << DirectSource;
   localparam int unsigned HoldW = $clog2(NumHolds);
+  localparam int unsigned GateLists = tsn_pkg::num_ports(Cfg) + tsn_gate_pkg::NumStreamGates;
   localparam int unsigned CountW = 16;
   localparam int unsigned LostW = $clog2(NumHolds + 1) + 1;
 
@@ -83,6 +84,32 @@ module tsn_safety #(
   localparam logic [3:0] TargetRecord = 4'd0;
   localparam logic [3:0] TargetWatchdog = 4'd1;
   localparam int unsigned NumEvents = 6;
+
+  // Each queue holds the most events that its source may send in any 64 cycles. The sum over the
+  // shared sources bounds the wait of a record when every source bursts at once.
+  function automatic logic [NumHolds-1:0][7:0] hold_depths();
+    logic [NumHolds-1:0][7:0] depth;
+    depth = '{default: 8'd1};
+    depth[tsn_pkg::UnitCsr] = 8'd2;
+    depth[tsn_pkg::UnitArb] = 8'd4;
+    depth[tsn_pkg::UnitStreamId] = 8'd9;
+    depth[tsn_pkg::UnitPsfp] = 8'd8;
+    depth[tsn_pkg::UnitFwd] = 8'd6;
+    depth[tsn_pkg::UnitBufmgr] = 8'd4;
+    depth[tsn_pkg::UnitFrer] = 8'd4;
+    depth[tsn_pkg::UnitSched] = 8'd2;
+    depth[tsn_pkg::UnitEditor] = 8'd5;
+    depth[tsn_pkg::UnitTime] = 8'd2;
+    depth[tsn_pkg::UnitSafety] = 8'd6;
+    depth[tsn_pkg::UnitPort] = 8'd3;
+    depth[tsn_pkg::UnitGate] = 8'((GateLists + tsn_pkg::NumGateReports - 1) /
+        tsn_pkg::NumGateReports + 1);
+    depth[tsn_pkg::UnitHost] = 8'd2;
+    depth[tsn_pkg::UnitMerge] = 8'd2;
+    return depth;
+  endfunction
+
+  localparam logic [NumHolds-1:0][7:0] HoldDepth = hold_depths();
 
   // every owner has all of its protected tables on its request port
   localparam logic [NumOwners-1:0] ScrubConnected = '1;
@@ -181,8 +208,8 @@ module tsn_safety #(
   tsn_pkg::fault_t [NumHolds-1:0] event_fault;
   logic [NumClasses-1:0] class_event;
 
-  logic [NumHolds-1:0] hold_valid_q;
-  tsn_pkg::fault_rec_t [NumHolds-1:0] hold_q;
+  logic [NumHolds-1:0] hold_valid;
+  tsn_pkg::fault_rec_t [NumHolds-1:0] hold_head;
   logic [NumHolds-1:0] hold_taken;
   logic [NumHolds-1:0] hold_lost;
   logic [NumHolds-1:0] shared_valid;
@@ -258,9 +285,9 @@ module tsn_safety #(
     end
   end
 
-  // holding registers and round robin into the record fifo
-  assign shared_valid = hold_valid_q & ~DirectHold;
-  assign direct_valid = hold_valid_q[DirectSource];
+  // holding queues and round robin into the record fifo
+  assign shared_valid = hold_valid & ~DirectHold;
+  assign direct_valid = hold_valid[DirectSource];
 
   always_comb begin
     grant_valid = 1'b0;
@@ -280,39 +307,41 @@ module tsn_safety #(
 
   always_comb begin
     for (int unsigned source = 0; source < NumHolds; source++) begin
-      hold_taken[source] = DirectHold[source] ? hold_valid_q[source] :
+      hold_taken[source] = DirectHold[source] ? hold_valid[source] :
           grant_valid && grant == HoldW'(source);
-      hold_lost[source] = event_valid[source] && hold_valid_q[source] && !hold_taken[source];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= '0;
       last_q <= '0;
-    end else begin
-      for (int unsigned source = 0; source < NumHolds; source++) begin
-        if (event_valid[source]) begin
-          hold_valid_q[source] <= 1'b1;
-        end else if (hold_taken[source]) begin
-          hold_valid_q[source] <= 1'b0;
-        end
-      end
-      if (grant_valid) begin
-        last_q <= grant;
-      end
+    end else if (grant_valid) begin
+      last_q <= grant;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned source = 0; source < NumHolds; source++) begin
-      if (event_valid[source] && !hold_lost[source]) begin
-        hold_q[source].fault_class <= event_fault[source].fault_class;
-        hold_q[source].unit        <= event_fault[source].unit;
-        hold_q[source].index       <= event_fault[source].index;
-        hold_q[source].time_stamp  <= in_time_q;
-      end
+  for (genvar source = 0; source < NumHolds; source++) begin : g_hold
+    tsn_pkg::fault_rec_t event_rec;
+
+    always_comb begin
+      event_rec.fault_class = event_fault[source].fault_class;
+      event_rec.unit = event_fault[source].unit;
+      event_rec.index = event_fault[source].index;
+      event_rec.time_stamp = in_time_q;
     end
+
+    tsn_safety_hold #(
+        .Depth(int'(HoldDepth[source]))
+    ) u_hold (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .push    (event_valid[source]),
+        .push_rec(event_rec),
+        .pop     (hold_taken[source]),
+        .valid   (hold_valid[source]),
+        .head    (hold_head[source]),
+        .lost    (hold_lost[source])
+    );
   end
 
   tsn_safety_record #(
@@ -321,7 +350,7 @@ module tsn_safety #(
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_valid   ({direct_valid, grant_valid}),
-      .wr_rec     ({hold_q[DirectSource], hold_q[grant]}),
+      .wr_rec     ({hold_head[DirectSource], hold_head[grant]}),
       .wr_inject  (record_inject),
       .wr_first   (record_first),
       .wr_lost    (fifo_lost),
@@ -684,6 +713,9 @@ module tsn_safety #(
                    tbl_rsp.valid);
   assert property (@(posedge clk) disable iff (!rst_n) !(tbl_req.valid && residence_done));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fault_ack));
+  for (genvar source = 0; source < NumHolds; source++) begin : g_assert_hold
+    assert property (@(posedge clk) disable iff (!rst_n) !hold_lost[source]);
+  end
   for (genvar class_id = 0; class_id < NumClasses; class_id++) begin : g_assert_line
     assert property (@(posedge clk) disable iff (!rst_n) class_event[class_id] |=>
                      fault_line[class_id]);

@@ -17,6 +17,7 @@ rtl/core/tsn_time_rx_capture.sv
 rtl/core/tsn_time_tx_record.sv
 rtl/core/tsn_time.sv
 rtl/core/tsn_fwd_fault.sv
+rtl/core/tsn_safety_hold.sv
 rtl/core/tsn_safety_marks.sv
 rtl/core/tsn_safety_record.sv
 rtl/core/tsn_safety_residence.sv
