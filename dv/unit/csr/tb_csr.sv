@@ -1603,7 +1603,7 @@ module tb_csr;
     @(negedge clk);
     fault_ack = '0;
 
-    // three sources in two consecutive cycles: two second events find their holder full
+    // three sources in two consecutive cycles: every second event waits in its queue
     records.delete();
     for (int cycle = 0; cycle < 2; cycle++) begin
       raise(UnitArb, FaultStream, 16'(16'h0500 + cycle));
@@ -1613,12 +1613,15 @@ module tb_csr;
     end
     tb_fault = '0;
     cycles(30);
-    check(records.size() == 4, $sformatf("%0d records from the double event", records.size()));
+    check(records.size() == 6, $sformatf("%0d records from the double event", records.size()));
+    for (int cycle = 0; cycle < 2; cycle++) begin
+      check(find_record(UnitArb, 16'(16'h0500 + cycle)) >= 0 &&
+                find_record(UnitFwd, 16'(16'h0600 + cycle)) >= 0 &&
+                find_record(UnitSched, 16'(16'h0700 + cycle)) >= 0,
+            $sformatf("records of the double event, cycle %0d", cycle));
+    end
     safety_status(data);
-    check(data[15:0] == 2 && data[16], $sformatf("holding overflow count %0d", data[15:0]));
-    tbl_op(TblSafety, 0, 0, 1, '0, status, data);
-    safety_status(data);
-    check(data[15:0] == 0 && !data[16], "overflow cleared");
+    check(data[15:0] == 0 && !data[16], $sformatf("holding overflow count %0d", data[15:0]));
 
     // both gate sources in every cycle of a burst, none lost, each with its own event time
     records.delete();
