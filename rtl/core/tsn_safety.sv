@@ -85,17 +85,16 @@ module tsn_safety #(
   localparam logic [3:0] TargetWatchdog = 4'd1;
   localparam int unsigned NumEvents = 6;
 
-  // Each queue holds the most events that its source may send in any 64 cycles. The sum over the
-  // shared sources bounds the wait of a record when every source bursts at once.
+  // queue depth of each source, its budget of events in any 128 cycles
   function automatic logic [NumHolds-1:0][7:0] hold_depths();
     logic [NumHolds-1:0][7:0] depth;
     depth = '{default: 8'd1};
-    depth[tsn_pkg::UnitCsr] = 8'd2;
+    depth[tsn_pkg::UnitCsr] = 8'd3;
     depth[tsn_pkg::UnitArb] = 8'd4;
     depth[tsn_pkg::UnitStreamId] = 8'd9;
     depth[tsn_pkg::UnitPsfp] = 8'd8;
     depth[tsn_pkg::UnitFwd] = 8'd6;
-    depth[tsn_pkg::UnitBufmgr] = 8'd4;
+    depth[tsn_pkg::UnitBufmgr] = 8'd8;
     depth[tsn_pkg::UnitFrer] = 8'd4;
     depth[tsn_pkg::UnitSched] = 8'd2;
     depth[tsn_pkg::UnitEditor] = 8'd5;
@@ -106,6 +105,7 @@ module tsn_safety #(
         tsn_pkg::NumGateReports + 1);
     depth[tsn_pkg::UnitHost] = 8'd2;
     depth[tsn_pkg::UnitMerge] = 8'd2;
+    depth[NumSources] = 8'd2;
     return depth;
   endfunction
 
