@@ -1083,14 +1083,22 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
        record FIFO. The unit sends the two events of such a lookup on its one source in
        consecutive cycles. The safety unit holds one event per source, so the second is lost when
        the round robin serves another unit's holding register in that cycle, and it is counted by
-       the overflow counter. The register reference allows this loss. The stream identification
+       the overflow counter. The register reference allowed this loss. The stream identification
        unit reports the right way and both ways, and the campaign credits by the indexes of the
        specification. The cause was found by reading the RTL, and the run that would trace the
        lost event was not made.
      - minor
-     - Not fixed. A second holding register per source in the safety unit, or a stream
-       identification unit that holds its next event until the safety unit has taken the last
-       one, would keep both records.
-     - ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
-       indexes reported; an upset in copy A of way 0 read by a table read of way 3: index of way
-       0 only). No test covers the loss at the holding register.
+     - Every source now has a holding queue as deep as its event budget (Safety interface, event
+       budgets), and the round robin serves the queue heads. While the sources keep their budgets
+       no event is lost in a queue, and each is written into the record FIFO within 107 cycles of
+       its event, or 67 without the burst of the gate unit. An assertion flags an event that finds
+       its queue full. The budgets were read from the output stage of each unit, one use of its
+       storage, and a unit that finds errors on several uses within 128 cycles can exceed its
+       budget.
+     - ``unit-safety`` (every source twice in consecutive cycles, two lookups in a row among
+       other sources, every source at its whole budget from one cycle, the same with the island
+       not reading, one source alone, each against the budgets, the write bound and the class
+       lines). Before the change its first case failed at ``FAIL 146: two events of every source:
+       overflow count 14 flag 1, expected 0``. ``top-fault_campaign`` (seed 1) misses no upset,
+       and ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
+       indexes reported) passes.

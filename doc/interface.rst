@@ -984,6 +984,109 @@ before the first has been sent is merged into it under the first index. The gate
 to two events per cycle, and an error in every list RAM in one cycle together with a comparator
 disagreement is recorded within 64 core cycles of the read.
 
+Event budgets
+~~~~~~~~~~~~~
+
+The safety unit takes at most one event per source and cycle into a holding queue of that source.
+The queue heads are written into the record FIFO round robin, one record per cycle, and source 15
+is written on a port of its own in every cycle. Every record carries the PTP time of the cycle in
+which its event was on ``fault_in``, however long it waited. A source must send no more events in
+any 128 consecutive core cycles than its budget below, which is the depth of its queue. Each
+budget is the largest number of events that the errors found by one use of the source's storage
+can raise, because every source sends the events of one use one per cycle from flags or holding
+registers of its own.
+
+.. list-table:: Event budgets of the fault sources
+   :header-rows: 1
+   :widths: 8 26 10 56
+
+   * - Source
+     - Unit
+     - Budget
+     - Events of one use
+   * - 0
+     - register block
+     - 3
+     - an error in one register codeword, a voter disagreement and a table time-out
+   * - 1
+     - ingress arbiter
+     - 4
+     - a frame record read, an overlong frame, a scrub read and a counter word
+   * - 2
+     - stream identification
+     - 9
+     - a lookup reads four ways in two copies, and the CAM check reads one entry
+   * - 3
+     - PSFP
+     - 8
+     - one event of each of its eight fault inputs (stream map, wildcard row, filter, meter,
+       counters, isolation state, isolation policy, blocked states)
+   * - 4
+     - forwarding
+     - 6
+     - a lookup reads four FDB ways, and a frame reads a VLAN entry and a group entry
+   * - 5
+     - buffer manager
+     - 8
+     - the four banks of a cell row and four other RAMs read in the same cycle
+   * - 6
+     - FRER
+     - 4
+     - one event of each of its four fault inputs (one event can name two RAMs)
+   * - 7
+     - scheduler
+     - 2
+     - a counter word and one response error
+   * - 8
+     - editor
+     - 5
+     - one event of each of its five kinds
+   * - 9
+     - time unit
+     - 2
+     - a record read and a scrub read
+   * - 10
+     - safety unit
+     - 6
+     - one event of each of its six monitors
+   * - 11
+     - port faults
+     - 3
+     - a crossing error, a link loss and a voter mismatch
+   * - 12
+     - gate unit, lists 0 to 38
+     - 40
+     - an error in each of its 39 lists in one cycle and a comparator disagreement
+   * - 13
+     - host timestamps
+     - 2
+     - a record read and a scrub read
+   * - 14
+     - MAC merge
+     - 2
+     - a corrected entry and a counter parity error
+   * - 15
+     - gate unit, lists 39 to 76
+     - none
+     - written on its own port, one event per cycle
+   * - 16
+     - record RAM of the safety unit
+     - 2
+     - the two record reads in flight
+
+The budgets of the sources other than 15 sum to 106. While every source keeps its budget, no
+event is lost in a queue, and an event on ``fault_in`` in cycle *t* is written into the record FIFO
+in cycle *t* + 2 at the earliest and *t* + 107 at the latest. The round robin writes a record in
+every cycle in which a queue holds one. A run of such cycles longer than 106 would need more than
+106 events within 128 cycles, so every run ends within 106 cycles and no queue ever holds more
+than its budget. Without the gate unit's burst the budgets sum to 66, and every event is written
+by *t* + 67. Source 15 is written in cycle *t* + 2. The class lines are taken from ``fault_in``
+and rise in cycle *t* + 1, so the wait in a queue never delays them.
+
+An event that finds its queue full is lost and counted like an event that finds the FIFO full,
+and an assertion in the safety unit reports it in simulation. A source can exceed its budget when
+errors are found on more than one use within 128 cycles.
+
 Resets of one domain
 --------------------
 

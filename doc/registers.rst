@@ -503,12 +503,12 @@ voter mismatches, and the lower port first within a kind.
 A link loss with empty class queues raises no event, and neither does a transmit reset. The
 transmit crossings are not checked, and MAC merge assembly errors are not yet reported.
 
-Every source has a holding register for one event. The holding registers enter the record FIFO
-round robin, one per cycle, except that of source 15, which has a write port of its own and is
-taken in every cycle. Up to two records are therefore written in a cycle, and the round-robin
-record goes first. When events of several sources arrive in one cycle, none is lost. An event
-whose source's holding register is still full (its previous event has not been taken into the
-FIFO) is lost. The FIFO holds 64 records in a SECDED RAM plus two in the output register of
+Every source has a holding queue as deep as its event budget (Safety interface, event budgets).
+The queue heads enter the record FIFO round robin, one per cycle, except that of source 15, which
+has a write port of its own and is taken in every cycle. Up to two records are therefore written
+in a cycle, and the round-robin record goes first. An event is lost in its queue only when its
+source has sent more than its budget, and it is then counted like an event that finds the FIFO
+full. The FIFO holds 64 records in a SECDED RAM plus two in the output register of
 ``rec``, 66 in all, and an event that finds it full is lost. When two records are written in a
 cycle with one place left, the second is lost. A record is on ``rec`` six cycles after its event
 at the earliest, and the island can take one record every two cycles. Lost events still raise

@@ -115,6 +115,15 @@ Unit testbenches
        burst and two records a cycle into a filling FIFO, scrub requests to the egress record RAM and
        the threshold RAM (a flipped bit reported and written back, an answer after 3 cycles, a
        record outside the FIFO not read, a threshold scrub cancelled by a table write)
+   * - ``unit-safety``
+     - event intake of the safety unit
+     - every source twice in consecutive cycles, two stream identification events in a row among
+       events of other sources, every source at its whole event budget from one cycle with source
+       15 beside them, the same bursts with the island not reading, and one source alone after a
+       clear. A model of the Safety interface checks each record's unit, class, index and time,
+       the order of each source, the write into the record FIFO between 2 and 107 cycles after
+       the event (exactly 2 for source 15), the class lines in the cycle after the events, the
+       overflow count and level, and that a lost event is never followed by a record of its source
    * - ``unit-counter``
      - counter RAMs of the statistics, the receive counters and the transmit counters
      - every read under random events of every source equal to the testbench's count at the
@@ -688,11 +697,11 @@ escapes.
    * - used
      - 966
    * - corrected
-     - 950
+     - 951
    * - reported uncorrectable
      - 15
    * - missed
-     - 1
+     - 0
    * - credited by time alone
      - 0
    * - overwritten before a read
@@ -702,22 +711,21 @@ escapes.
    * - escaped frames
      - 0
    * - used upsets handled in bound
-     - 99.90%
+     - 100.00%
    * - drawn upsets handled
-     - 99.90%
+     - 100.00%
 
-The test passes. The one miss is an upset in word 68 of way 0 of the stream identification hash RAM
-(index 0x0110). In the cycle of its read the unit sent a corrected record of way 3 of the same set
-(index 0x0113) and none of way 0. The unit sends the events of two erring ways of one lookup in
-consecutive cycles, and the safety unit holds one event per source, so the second is lost when
-another unit's holding register is served in that cycle (design review C-73). The stream
-identification unit left 472 corrected records that no upset took, because lookups report a
+The test passes and misses no upset. The upset in word 68 of way 0 of the stream identification
+hash RAM (index 0x0110), which a lookup reads together with an unscrubbed upset in way 3 of the
+same set, is credited with a record of its own index, because the second event of the lookup
+waits in the holding queue of its source (design review C-73). The stream
+identification unit left 473 corrected records that no upset took, because lookups report a
 corrected way on every read until a scrub writes it back, the safety unit 8 and the buffer manager
-5. The overflow counter counted two lost events, which a full holding register or a full record FIFO
-can cause, and it was not traced which events they were. The host timestamp records take no upset in
-this test, because the campaign sends no host frame with a timestamp request and their FIFO stays
-empty. The run simulated 533 µs and took 1,394 s of wall time and 867 s of processor time on the
-shared machine, within the limit of 1,500 s that the test has in ``make test``.
+5. The log does not give the overflow count of the safety unit. The host timestamp records take
+no upset in this test, because the campaign sends no host frame with a timestamp request and
+their FIFO stays empty. The run simulated 533 µs and took 334 s of wall time and 317 s of
+processor time on the shared machine, within the limit of 1,500 s that the test has in ``make
+test``.
 
 The run before the buffer manager and the ingress arbiter named the erring word, and before the
 campaign expected the forwarding indexes, handled 89.60% of its 1,000 drawn upsets, with 104

@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 99.90% of the 1,000 upsets drawn by the CI version (966 used, 950 corrected, 15 reported uncorrectable, 1 missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the miss is a stream identification way whose event followed that of another erring way of the same lookup and, by reading of the RTL, was lost at the safety unit's holding register (design review C-73); the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
+| Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 40 min 32 s on 8 cores at commit `99542bf`, the machine otherwise idle, with an object cache filled by earlier builds of nearly the same tree (265 min of user CPU time, with the two top-level builds, elaboration, 126 unit and top-level runs (two listed as known), 33 formal tasks, lint and 40 mutant rows); a run of the tree one commit earlier with a cold cache stopped on a lint warning after 29 min 44 s and 209 min of user CPU time, with every run but six tests, lint and the mutants done; no two-core run was made. The testbench now generates its clocks in one process, which took 13% off the CPU time of `make top-latency`, `make top-all_ports_mixed` and `make top-preempt_latency` and 15% off `make top-smoke_10g` (seed 1, side by side with the previous testbench on the loaded machine), and with that saving on every top-level test a two-core run is expected at about 175 to 190 min, so the two-core limit is not met | `bash .ci/run` |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test); the scheduler's copy list alone (+304 ps, `make synth-egress_copies`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the whole gate unit and the whole scheduler did not finish on the shared machine, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
@@ -136,8 +136,8 @@ and its number of failing lines are those listed; any other failure fails.
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
-| Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; the safety unit holds one event per source, so of two events that a unit sends in consecutive cycles the second is lost when another unit's holding register is served in that cycle (design review C-73); transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
-| Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 99.90% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
+| Safety unit | a double-bit error in a statistics counter is not detected with one parity bit; an event is lost in the holding queue of its source when the unit finds errors on more than one use within 128 cycles and so exceeds its event budget, and the budgets were read from each unit's output stage, not proved (design review C-73); transmit crossings are not checked for port faults, and the receive crossing check has no test because no fault source reaches the crossing pointers; the editor input RAM scrub is not tested with planted errors in waiting cells |
+| Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 100.00% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (100.000% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone FRER misses the core period after two attempts (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) and the scheduler (`make synth-egress_sched`) did not finish in one run on the shared machine, so they were timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`, `make synth-egress_copies`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration, and the paths between parts, were not timed. The counter RAMs and the too-long verdict of the scheduler were not synthesized on the final RTL, and the whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
@@ -151,5 +151,5 @@ and its number of failing lines are those listed; any other failure fails.
 | Deficit idle check | the XGMII monitor of the top-level tests checks that no gap is shorter than the deficit idle count allows; a frame that starts late because it was not ready pays the deficit back, so the monitor cannot tell a late start from a ready one, and the 12-byte average of back-to-back frames is measured by `unit-mac` only |
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is proved at four ports by k-induction (depth 2, bitwuzla), one rule task and nine lemma tasks per line port, with `preempt_active` free in every cycle and the rule written from the specification in a time base of its own, including the hold rule of the permit timing. The rule and its lemmas also run as concurrent assertions at every line port in `unit-sched` and in every top-level test. The 30 tasks took 157 s of processor time in all as SymbiYosys reports it and at most 16 s each (`make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2`). Cell conservation across the whole buffer manager, the FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two reopen cases of `unit-sched` share their report and release steps; the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
-| Mutant waivers | seven rows are waived as equivalent: five by eqy or a Yosys equivalence proof and two without a full proof, the two allowed. The `tsn_mm_rx` row for the reset value of `pre_valid` is no longer waived, because an assertion of the receive MAC (a word without a start only inside an open frame) fails on the word that the mutant puts on the preemptable stream after a reset in `unit-mac`. The `tsn_mm_rx` row for the reset value of `ts_preempt` is proved by `dv/mutants/equiv_ts_preempt.sh`, a temporal induction in Yosys of the unit against the mutant with `ts_preempt` compared in the cycles with `ts_valid`, the only cycles in which the receive MAC reads it; with `-negative` it compares `ts_preempt` in every cycle and fails on it. An eqy run of the same pair was not used, because it proved the unmasked `ts_preempt` output equal as well. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost seven rows whose lines are gone or which do not build (the last three, two guard-band lines of the permit unit and the comparator line of the gate unit, to the changes of those units) |
+| Mutant waivers | seven rows are waived as equivalent: four by eqy or a Yosys equivalence proof and three without a full proof, one more than the two allowed. The `tsn_safety` row (`source <= NumHolds` in the loop over the holding queues, whose extra pass writes past the end of `hold_taken`) rests on a written argument, because a Yosys equivalence run of the whole safety unit against the mutant did not finish in 25 minutes. The `tsn_mm_rx` row for the reset value of `pre_valid` is no longer waived, because an assertion of the receive MAC (a word without a start only inside an open frame) fails on the word that the mutant puts on the preemptable stream after a reset in `unit-mac`. The `tsn_mm_rx` row for the reset value of `ts_preempt` is proved by `dv/mutants/equiv_ts_preempt.sh`, a temporal induction in Yosys of the unit against the mutant with `ts_preempt` compared in the cycles with `ts_valid`, the only cycles in which the receive MAC reads it; with `-negative` it compares `ts_preempt` in every cycle and fails on it. An eqy run of the same pair was not used, because it proved the unmasked `ts_preempt` output equal as well. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost seven rows whose lines are gone or which do not build (the last three, two guard-band lines of the permit unit and the comparator line of the gate unit, to the changes of those units) |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
