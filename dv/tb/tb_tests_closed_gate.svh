@@ -806,13 +806,14 @@ endtask
 
 // Random class-0 frames of 64 to 123 bytes and class-7 frames of 64 to 1,522 bytes from one line
 // port end_at the end time. The gap after each frame is drawn for a mean rate of gbps.
-task automatic abandon_line_frames(int src, int egress, realtime end_at, real gbps);
+task automatic abandon_line_frames(int src, int egress, realtime end_at, real gbps,
+                                   int express_max = 1522, int preemptable_max = 123);
   senders++;
   fork
     begin
       while ($realtime < end_at) begin
         bit express = rand_below(2) == 1;
-        int len = express ? random_between(64, 1522) : random_between(64, 123);
+        int len = express ? random_between(64, express_max) : random_between(64, preemptable_max);
         bytes_t b = express ? make_frame(src, 0, egress, len, 1, ExpressPcp) :
             make_frame(src, 0, egress, len);
         real idle_ns = real'(len + 20) * (8.0 / gbps - byte_ns(src));
@@ -825,20 +826,28 @@ task automatic abandon_line_frames(int src, int egress, realtime end_at, real gb
   join_none
 endtask
 
-// host frames of 64 to 123 bytes with a timestamp request, class 0 or 7 at random
-task automatic abandon_host_frames(int egress, realtime end_at, real mean_gap_ns);
+// one host frame of len bytes on the line with a timestamp request
+task automatic abandon_host_frame(int egress, int len, bit express);
+  bit [16:0] user = '0;
+  bytes_t b = express ? make_frame(HostPort, 0, egress, len, 1, ExpressPcp) :
+      make_frame(HostPort, 0, egress, len);
+  b = b[0:b.size()-5];
+  user[HostUserTs] = 1;
+  abandon_asked[frame_serial(b)] = 1;
+  host_send(b, user);
+endtask
+
+// host frames of 64 to 123 bytes with a timestamp request, one in express_one_in of class 7 and
+// the rest of class 0
+task automatic abandon_host_frames(int egress, realtime end_at, real mean_gap_ns,
+                                   int max_len = 123, int express_one_in = 2);
   senders++;
   fork
     begin
       while ($realtime < end_at) begin
-        bit [16:0] user = '0;
-        int len = random_between(64, 123);
-        bytes_t b = rand_below(2) == 1 ? make_frame(HostPort, 0, egress, len, 1, ExpressPcp) :
-            make_frame(HostPort, 0, egress, len);
-        b = b[0:b.size()-5];
-        user[HostUserTs] = 1;
-        abandon_asked[frame_serial(b)] = 1;
-        host_send(b, user);
+        int len = random_between(64, max_len);
+        bit express = rand_below(express_one_in) == express_one_in - 1;
+        abandon_host_frame(egress, len, express);
         wait_ns(real'(rand_below(int'(2.0 * mean_gap_ns) + 1)));
       end
       senders--;
@@ -847,9 +856,12 @@ task automatic abandon_host_frames(int egress, realtime end_at, real mean_gap_ns
 endtask
 
 // Records leave in the order of the SFD events, so record k belongs to the k-th requested host
-// frame on the line of the egress.
+// frame to start on the line of the egress. The MAC bit of a record names the TX FIFO, so a frame
+// of a class in preemptable_classes is expected from the preemptable MAC also when it was sent
+// whole.
 task automatic abandon_check_records(input int egress, output int records, output int misses,
-                                     output real low, output real high);
+                                     output real low, output real high,
+                                     input bit [7:0] preemptable_classes = 8'h00);
   tb_frame asked[$];
   bit [127:0] e;
   bit ok;
@@ -860,12 +872,15 @@ task automatic abandon_check_records(input int egress, output int records, outpu
   foreach (tx_tap[egress].frames[i])
     if (abandon_asked.exists(frame_serial(tx_tap[egress].frames[i].data)))
       asked.push_back(tx_tap[egress].frames[i]);
+  asked.sort() with (item.t_start);
 
   forever begin
     tb_frame f;
     real ts;
     real offset;
     bit preemptable;
+    bit smd_s;
+    int tclass;
     regs_table_read(TblHost, HostTblRecord, 0, e, ok);
     if (!ok) begin
       sb.fail("a host record read ended with an error");
@@ -880,7 +895,9 @@ task automatic abandon_check_records(input int egress, output int records, outpu
       continue;
     end
     f = asked[records-1];
-    preemptable = smd_start_index(f.sfd) >= 0;
+    smd_s = smd_start_index(f.sfd) >= 0;
+    tclass = release_class_of(f);
+    preemptable = smd_s || (tclass >= 0 && preemptable_classes[tclass]);
     offset = ts - clock_at(mii_sfd_ns(egress, f));
     if (offset < low) low = offset;
     if (offset > high) high = offset;
@@ -891,7 +908,7 @@ task automatic abandon_check_records(input int egress, output int records, outpu
       misses++;
       if (misses <= 5)
         $display("record %0d: %0.1f ns from the %s time of host frame %0d (%0d bytes)", records,
-                 offset, preemptable ? "SMD-S" : "SFD", frame_serial(f.data), f.data.size());
+                 offset, smd_s ? "SMD-S" : "SFD", frame_serial(f.data), f.data.size());
     end
   end
   if (records != asked.size())
