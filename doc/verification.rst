@@ -495,6 +495,23 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 1G port 8 for 60 us at about 0.9 Gb/s from ports 0, 2 and 9, with the same
        list, so that most class-0 closes fall while an express frame is on the wire and a short
        class-0 frame can wait behind it
+   * - ``top-preempt_stop_tag``
+     - 10G port 1 with preemption active, class 0 alone preemptable and every gate open. Ports 0,
+       2 and 3 send class-0 frames of 64 to 400 bytes and class-7 frames of 64 to 300 bytes at
+       about 5 Gb/s together, and the host port sends frames of 64 to 200 bytes with ``ts_req``
+       set about every 1 us, three in four of class 0. Ten times, after 1.1 to 2.3 us, ports 0,
+       2, 3 and 4 queue two class-7 frames of 300 to 600 bytes each, a class-0 host frame with
+       ``ts_req`` and a class-0 line frame follow 190 to 375 ns later, and ``preempt_enable`` is
+       cleared 280 to 940 ns after them. It is set again 1.5 to 3 us after the status shows the
+       stop, and not before an SMD-S has started since. Every host record lies within 4 ns of
+       the SFD or SMD-S time at the MII of its own frame and names its port and the MAC of its
+       class, with one record for each requested frame and no request unanswered. The test fails
+       unless, after at least one stop, an express frame starts ahead of the first SMD-S, which
+       belongs to a frame taken before the stop
+   * - ``top-preempt_stop_tag_gig``
+     - the same on 1G port 8 with three stops, class-7 bursts of 150 to 300 bytes from ports 0,
+       2, 3 and 9, an eighth of the background load (ports 0, 2 and 9, a host frame about every
+       8 us) and three times the durations
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave

@@ -55,6 +55,7 @@ task automatic stop_tag_round(int egress, int line_source, int burst_sources[$],
 
   stop_tag_set(egress, 0, limit_ns);
   stop_tag_stopped.push_back($realtime);
+  $display("[%0t] preemption stopped on port %0d", $realtime, egress);
   from = start_tap[egress].frames.size();
   wait_ns(plan.after_ns);
   stop_tag_wait_smd_s(egress, from, limit_ns);
@@ -105,13 +106,11 @@ task automatic preempt_stop_tag(int egress, int line_sources[$], int burst_sourc
   int records;
   int misses;
   int reached;
-  int state;
   real low;
   real high;
   realtime end_at;
   entry_t clock;
   longint cycle_read;
-  bit active;
   bit ok;
 
   foreach (line_sources[i]) mask |= 1 << line_sources[i];
@@ -123,10 +122,7 @@ task automatic preempt_stop_tag(int egress, int line_sources[$], int burst_sourc
   host_on();
   learn_stations(1, mask);
   merge_attach();
-  regs_merge_configure(egress, 1, 1, 1, 0, 8'h01, ok);
-  if (!ok) core_finish(", MAC merge configuration refused");
-  regs_merge_status(egress, state, active, ok);
-  if (!active) sb.fail($sformatf("port %0d preemption not active (state %0d)", egress, state));
+  stop_tag_set(egress, 1, limit_ns);
   clock_read(clock_map_ptp, cycle_read, clock);
   clock_map_sim = table_handshake_at / 1000.0 + 2.0 * 1.875;
   do regs_table_read(TblHost, HostTblRecord, 0, clock, ok); while (ok && clock[127]);
