@@ -2792,11 +2792,13 @@ module tb_mac;
         tx_stop_in_frame(PortXg);
         tx_stop_quiet(PortXg);
         tx_stop_express_first(PortXg);
+        tx_stop_waiting_tags(PortXg);
       end
       begin
         tx_stop_in_frame(PortG);
         tx_stop_quiet(PortG);
         tx_stop_express_first(PortG);
+        tx_stop_waiting_tags(PortG);
       end
     join
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the stops");
@@ -2884,5 +2886,6 @@ module tb_mac;
   `include "tb_mac_rx_merge.svh"
   `include "tb_mac_xg_starts.svh"
   `include "tb_mac_abandon.svh"
+  `include "tb_mac_stop_tags.svh"
 
 endmodule
