@@ -9,12 +9,12 @@ module tsn_gmii_tx (
     input  logic                         in_eof,
     input  logic                         in_err,
     input  logic                         in_start,
-    input  logic                         in_preempt,
+    input  logic                         in_fifo,
     output logic [                  7:0] gmii_txd,
     output logic                         gmii_tx_en,
     output logic                         gmii_tx_er,
     output logic                         sfd_valid,
-    output logic                         sfd_preempt,
+    output logic                         sfd_fifo,
     output logic [                  2:0] sfd_lane
 );
 
@@ -29,7 +29,7 @@ module tsn_gmii_tx (
   logic start_q;
   logic eof_q;
   logic err_q;
-  logic preempt_q;
+  logic fifo_q;
   logic [2:0] byte_q;
   logic [IpgW-1:0] ipg_q;
 
@@ -47,7 +47,7 @@ module tsn_gmii_tx (
       start_q <= 1'b0;
       eof_q <= 1'b0;
       err_q <= 1'b0;
-      preempt_q <= 1'b0;
+      fifo_q <= 1'b0;
       byte_q <= '0;
       ipg_q <= IpgW'(IpgBytes);
     end else begin
@@ -58,7 +58,7 @@ module tsn_gmii_tx (
         eof_q <= in_eof;
         err_q <= in_err;
         if (in_sof) begin
-          preempt_q <= in_preempt;
+          fifo_q <= in_fifo;
         end
         byte_q <= '0;
       end else if (word_done) begin
@@ -83,17 +83,17 @@ module tsn_gmii_tx (
   // output byte, TX_ER on the last byte of an aborted frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gmii_txd <= '0;
+      gmii_txd   <= '0;
       gmii_tx_en <= 1'b0;
       gmii_tx_er <= 1'b0;
-      sfd_valid <= 1'b0;
-      sfd_preempt <= 1'b0;
+      sfd_valid  <= 1'b0;
+      sfd_fifo   <= 1'b0;
     end else begin
-      gmii_txd <= word_valid_q ? word_q[byte_q] : '0;
+      gmii_txd   <= word_valid_q ? word_q[byte_q] : '0;
       gmii_tx_en <= word_valid_q;
       gmii_tx_er <= word_done && eof_q && err_q;
-      sfd_valid <= word_done && start_q;
-      sfd_preempt <= preempt_q;
+      sfd_valid  <= word_done && start_q;
+      sfd_fifo   <= fifo_q;
     end
   end
 

@@ -38,7 +38,8 @@ module tsn_mm_tx #(
     output logic out_eof,
     output logic out_err,
     output logic out_start,
-    output logic out_preempt,
+    // the frame of a start was taken from the preemptable FIFO
+    output logic out_fifo,
     // status and counter events
     output tsn_pkg::verify_state_e verify_state,
     output logic active,
@@ -209,6 +210,7 @@ module tsn_mm_tx #(
   logic [7:0] op_code;
   logic op_start;
   logic op_preempt;
+  logic op_fifo;
   logic op_wait;
   logic [tsn_pkg::WordBits-1:0] op_data;
   logic [2:0] op_lo;
@@ -340,6 +342,7 @@ module tsn_mm_tx #(
     op_code = CodeSfd;
     op_start = 1'b0;
     op_preempt = 1'b0;
+    op_fifo = 1'b0;
     op_wait = 1'b0;
     op_data = head.data;
     op_lo = byte_index;
@@ -369,10 +372,11 @@ module tsn_mm_tx #(
           drop_d   = 1'b1;
           unsent_d = 1'b1;
         end else if (start_ready && !merged) begin
-          // a whole frame already taken from the MAC goes ahead of express, because the SFD
-          // events of the transmit MAC are matched to frames in the order they were taken
+          // a whole frame already taken from the MAC goes ahead of express, because it was
+          // taken while no express frame held its permit
           op_valid = 1'b1;
           op_start = 1'b1;
+          op_fifo  = 1'b1;
           if (op_ready) begin
             state_d = StWhole;
           end
@@ -419,6 +423,7 @@ module tsn_mm_tx #(
           op_code = CodeStart[frame_count_q];
           op_start = 1'b1;
           op_preempt = 1'b1;
+          op_fifo = 1'b1;
           if (op_ready) begin
             cur_frame_d = frame_count_q;
             frame_count_d = frame_count_q + 1'b1;
@@ -753,6 +758,7 @@ module tsn_mm_tx #(
       .op_code        (op_code),
       .op_start       (op_start),
       .op_preempt     (op_preempt),
+      .op_fifo        (op_fifo),
       .op_wait        (op_wait),
       .op_data        (op_data),
       .op_lo          (op_lo),
@@ -774,7 +780,7 @@ module tsn_mm_tx #(
       .out_eof        (out_eof),
       .out_err        (out_err),
       .out_start      (out_start),
-      .out_preempt    (out_preempt)
+      .out_fifo       (out_fifo)
   );
 
   // assertions
@@ -800,6 +806,11 @@ module tsn_mm_tx #(
   assert property (@(posedge clk) disable iff (!rst_n) state_q != StExpress |-> !express_valid_q);
   assert property (@(posedge clk) disable iff (!rst_n)
                    op_valid && op_ready && op_start |-> starts_q != 2'd3);
+  // the FIFO of a start is the FIFO its first word came from
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid && op_ready && op_start |-> (op_fifo ?
+                   head_valid && head.sof && !(in_valid[0] && in_ready[0]) :
+                   in_valid[0] && in_ready[0] && in_sof[0]));
   assert property (@(posedge clk) disable iff (!rst_n) squash_start |-> starts_q != '0);
 
 endmodule

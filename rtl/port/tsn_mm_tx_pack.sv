@@ -8,6 +8,8 @@ module tsn_mm_tx_pack (
     input  logic [                  7:0] op_code,
     input  logic                         op_start,
     input  logic                         op_preempt,
+    // the frame of a start was taken from the preemptable FIFO
+    input  logic                         op_fifo,
     // hold the preamble until the first run is in, for a run too short to follow it at once
     input  logic                         op_wait,
     input  logic [tsn_pkg::WordBits-1:0] op_data,
@@ -31,7 +33,7 @@ module tsn_mm_tx_pack (
     output logic                         out_eof,
     output logic                         out_err,
     output logic                         out_start,
-    output logic                         out_preempt
+    output logic                         out_fifo
 );
 
   localparam int unsigned WordBytes = tsn_pkg::WordBits / 8;
@@ -75,7 +77,7 @@ module tsn_mm_tx_pack (
   logic a_preamble_q;
   logic [7:0] a_code_q;
   logic a_start_q;
-  logic a_preempt_q;
+  logic a_fifo_q;
   logic a_wait_q;
   logic [tsn_pkg::WordBits-1:0] a_data_q;
   logic [2:0] a_lo_q;
@@ -98,7 +100,7 @@ module tsn_mm_tx_pack (
       a_valid_q <= 1'b0;
       a_preamble_q <= 1'b0;
       a_start_q <= 1'b0;
-      a_preempt_q <= 1'b0;
+      a_fifo_q <= 1'b0;
       a_wait_q <= 1'b0;
       a_lo_q <= '0;
       a_count_q <= '0;
@@ -114,7 +116,7 @@ module tsn_mm_tx_pack (
       a_valid_q <= op_valid && !direct;
       a_preamble_q <= op_preamble;
       a_start_q <= op_start;
-      a_preempt_q <= op_preempt;
+      a_fifo_q <= op_fifo;
       a_wait_q <= op_wait;
       a_lo_q <= op_lo;
       a_count_q <= op_count;
@@ -197,7 +199,7 @@ module tsn_mm_tx_pack (
   logic b_preamble_q;
   logic [7:0] b_code_q;
   logic b_start_q;
-  logic b_preempt_q;
+  logic b_fifo_q;
   logic b_wait_q;
   logic b_header_q;
   logic [7:0] b_header_byte_q;
@@ -222,7 +224,7 @@ module tsn_mm_tx_pack (
       b_valid_q <= 1'b0;
       b_preamble_q <= 1'b0;
       b_start_q <= 1'b0;
-      b_preempt_q <= 1'b0;
+      b_fifo_q <= 1'b0;
       b_wait_q <= 1'b0;
       b_header_q <= 1'b0;
       b_count_q <= '0;
@@ -232,7 +234,7 @@ module tsn_mm_tx_pack (
       b_valid_q <= a_valid_q;
       b_preamble_q <= a_preamble_q;
       b_start_q <= a_start_q;
-      b_preempt_q <= a_preempt_q;
+      b_fifo_q <= a_fifo_q;
       b_wait_q <= a_wait_q;
       b_header_q <= a_header_q;
       b_count_q <= run_count;
@@ -255,7 +257,7 @@ module tsn_mm_tx_pack (
   logic pre_header_q;
   logic [7:0] pre_header_byte_q;
   logic pre_start_q;
-  logic pre_preempt_q;
+  logic pre_fifo_q;
   logic [RunBytes-1:0][7:0] acc_q;
   logic [FillW-1:0] fill_q;
   logic end_q;
@@ -314,7 +316,7 @@ module tsn_mm_tx_pack (
     if (!rst_n) begin
       pre_valid_q <= 1'b0;
       pre_start_q <= 1'b0;
-      pre_preempt_q <= 1'b0;
+      pre_fifo_q <= 1'b0;
       pre_header_q <= 1'b0;
       acc_q <= '0;
       fill_q <= '0;
@@ -327,15 +329,15 @@ module tsn_mm_tx_pack (
       out_eof <= 1'b0;
       out_err <= 1'b0;
       out_start <= 1'b0;
-      out_preempt <= 1'b0;
+      out_fifo <= 1'b0;
     end else if (direct) begin
       out_valid <= 1'b1;
-      out_last <= !op_preamble && op_end ? 3'(op_count - 1'b1) : 3'd7;
-      out_sof <= op_preamble;
-      out_eof <= !op_preamble && op_end;
-      out_err <= !op_preamble && op_end && op_err;
+      out_last  <= !op_preamble && op_end ? 3'(op_count - 1'b1) : 3'd7;
+      out_sof   <= op_preamble;
+      out_eof   <= !op_preamble && op_end;
+      out_err   <= !op_preamble && op_end && op_err;
       out_start <= op_preamble;
-      out_preempt <= 1'b0;
+      out_fifo  <= op_fifo;
       if (op_preamble) begin
         in_packet_q <= 1'b1;
       end else if (op_end) begin
@@ -343,18 +345,18 @@ module tsn_mm_tx_pack (
       end
     end else if (load) begin
       out_valid <= emit_held || emit_preamble || emit_end || emit_full;
-      out_last <= 3'd7;
-      out_sof <= emit_held || emit_preamble;
-      out_eof <= emit_end;
-      out_err <= emit_end && ending_err;
+      out_last  <= 3'd7;
+      out_sof   <= emit_held || emit_preamble;
+      out_eof   <= emit_end;
+      out_err   <= emit_end && ending_err;
       out_start <= (emit_held && pre_start_q) || (emit_preamble && b_start_q);
-      out_preempt <= (emit_held && pre_preempt_q) || (emit_preamble && b_preempt_q);
+      out_fifo  <= (emit_held && pre_fifo_q) || (emit_preamble && b_fifo_q);
 
       if (take_preamble && b_wait_q) begin
-        pre_valid_q   <= 1'b1;
-        pre_start_q   <= b_start_q;
-        pre_preempt_q <= b_preempt_q;
-        pre_header_q  <= b_header_q;
+        pre_valid_q  <= 1'b1;
+        pre_start_q  <= b_start_q;
+        pre_fifo_q   <= b_fifo_q;
+        pre_header_q <= b_header_q;
       end
 
       if (emit_preamble) begin

@@ -276,7 +276,7 @@ module tsn_port_xg (
   logic                                                line_eof;
   logic                                                line_err;
   logic                                                line_start;
-  logic                                                line_preempt;
+  logic                                                line_fifo;
   logic                                                hold_tx;
   logic                                                pre_open_tx;
   logic                                                express_permit_tx;
@@ -289,7 +289,7 @@ module tsn_port_xg (
   logic                                                abandoned_tx;
   logic                                                tmr_mismatch_tx;
   logic                                                tx_sfd_line;
-  logic                                                tx_sfd_preempt;
+  logic                                                tx_sfd_fifo;
   logic [                  2:0]                        tx_sfd_lane;
 
   tsn_tx_mac #(
@@ -319,7 +319,6 @@ module tsn_port_xg (
       .clk_tx         (clk_tx),
       .rst_tx_n       (rst_tx_sync_n),
       .link_up        (link_up_tx),
-      .merge_active   (active_tx),
       .hold_tx        (hold_tx),
       .pre_open_tx    (pre_open_tx),
       .express_permit (express_permit_tx),
@@ -333,7 +332,7 @@ module tsn_port_xg (
       .out_eof        (frame_eof),
       .out_err        (frame_err),
       .sfd_valid      (tx_sfd_line),
-      .sfd_preempt    (tx_sfd_preempt),
+      .sfd_fifo       (tx_sfd_fifo),
       .sfd_lane       (tx_sfd_lane)
   );
 
@@ -391,7 +390,7 @@ module tsn_port_xg (
       .out_eof         (line_eof),
       .out_err         (line_err),
       .out_start       (line_start),
-      .out_preempt     (line_preempt),
+      .out_fifo        (line_fifo),
       .verify_state    (verify_state_tx),
       .active          (active_tx),
       .frag_sent       (fragment_sent_tx),
@@ -401,22 +400,22 @@ module tsn_port_xg (
   );
 
   tsn_xgmii_tx u_encoder (
-      .clk        (clk_tx),
-      .rst_n      (rst_tx_sync_n),
-      .in_valid   (line_valid),
-      .in_ready   (line_ready),
-      .in_data    (line_data),
-      .in_last    (line_last),
-      .in_sof     (line_sof),
-      .in_eof     (line_eof),
-      .in_err     (line_err),
-      .in_start   (line_start),
-      .in_preempt (line_preempt),
-      .xgmii_txd  (xgmii_txd),
-      .xgmii_txc  (xgmii_txc),
-      .sfd_valid  (tx_sfd_line),
-      .sfd_preempt(tx_sfd_preempt),
-      .sfd_lane   (tx_sfd_lane)
+      .clk      (clk_tx),
+      .rst_n    (rst_tx_sync_n),
+      .in_valid (line_valid),
+      .in_ready (line_ready),
+      .in_data  (line_data),
+      .in_last  (line_last),
+      .in_sof   (line_sof),
+      .in_eof   (line_eof),
+      .in_err   (line_err),
+      .in_start (line_start),
+      .in_fifo  (line_fifo),
+      .xgmii_txd(xgmii_txd),
+      .xgmii_txc(xgmii_txc),
+      .sfd_valid(tx_sfd_line),
+      .sfd_fifo (tx_sfd_fifo),
+      .sfd_lane (tx_sfd_lane)
   );
 
   // MAC merge status to the core

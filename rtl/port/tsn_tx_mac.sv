@@ -28,7 +28,6 @@ module tsn_tx_mac #(
     input  logic                                                                 clk_tx,
     input  logic                                                                 rst_tx_n,
     input  logic                                                                 link_up,
-    input  logic                                                                 merge_active,
     output logic                                                                 hold_tx,
     output logic                                                                 pre_open_tx,
     output logic                                                                 express_permit,
@@ -44,7 +43,7 @@ module tsn_tx_mac #(
     output logic                [                    1:0]                        out_eof,
     output logic                [                    1:0]                        out_err,
     input  logic                                                                 sfd_valid,
-    input  logic                                                                 sfd_preempt,
+    input  logic                                                                 sfd_fifo,
     input  logic                [                    2:0]                        sfd_lane
 );
 
@@ -646,17 +645,16 @@ module tsn_tx_mac #(
   tsn_tx_tags #(
       .Depth(4)
   ) u_tags (
-      .clk         (clk_tx),
-      .rst_n       (rst_tx_n),
-      .link_up     (link_up),
-      .merge_active(merge_active),
-      .start       (first_word_tx),
-      .start_tag   (first_tag_tx),
-      .unsent      (tx_unsent),
-      .sfd_valid   (sfd_valid),
-      .sfd_preempt (sfd_preempt),
-      .event_fifo  (sfd_event.preempt),
-      .event_tag   (sfd_event.tag)
+      .clk       (clk_tx),
+      .rst_n     (rst_tx_n),
+      .link_up   (link_up),
+      .start     (first_word_tx),
+      .start_tag (first_tag_tx),
+      .unsent    (tx_unsent),
+      .sfd_valid (sfd_valid),
+      .sfd_fifo  (sfd_fifo),
+      .event_fifo(sfd_event.preempt),
+      .event_tag (sfd_event.tag)
   );
 
   assign sfd_event.lane = sfd_lane;

@@ -4,7 +4,6 @@ module tsn_tx_tags #(
     input logic clk,
     input logic rst_n,
     input logic link_up,
-    input logic merge_active,
 
     // first word of a frame leaving each fifo, with the frame's tag
     input logic [1:0]                    start,
@@ -12,29 +11,26 @@ module tsn_tx_tags #(
     // a started frame that the MAC merge dropped or abandoned before its preamble left
     input logic [1:0]                    unsent,
 
-    // start delimiter event of the encoder
+    // start delimiter event of the encoder, with the fifo its frame was taken from
     input  logic                     sfd_valid,
-    input  logic                     sfd_preempt,
+    input  logic                     sfd_fifo,
     output logic                     event_fifo,
     output logic [tsn_pkg::TagW-1:0] event_tag
 );
 
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned SeqW = 4;
 
-  // Tags of started frames wait here for the SFD event of their frame, each with the number of
-  // its start among both FIFOs. An event with no tag waiting takes the tag of the last frame
-  // started. A frame that the MAC merge drops or abandons unsent takes its tag with it, and the
-  // queues are emptied while the link is down.
+  // Tags of started frames wait here for the SFD event of their frame. Frames of one FIFO start
+  // in the order they were taken, so the event takes the oldest tag of the FIFO it names. An
+  // event with no tag waiting takes the tag of the last frame started. A frame that the MAC
+  // merge drops or abandons unsent takes its tag with it, and the queues are emptied while the
+  // link is down.
   logic [1:0] waiting;
-  logic [1:0][SeqW-1:0] head_seq;
   logic [1:0][tsn_pkg::TagW-1:0] head_tag;
   logic [1:0] pop;
-  logic [SeqW-1:0] seq_q;
 
   for (genvar f = 0; f < 2; f++) begin : g_fifo
     logic [Depth-1:0][tsn_pkg::TagW-1:0] tag_q;
-    logic [Depth-1:0][SeqW-1:0] seq_tag_q;
     logic [CountW-1:0] count_q;
     logic [tsn_pkg::TagW-1:0] last_q;
     logic [CountW-1:0] slot;
@@ -43,15 +39,13 @@ module tsn_tx_tags #(
     assign slot = count_q - CountW'(pop[f]);
     assign keep = start[f] && slot < CountW'(Depth);
     assign waiting[f] = count_q != '0;
-    assign head_seq[f] = seq_tag_q[0];
     assign head_tag[f] = count_q != '0 ? tag_q[0] : last_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        tag_q <= '0;
-        seq_tag_q <= '0;
+        tag_q   <= '0;
         count_q <= '0;
-        last_q <= '0;
+        last_q  <= '0;
       end else begin
         if (start[f]) begin
           last_q <= start_tag[f];
@@ -62,12 +56,10 @@ module tsn_tx_tags #(
           if (pop[f]) begin
             for (int unsigned i = 0; i + 1 < Depth; i++) begin
               tag_q[i] <= tag_q[i+1];
-              seq_tag_q[i] <= seq_tag_q[i+1];
             end
           end
           if (keep) begin
             tag_q[slot] <= start_tag[f];
-            seq_tag_q[slot] <= seq_q;
           end
           count_q <= slot + CountW'(keep);
         end
@@ -78,42 +70,22 @@ module tsn_tx_tags #(
     assert property (@(posedge clk) disable iff (!rst_n || !link_up) $past(
         link_up
     ) && unsent[f] |-> waiting[f]);
+    // every start delimiter finds the tag of its frame
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up) $past(
+        link_up
+    ) && sfd_valid && sfd_fifo == 1'(f) |-> waiting[f]);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q <= '0;
-    end else if (|start) begin
-      seq_q <= seq_q + SeqW'(1);
-    end
-  end
-
-  // fifo of each event
-  // An SMD-S comes from the preemptable FIFO. An SFD comes from the express FIFO while preemption
-  // is active, and otherwise from the FIFO whose waiting frame started first, because a
-  // preemptable frame is then sent whole with an SFD and no frame overtakes another.
-  logic [SeqW-1:0] seq_gap;
-
-  assign seq_gap = head_seq[1] - head_seq[0];
-
-  always_comb begin
-    if (sfd_preempt || !waiting[0]) begin
-      event_fifo = sfd_preempt || waiting[1];
-    end else if (!waiting[1] || merge_active) begin
-      event_fifo = 1'b0;
-    end else begin
-      event_fifo = seq_gap[SeqW-1];
-    end
-  end
+  assign event_fifo = sfd_fifo;
+  assign event_tag = head_tag[sfd_fifo];
 
   // an unsent frame is the oldest waiting one of its FIFO, since every frame before it has started
-  assign pop[0] = ((sfd_valid && !event_fifo) || unsent[0]) && waiting[0];
-  assign pop[1] = ((sfd_valid && event_fifo) || unsent[1]) && waiting[1];
-  assign event_tag = head_tag[event_fifo];
+  assign pop[0] = ((sfd_valid && !sfd_fifo) || unsent[0]) && waiting[0];
+  assign pop[1] = ((sfd_valid && sfd_fifo) || unsent[1]) && waiting[1];
 
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) !(start[0] && start[1]));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(sfd_valid && !event_fifo && unsent[0]) && !(sfd_valid && event_fifo && unsent[1]));
+                   !(sfd_valid && !sfd_fifo && unsent[0]) && !(sfd_valid && sfd_fifo && unsent[1]));
 
 endmodule

@@ -9,11 +9,11 @@ module tsn_xgmii_tx (
     input  logic                           in_eof,
     input  logic                           in_err,
     input  logic                           in_start,
-    input  logic                           in_preempt,
+    input  logic                           in_fifo,
     output logic [  tsn_pkg::WordBits-1:0] xgmii_txd,
     output logic [tsn_pkg::WordBits/8-1:0] xgmii_txc,
     output logic                           sfd_valid,
-    output logic                           sfd_preempt,
+    output logic                           sfd_fifo,
     output logic [                    2:0] sfd_lane
 );
 
@@ -41,7 +41,7 @@ module tsn_xgmii_tx (
   logic [GapW-1:0] gap_q;
   logic [1:0] dic_q;
   logic sfd_pend_q;
-  logic sfd_preempt_q;
+  logic sfd_fifo_q;
 
   logic idle_state;
   logic can_low;
@@ -200,11 +200,11 @@ module tsn_xgmii_tx (
       gap_q <= GapMax;
       dic_q <= '0;
       sfd_pend_q <= 1'b0;
-      sfd_preempt_q <= 1'b0;
+      sfd_fifo_q <= 1'b0;
       xgmii_txd <= {Lanes{CharIdle}};
       xgmii_txc <= '1;
       sfd_valid <= 1'b0;
-      sfd_preempt <= 1'b0;
+      sfd_fifo <= 1'b0;
       sfd_lane <= '0;
     end else begin
       active_q <= active_next;
@@ -217,13 +217,13 @@ module tsn_xgmii_tx (
       dic_q <= dic_next;
       sfd_pend_q <= start_high && in_start;
       if (start_low || start_high) begin
-        sfd_preempt_q <= in_preempt;
+        sfd_fifo_q <= in_fifo;
       end
       xgmii_txd <= lane_data;
       xgmii_txc <= lane_ctrl;
       sfd_valid <= (start_low && in_start) || sfd_pend_q;
-      sfd_preempt <= start_low ? in_preempt : sfd_preempt_q;
-      sfd_lane <= start_low ? SfdLaneLow : SfdLaneHigh;
+      sfd_fifo  <= start_low ? in_fifo : sfd_fifo_q;
+      sfd_lane  <= start_low ? SfdLaneLow : SfdLaneHigh;
     end
   end
 
