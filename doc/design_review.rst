@@ -321,7 +321,8 @@ XGMII receive rules and from the transmit, statistics and table tests, C-60 to C
 closed-gate check with preemption active, the gate lead and the formal build, C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
-preemptable frame before its start, and C-73 from the one miss of the fault campaign.
+preemptable frame before its start, C-73 from the one miss of the fault campaign, and C-75 from
+the egress tags of express frames that pass a preemptable frame after preemption stops.
 
 .. list-table::
    :header-rows: 1
@@ -1094,3 +1095,22 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
      - ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
        indexes reported; an upset in copy A of way 0 read by a table read of way 3: index of way
        0 only). No test covers the loss at the holding register.
+   * - C-75
+     - After preemption stopped, a preemptable frame that the MAC merge had taken under active
+       preemption still waited, and express frames passed it as the rules of a configuration
+       change require. The SFD event of the first express frame was given to the preemptable FIFO,
+       because the tag matching gave an SFD event outside active preemption to the FIFO whose
+       waiting frame started first. It took the tag of the waiting frame, and every later event of
+       both FIFOs carried the tag of the frame before it until a link loss, so host timestamp
+       records went to the wrong frames.
+     - major
+     - ``tsn_mm_tx`` marks every start with the FIFO its first word was taken from. The packer
+       and both encoders carry the mark to the SFD event, and ``tsn_tx_tags`` pops the queue of
+       the FIFO the event names. Both port kinds share the change. Assertions check that every
+       SFD and SMD-S event finds a tag waiting in its FIFO and that the FIFO of every start is the
+       FIFO of its first word.
+     - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, a preemptable frame taken under
+       active preemption waits behind hold while preemption stops, three express frames pass it,
+       and it leaves with SMD-S, followed by frames of both FIFOs, each event checked against its
+       own frame's tag). Before the change, at seed 1 on each port, the first express frame
+       found no event with its tag.

@@ -849,16 +849,16 @@ the MAC returns it with the SFD event of the frame when it starts. A request is 
 tag of its frame until that event comes. A frame that is flushed, withdrawn or discarded before
 its first byte makes no event, and its request can never be taken by another frame.
 
-The encoder raises an SFD event only for the start of an express frame or for the SMD-S of a
-preemptable frame, not for a continuation, verify or respond mPacket. Because the MAC merge can
-hold the first words of a preemptable frame while an express frame is sent, the transmit MAC keeps
-the tags of each TX FIFO in a queue of four. A tag is queued when the first word of its frame
-leaves the FIFO and is taken by the SFD event of that frame. The event of an SMD-S belongs to the
-preemptable FIFO. The event of an SFD belongs to the express FIFO while preemption is active, and
-otherwise to the FIFO whose waiting frame left first, because a preemptable frame is then sent
-whole with an SFD and frames leave the MAC merge in the order they were taken. The stream bit of
-the event names the FIFO, not the code on the wire. An event that finds the queue of its FIFO
-empty carries the tag of the last frame started from that FIFO. A frame that the MAC merge drops
+The encoder raises an SFD event for the SFD of a whole frame and for the SMD-S of a preemptable
+frame, not for a continuation, verify or respond mPacket. Because the MAC merge can hold the first
+words of a preemptable frame while express frames are sent, the transmit MAC keeps the tags of
+each TX FIFO in a queue of four. A tag is queued when the first word of its frame leaves the FIFO.
+The MAC merge marks every start it passes to the encoder with the FIFO its frame was taken from,
+and the encoder returns the mark with the SFD event. The event takes the oldest tag in the queue
+of that FIFO, because the frames of one FIFO start in the order they were taken. Frames of the two
+FIFOs can pass each other, also across a change of the preemption status, and each still takes
+its own tag. The stream bit of the event names the FIFO, not the code on the wire. An event that
+finds the queue of its FIFO empty carries the tag of the last frame started from that FIFO. A frame that the MAC merge drops
 or abandons before the encoder has taken its preamble takes its tag out of the queue, and the
 queues are emptied while the port's link is down, so a frame dropped without its start cannot
 shift the tags of later frames.
