@@ -51,7 +51,9 @@ Unit testbenches
        ``pre_open`` falls while the remainder is held, four frames in a row that wait unstarted
        behind hold and are abandoned whole, each copy then sent with its own tag, three closes
        that reach the MAC merge in the transmit cycle in which hold falls for a waiting frame,
-       which is abandoned whole and sent once later, verification that succeeds, that fails
+       which is abandoned whole and sent once later, a frame taken under active preemption that
+       waits behind hold while preemption stops and three express frames pass it, every frame
+       around it with its own tag, verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
