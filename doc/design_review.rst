@@ -1113,7 +1113,9 @@ the egress tags of express frames that pass a preemptable frame after preemption
        active preemption waits behind hold while preemption stops, three express frames pass it,
        and it leaves with SMD-S, followed by frames of both FIFOs, each event checked against its
        own frame's tag). Before the change, at seed 1 on each port, the first express frame
-       found no event with its tag. After it, ``top-preempt_timestamp``,
+       found no event with its tag. ``top-preempt_stop_tag`` (59 records within -2.53 to
+       0.07 ns, 3 of 10 stops passed by an express frame) and ``top-preempt_stop_tag_gig`` (10
+       records, 1 of 3 stops passed) pass at seed 1. After the change, ``top-preempt_timestamp``,
        ``top-host_ts_record``, ``top-timestamp_sweep``, ``top-ts_flush_tagged`` and
        ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its
        listed line only.
