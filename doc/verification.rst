@@ -490,11 +490,20 @@ violations, and each violation fails the test with its port, class, PTP times an
        requested frame on the line, and names its port and MAC. No byte crosses a close, every
        frame leaves once with its own bytes, at least one copy returns after an abandon with no
        errored final fragment, no assertion fires, and the MAC merge, host, transmit and drop
-       counters agree with the line and the model
+       counters agree with the line and the model. The frames started on the port (table port 3,
+       select 0) must equal the frames that left whole plus one for every errored final fragment
+       on the line. The unanswered requests (host counter 13) must not exceed the number of
+       class-0 closes that fall between the host send of a requested class-0 frame and its start
+       on the line
    * - ``top-preempt_abandon_tag_gig``
-     - the same on 1G port 8 for 60 us at about 0.9 Gb/s from ports 0, 2 and 9, with the same
-       list, so that most class-0 closes fall while an express frame is on the wire and a short
-       class-0 frame can wait behind it
+     - the same list and checks on 1G port 8 with directed traffic in four rounds. At a class-0
+       open a 160-byte express frame leaves 10G port 0, 500 ns later a class-0 host frame of 64 to
+       100 bytes with ``ts_req`` follows, and at 800 ns an express frame of 300 to 400 bytes
+       leaves 10G port 2, which reaches the MAC merge while the first one is on the wire and keeps
+       the host frame from starting before its close. Each round must return its host frame with
+       a resume of the FIFO and no errored final fragment, and send it once in the next window.
+       Sixteen class-0 frames follow, so that every tag of the rounds is given again, and the
+       unanswered requests must then equal the closes crossed by the host frames, one a round
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave

@@ -158,6 +158,9 @@ localparam int RegsDropWithdrawn = 7;
 // frames a test sent that may be counted as abandoned (a start without the previous end)
 int regs_abandon_allowed[NumLine + 1];
 
+// frames whose remainder was abandoned after their start, each started again when it is resent
+int regs_tx_restarts[NumLine + 1];
+
 task automatic regs_table_read(input int port, input int select, input int index,
                                output bit [127:0] entry, output bit ok);
   bit [31:0] status;
@@ -229,10 +232,10 @@ task automatic regs_check_counters();
               regs_abandon_allowed[p]
               ));
     regs_table_read(RegsTblEgress, 0, p, e, ok);
-    if (ok && e[31:0] != 32'(sent))
-      sb.fail(
-          $sformatf(
-          "port %0d transmit counter: %0d frames started, %0d seen on the port", p, e[31:0], sent));
+    if (ok && e[31:0] != 32'(sent + regs_tx_restarts[p]))
+      sb.fail($sformatf(
+              "port %0d transmit counter: %0d frames started, %0d on the line (%0d whole, %0d restarted)",
+              p, e[31:0], sent + regs_tx_restarts[p], sent, regs_tx_restarts[p]));
   end
 endtask
 

@@ -793,6 +793,7 @@ endtask
 localparam int AbandonCntUnanswered = 13;
 
 bit abandon_asked[longint];
+realtime abandon_asked_at[longint];
 int abandon_resumes;
 bit abandon_count_on;
 
@@ -825,20 +826,25 @@ task automatic abandon_line_frames(int src, int egress, realtime end_at, real gb
   join_none
 endtask
 
+task automatic abandon_host_send(bytes_t b);
+  bit [16:0] user = '0;
+  user[HostUserTs] = 1;
+  abandon_asked[frame_serial(b)] = 1;
+  abandon_asked_at[frame_serial(b)] = $realtime;
+  host_send(b, user);
+endtask
+
 // host frames of 64 to 123 bytes with a timestamp request, class 0 or 7 at random
 task automatic abandon_host_frames(int egress, realtime end_at, real mean_gap_ns);
   senders++;
   fork
     begin
       while ($realtime < end_at) begin
-        bit [16:0] user = '0;
         int len = random_between(64, 123);
         bytes_t b = rand_below(2) == 1 ? make_frame(HostPort, 0, egress, len, 1, ExpressPcp) :
             make_frame(HostPort, 0, egress, len);
         b = b[0:b.size()-5];
-        user[HostUserTs] = 1;
-        abandon_asked[frame_serial(b)] = 1;
-        host_send(b, user);
+        abandon_host_send(b);
         wait_ns(real'(rand_below(int'(2.0 * mean_gap_ns) + 1)));
       end
       senders--;
@@ -902,12 +908,97 @@ task automatic abandon_check_records(input int egress, output int records, outpu
                       egress, misses, records, low, high));
 endtask
 
+// Each round puts a short express frame on the line at a class-0 open, then a short class-0 host
+// frame that fits behind it, then a longer express frame that reaches the MAC merge before the
+// first one ends. The class-0 frame waits behind the second express frame past the close, so it
+// is abandoned before its start and sent in the next window.
+localparam longint AbandonHostAfterNs = 500;
+localparam longint AbandonSecondAfterNs = 800;
+
+typedef struct {
+  longint serial;
+  longint close_at;
+  int resumes;
+  int errored_finals;
+} abandon_round_t;
+
+abandon_round_t abandon_rounds[$];
+
+task automatic abandon_directed(int egress, int first_src, int second_src, longint base,
+                                longint cycle, longint shared, int rounds);
+  for (int r = 0; r < rounds; r++) begin
+    longint open_at = closed_next(base, cycle, 0, 1_000);
+    bytes_t held = make_frame(HostPort, 0, egress, random_between(64, 100));
+    abandon_round_t round;
+    round.serial = frame_serial(held);
+    round.close_at = open_at + shared;
+
+    closed_wait_until(open_at);
+    round.resumes = abandon_resumes;
+    round.errored_finals = mm_tx[egress].errored_finals;
+    send_frame(first_src, make_frame(first_src, 0, egress, 160, 1, ExpressPcp));
+    closed_wait_until(open_at + AbandonHostAfterNs);
+    abandon_host_send(held[0:held.size()-5]);
+    closed_wait_until(open_at + AbandonSecondAfterNs);
+    send_frame(second_src, make_frame(second_src, 0, egress, random_between(300, 400), 1,
+                                      ExpressPcp));
+
+    closed_wait_until(open_at + cycle + shared);
+    round.resumes = abandon_resumes - round.resumes;
+    round.errored_finals = mm_tx[egress].errored_finals - round.errored_finals;
+    abandon_rounds.push_back(round);
+  end
+
+  // 16 more writes into the preemptable FIFO give every tag of the rounds to a new frame
+  for (int k = 0; k < 16; k++) send_frame(first_src, make_frame(first_src, 0, egress, 64));
+  wait_port_idle(first_src);
+endtask
+
+// A round counts when its host frame left once, after its close, and the FIFO was resumed in the
+// round with no errored final fragment on the line, so that the frame was returned by an abandon
+// before its start and not by a withdrawal.
+function automatic int abandon_rounds_proven(int egress);
+  int proven = 0;
+  foreach (abandon_rounds[r]) begin
+    realtime first_start;
+    int copies = closed_copies(egress, abandon_rounds[r].serial, first_start);
+    real start = gate_check.ptp_at(first_start);
+    if (copies == 1 && start > real'(abandon_rounds[r].close_at) &&
+        abandon_rounds[r].resumes > 0 && abandon_rounds[r].errored_finals == 0)
+      proven++;
+    else
+      $display("round %0d: host frame %0d left %0d times, first at %0.1f ns against the close at %0d ns, %0d resumes, %0d errored final fragments",
+               r, abandon_rounds[r].serial, copies, start, abandon_rounds[r].close_at,
+               abandon_rounds[r].resumes, abandon_rounds[r].errored_finals);
+  end
+  return proven;
+endfunction
+
+// Only a copy that waits in its TX FIFO at a close of class 0 can be withdrawn or abandoned
+// unstarted, so the closes between the host send of each requested class-0 frame and its start
+// on the line bound the requests left unanswered.
+function automatic int abandon_closes_crossed(int egress, longint base, longint cycle,
+                                              longint shared);
+  int crossed = 0;
+  foreach (tx_tap[egress].frames[i]) begin
+    tb_frame f = tx_tap[egress].frames[i];
+    longint serial = frame_serial(f.data);
+    real from;
+    real to;
+    if (!abandon_asked.exists(serial) || smd_start_index(f.sfd) < 0) continue;
+    from = gate_check.ptp_at(abandon_asked_at[serial]) - real'(base + shared);
+    to = gate_check.ptp_at(f.t_start) - real'(base + shared) + 100.0;
+    crossed += int'($floor(to / real'(cycle)) - $floor(from / real'(cycle)));
+  end
+  return crossed;
+endfunction
+
 // Class 0 is preemptable and shares the first part of each cycle with express class 7, which
 // then runs alone. Short class-0 frames from the line and the host port can be taken by the MAC
 // merge and still wait behind hold or an express frame when class 0 closes, so they are
 // abandoned before their start and sent again in a later window.
 task automatic preempt_abandon_tag(int egress, int sources[$], longint cycle, longint shared,
-                                   real run_ns, real gbps, real host_gap_ns);
+                                   real run_ns, real gbps, real host_gap_ns, int rounds = 0);
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{egress};
@@ -915,6 +1006,10 @@ task automatic preempt_abandon_tag(int egress, int sources[$], longint cycle, lo
   int checked_from;
   int records;
   int misses;
+  int proven;
+  int crossed;
+  int lowest;
+  bit [31:0] unanswered;
   int state;
   real low;
   real high;
@@ -946,14 +1041,20 @@ task automatic preempt_abandon_tag(int egress, int sources[$], longint cycle, lo
   do regs_table_read(TblHost, HostTblRecord, 0, clock, ok); while (ok && clock[127]);
   taps_keep(1);
   abandon_asked.delete();
+  abandon_asked_at.delete();
+  abandon_rounds.delete();
   checked_from = gate_check.checked[egress];
   abandon_resumes = 0;
   abandon_count_on = 1;
 
-  end_at = $realtime + run_ns * 1000.0;
-  foreach (sources[i]) abandon_line_frames(sources[i], egress, end_at, gbps / sources.size());
-  abandon_host_frames(egress, end_at, host_gap_ns);
-  wait (senders == 0);
+  if (rounds > 0) begin
+    abandon_directed(egress, sources[0], sources[1], base, cycle, shared, rounds);
+  end else begin
+    end_at = $realtime + run_ns * 1000.0;
+    foreach (sources[i]) abandon_line_frames(sources[i], egress, end_at, gbps / sources.size());
+    abandon_host_frames(egress, end_at, host_gap_ns);
+    wait (senders == 0);
+  end
   drain(100_000);
   wait_ns(real'(2 * cycle));
   abandon_count_on = 0;
@@ -963,20 +1064,34 @@ task automatic preempt_abandon_tag(int egress, int sources[$], longint cycle, lo
   if (abandon_resumes <= mm_tx[egress].errored_finals)
     sb.fail($sformatf("port %0d: %0d returns after an abandon for %0d errored final fragments, no frame abandoned before its start",
                       egress, abandon_resumes, mm_tx[egress].errored_finals));
+  proven = abandon_rounds_proven(egress);
+  if (proven != rounds)
+    sb.fail($sformatf("port %0d: %0d of %0d host frames abandoned before their start", egress,
+                      proven, rounds));
   regs_merge_counters(egress, c, ok);
   if (ok && c.holds == 0) sb.fail($sformatf("port %0d: no hold counted", egress));
   host_expect_counter(HostCntRecords, records, "records");
   host_expect_counter(HostCntRecordsLost, 0, "records lost");
-  host_expect_counter(AbandonCntUnanswered, 0, "requests unanswered");
+
+  // In the rounds a requested frame is in its FIFO at every close it crosses, and the frames
+  // behind give its tag again, so there the bound is also the count.
+  crossed = abandon_closes_crossed(egress, base, cycle, shared);
+  lowest = rounds > 0 ? crossed : 0;
+  host_counter(AbandonCntUnanswered, unanswered);
+  if (int'(unanswered) < lowest || int'(unanswered) > crossed)
+    sb.fail($sformatf("port %0d: %0d host requests unanswered, expected %0d to %0d for %0d closes crossed by requested class-0 frames",
+                      egress, unanswered, lowest, crossed, crossed));
+
   merge_check_resent(egress);
   merge_check_sent(egress);
   merge_protocol_checks();
   final_checks();
+  regs_tx_restarts[egress] = mm_tx[egress].errored_finals;
   regs_check_counters();
   regs_check_no_loss();
-  core_finish($sformatf(", %0d records within %0.2f..%0.2f ns, %0d returns after an abandon, %0d holds, %0d SMD-S and %0d express frames",
-                        records, low, high, abandon_resumes, c.holds, mm_tx[egress].preemptable,
-                        mm_tx[egress].express));
+  core_finish($sformatf(", %0d records within %0.2f..%0.2f ns, %0d returns after an abandon, %0d unanswered, %0d holds, %0d SMD-S and %0d express frames",
+                        records, low, high, abandon_resumes, unanswered, c.holds,
+                        mm_tx[egress].preemptable, mm_tx[egress].express));
 endtask
 
 // 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns
@@ -988,14 +1103,13 @@ task automatic test_preempt_abandon_tag();
   preempt_abandon_tag(1, sources, 4_000, 3_000, run_ns, 6.0, 4_000);
 endtask
 
-// 1G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns, so that most closes fall while
-// an express frame is on the wire
+// 1G: the same list, with directed rounds from 10G ports 0 and 2 and the host
 task automatic test_preempt_abandon_tag_gig();
-  int sources[$] = '{0, 2, NumXg + 1};
-  real run_ns = 60_000;
-  void'($value$plusargs("abandon_ns=%f", run_ns));
-  max_cycles = core_cycles + 300_000 + longint'(run_ns);
-  preempt_abandon_tag(NumXg, sources, 4_000, 3_000, run_ns, 0.9, 4_000);
+  int sources[$] = '{0, 2};
+  int rounds = 4;
+  void'($value$plusargs("abandon_rounds=%d", rounds));
+  max_cycles = core_cycles + 300_000 + longint'(rounds) * 8_000;
+  preempt_abandon_tag(NumXg, sources, 4_000, 3_000, 0, 0, 0, rounds);
 endtask
 
 task automatic run_closed_gate_test(string name, output bit handled);
