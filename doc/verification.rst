@@ -500,14 +500,15 @@ violations, and each violation fails the test with its port, class, PTP times an
        class-0 closes that fall between the host send of a requested class-0 frame and its start
        on the line
    * - ``top-preempt_abandon_tag_gig``
-     - the same list and checks on 1G port 8 with directed traffic in four rounds. At a class-0
+     - the same list and checks on 1G port 8 with directed traffic in eight rounds. At a class-0
        open a 160-byte express frame leaves 10G port 0, 500 ns later a class-0 host frame of 64 to
-       100 bytes with ``ts_req`` follows, and at 800 ns an express frame of 300 to 400 bytes
-       leaves 10G port 2, which reaches the MAC merge while the first one is on the wire and keeps
-       the host frame from starting before its close. Each round must return its host frame with
-       a resume of the FIFO and no errored final fragment, and send it once in the next window.
-       Sixteen class-0 frames follow, so that every tag of the rounds is given again, and the
-       unanswered requests must then equal the closes crossed by the host frames, one a round
+       100 bytes with ``ts_req`` follows, and an express frame of 300 to 340 bytes leaves 10G
+       port 2 at 550 ns in the first round and 50 ns later in each round after it. Where the
+       second express frame reaches the MAC merge after the permit of the host frame and before
+       its start, the host frame is held past its close. At least one round must return its host
+       frame with a resume of the FIFO and no errored final fragment and send it once in the next
+       window. Sixteen class-0 frames follow, so that every tag of the rounds is given again, and
+       the unanswered requests must then equal the closes crossed by the host frames
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
