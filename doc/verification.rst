@@ -605,9 +605,35 @@ transmit counter of port 1 also counts one or two frames more than the line carr
 took 139 to 147 s of processor time. With the mend, at seed 1, the six records lie within -2.5
 to -0.7 ns of their own frames. The transmit counter, which counted 56 frames started for 55 on
 the line at seed 1, now counts the start delimiters on the line, and the test passes at seed 1
-(57 s of processor time). At seed 1
-``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
-as unanswered, and is listed too.
+(57 s of processor time).
+
+The counter check of both abandon tests compares the frames started on the port with the frames
+that left whole plus the errored final fragments at the MII. On the design before the mend, at
+seed 1, ``top-preempt_abandon_tag`` failed on it alone with "port 1 transmit counter: 56 frames
+started, 55 on the line (55 whole, 0 restarted)", and ``top-preempt_abandon_tag_gig`` in a form
+with four rounds at fixed offsets (host frame at 500 ns, second express frame at 800 ns), where
+one round abandoned its host frame, with "port 8 transmit counter: 31 frames started, 30 on the
+line (30 whole, 0 restarted)". The eight-round form was not run on that design. With the mend,
+at seed 1, both tests pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at seed 1
+   * - ``top-preempt_abandon_tag``
+     - passes: 6 records within -2.53 to -0.73 ns, 1 return after an abandon, 0 requests
+       unanswered (49 s of processor time)
+   * - ``top-preempt_abandon_tag_gig``
+     - passes: one of the eight rounds abandons its host frame before its start, 8 records
+       within -1.11 to -0.11 ns, 1 request unanswered for 1 close crossed (75 s of processor
+       time)
+
+The earlier form of ``top-preempt_abandon_tag_gig`` sent random traffic for 60 us and reached no
+abandon before a start at seed 1. Its 2 unanswered requests came from withdrawals. No FIFO was
+resumed, and requested class-0 host frames waited up to 13.5 us behind express frames across
+several closes. A withdrawn frame makes no SFD event, so its request stays under its tag until
+the tag is given to a new frame, as the host chapter specifies.
 
 Single-bit upset campaign
 -------------------------
