@@ -627,7 +627,8 @@ at seed 1, both tests pass:
    * - ``top-preempt_abandon_tag_gig``
      - passes: one of the eight rounds abandons its host frame before its start, 8 records
        within -1.11 to -0.11 ns, 1 request unanswered for 1 close crossed (75 s of processor
-       time)
+       time). At seeds 2 and 3 it passes with 2 and 1 rounds abandoned and as many requests
+       unanswered
 
 The earlier form of ``top-preempt_abandon_tag_gig`` sent random traffic for 60 us and reached no
 abandon before a start at seed 1. Its 2 unanswered requests came from withdrawals. No FIFO was
