@@ -505,11 +505,21 @@ violations, and each violation fails the test with its port, class, PTP times an
        requested frame on the line, and names its port and MAC. No byte crosses a close, every
        frame leaves once with its own bytes, at least one copy returns after an abandon with no
        errored final fragment, no assertion fires, and the MAC merge, host, transmit and drop
-       counters agree with the line and the model
+       counters agree with the line and the model. The frames started on the port (table port 3,
+       select 0) must equal the frames that left whole plus one for every errored final fragment
+       on the line. The unanswered requests (host counter 13) must not exceed the number of
+       class-0 closes that fall between the host send of a requested class-0 frame and its start
+       on the line
    * - ``top-preempt_abandon_tag_gig``
-     - the same on 1G port 8 for 60 us at about 0.9 Gb/s from ports 0, 2 and 9, with the same
-       list, so that most class-0 closes fall while an express frame is on the wire and a short
-       class-0 frame can wait behind it
+     - the same list and checks on 1G port 8 with directed traffic in eight rounds. At a class-0
+       open a 160-byte express frame leaves 10G port 0, 500 ns later a class-0 host frame of 64 to
+       100 bytes with ``ts_req`` follows, and an express frame of 300 to 340 bytes leaves 10G
+       port 2 at 550 ns in the first round and 50 ns later in each round after it. Where the
+       second express frame reaches the MAC merge after the permit of the host frame and before
+       its start, the host frame is held past its close. At least one round must return its host
+       frame with a resume of the FIFO and no errored final fragment and send it once in the next
+       window. Sixteen class-0 frames follow, so that every tag of the rounds is given again, and
+       the unanswered requests must then equal the closes crossed by the host frames
    * - ``top-preempt_stop_tag``
      - 10G port 1 with preemption active, class 0 alone preemptable and every gate open. Ports 0,
        2 and 3 send class-0 frames of 64 to 400 bytes and class-7 frames of 64 to 300 bytes at
@@ -623,9 +633,36 @@ transmit counter of port 1 also counts one or two frames more than the line carr
 took 139 to 147 s of processor time. With the mend, at seed 1, the six records lie within -2.5
 to -0.7 ns of their own frames. The transmit counter, which counted 56 frames started for 55 on
 the line at seed 1, now counts the start delimiters on the line, and the test passes at seed 1
-(57 s of processor time). At seed 1
-``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
-as unanswered, and is listed too.
+(57 s of processor time).
+
+The counter check of both abandon tests compares the frames started on the port with the frames
+that left whole plus the errored final fragments at the MII. On the design before the mend, at
+seed 1, ``top-preempt_abandon_tag`` failed on it alone with "port 1 transmit counter: 56 frames
+started, 55 on the line (55 whole, 0 restarted)", and ``top-preempt_abandon_tag_gig`` in a form
+with four rounds at fixed offsets (host frame at 500 ns, second express frame at 800 ns), where
+one round abandoned its host frame, with "port 8 transmit counter: 31 frames started, 30 on the
+line (30 whole, 0 restarted)". The eight-round form was not run on that design. With the mend,
+at seed 1, both tests pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result at seed 1
+   * - ``top-preempt_abandon_tag``
+     - passes: 6 records within -2.53 to -0.73 ns, 1 return after an abandon, 0 requests
+       unanswered (49 s of processor time)
+   * - ``top-preempt_abandon_tag_gig``
+     - passes: one of the eight rounds abandons its host frame before its start, 8 records
+       within -1.11 to -0.11 ns, 1 request unanswered for 1 close crossed (75 s of processor
+       time). At seeds 2 and 3 it passes with 2 and 1 rounds abandoned and as many requests
+       unanswered
+
+The earlier form of ``top-preempt_abandon_tag_gig`` sent random traffic for 60 us and reached no
+abandon before a start at seed 1. Its 2 unanswered requests came from withdrawals. No FIFO was
+resumed, and requested class-0 host frames waited up to 13.5 us behind express frames across
+several closes. A withdrawn frame makes no SFD event, so its request stays under its tag until
+the tag is given to a new frame, as the host chapter specifies.
 
 Single-bit upset campaign
 -------------------------
