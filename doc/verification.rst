@@ -613,6 +613,36 @@ started, 55 on the line), so the test is listed in ``dv/known_issues.txt``. At s
 ``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
 as unanswered, and is listed too.
 
+``top-preempt_stop_tag`` and ``top-preempt_stop_tag_gig`` were run at seed 1 on the design
+before the SFD events carried the FIFO of their start. The 10G test ends at 82.5 us, during its
+sixth round, when the assertion at line 77 of the transmit tag queues of port 1 fires. The 1G test
+reaches the case at one of its three stops, where 6 express frames pass the waiting frame, and
+fails with "port 8: 3 of 10 records more than 4 ns from the start of their own frame, -11360.1 to
+1750.9 ns". With the change both pass at seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stops passed by an express frame
+     - Records
+     - Offset from the SFD or SMD-S time
+     - Processor time
+   * - ``top-preempt_stop_tag``
+     - 3 of 10 (5 to 13 express frames each)
+     - 59
+     - -2.53 to 0.07 ns
+     - 66 s
+   * - ``top-preempt_stop_tag_gig``
+     - 1 of 3 (6 express frames)
+     - 10
+     - -1.11 to -0.11 ns
+     - 77 s
+
+Other seeds have not been run. A stop at which the class-0 frame has already started, or has not
+been taken yet, leaves nothing waiting across it, so a seed can reach the case at no stop, and the
+1G test then fails as void.
+
 Single-bit upset campaign
 -------------------------
 
