@@ -75,7 +75,8 @@ function automatic int stop_tag_reached(int egress);
     int passed = 0;
     foreach (tx_tap[egress].frames[i]) begin
       tb_frame f = tx_tap[egress].frames[i];
-      if (f.t_start > stopped && f.t_start < first && smd_start_index(f.sfd) >= 0) first = f.t_start;
+      if (f.t_start > stopped && f.t_start < first && smd_start_index(f.sfd) >= 0)
+        first = f.t_start;
     end
     if (first == stop_tag_restarted[r]) begin
       $display("stop %0d at %0.0f ns: no SMD-S before preemption was set again", r + 1,
