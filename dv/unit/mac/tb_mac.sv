@@ -2478,6 +2478,8 @@ module tb_mac;
     int  xg_frames;
     time idle_latency;
     time loaded_latency;
+    real xg_utilization;
+    real g_utilization;
     if ($test$plusargs("no_assert")) $assertoff;
     void'($value$plusargs("max_errors=%d", max_errors));
     for (int p = 0; p < NumPorts; p++) begin
@@ -2786,6 +2788,22 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the abandons before the start");
     $display("abandons before the start done at %0t", $time);
 
+    // short frames taken whole behind a frame in transmission, then back to back
+    fork
+      tx_abandon_behind(PortXg);
+      tx_abandon_behind(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the abandons behind a frame");
+    fork
+      tx_preemptable_line_rate(PortXg, 400, xg_utilization);
+      tx_preemptable_line_rate(PortG, 60, g_utilization);
+    join
+    $display("short preemptable frames back to back: 10G utilization %0.2f%%, 1G %0.2f%%",
+             100.0 * xg_utilization, 100.0 * g_utilization);
+    if (xg_utilization < 0.995 || g_utilization < 0.995)
+      fail("short preemptable frames below line rate");
+    $display("abandons behind a frame done at %0t", $time);
+
     // rules of the transmit MAC merge after preemption stops
     fork
       begin
@@ -2884,5 +2902,6 @@ module tb_mac;
   `include "tb_mac_rx_merge.svh"
   `include "tb_mac_xg_starts.svh"
   `include "tb_mac_abandon.svh"
+  `include "tb_mac_abandon_eof.svh"
 
 endmodule
