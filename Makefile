@@ -29,7 +29,7 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 	gig_tag_insert link_loss_reports stats_sent_withdrawn meter_write_inject core_reset_tx_idle \
 	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control preempt_gate_close_gig \
 	preempt_gate_close_10g gate_open_start_10g gate_open_start_gig preempt_abandon_tag \
-	preempt_abandon_tag_gig
+	preempt_abandon_tag_gig preempt_abandon_eof preempt_abandon_eof_gig
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per

@@ -1,5 +1,6 @@
 `include "tb_tests_faults.svh"
 `include "tb_tests_closed_gate.svh"
+`include "tb_tests_abandon_eof.svh"
 `include "tb_tests_preempt_rx.svh"
 `include "tb_tests_regress.svh"
 
@@ -9,6 +10,7 @@ task automatic run_feature_test(string name);
   if (!handled) run_preempt_rx_test(name, handled);
   if (!handled) run_gate_test(name, handled);
   if (!handled) run_closed_gate_test(name, handled);
+  if (!handled) run_abandon_eof_test(name, handled);
   if (!handled) run_release_test(name, handled);
   if (!handled) run_psfp_test(name, handled);
   if (!handled) run_frer_test(name, handled);
