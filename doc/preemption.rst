@@ -131,8 +131,10 @@ the gate of its class closes, for example while it waits behind hold or express 
 abandoned as well. Nothing of it has been sent, so no errored final fragment follows and it is
 not counted as an abandoned remainder. Its copy returns to its queue as in step 2. The frame is
 not started in the transmit cycle of its abandon, also when hold falls in that cycle. To keep the
-rest of such a frame in the transmit MAC, the MAC merge takes the end word of a frame under active
-preemption only once the frame has started.
+rest of such a frame in the transmit MAC, where the abandon withdraws it, the MAC merge takes the
+end word of a frame under active preemption only once the frame has started. This also holds for
+a short frame whose end word is offered while the end of the frame ahead of it is still waiting to
+be sent, so a frame taken behind another one is abandoned like the first.
 
 The errored final fragment is required. Without it a receiver that misses the SMD-S of the resent
 copy joins the resent bytes to the partial first attempt, because the first continuation of the

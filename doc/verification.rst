@@ -51,7 +51,11 @@ Unit testbenches
        ``pre_open`` falls while the remainder is held, four frames in a row that wait unstarted
        behind hold and are abandoned whole, each copy then sent with its own tag, three closes
        that reach the MAC merge in the transmit cycle in which hold falls for a waiting frame,
-       which is abandoned whole and sent once later, verification that succeeds, that fails
+       which is abandoned whole and sent once later, three short frames offered whole behind a
+       frame on the line that wait behind hold until their gate closes and are abandoned
+       unstarted although hold then falls with the gate still closed, each copy sent once after
+       the gate opens, short preemptable frames back to back under active preemption at line
+       rate (at least 99.5% on each port), verification that succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),

@@ -272,7 +272,8 @@ module tsn_mm_tx #(
 
   // A frame taken under active preemption but not yet started can wait behind hold and express
   // frames. It is abandoned like a held remainder when its gate closes, because its first byte
-  // would then leave with the gate closed. Its end word stays in the MAC until it starts.
+  // would then leave with the gate closed. Its end word stays in the MAC until it starts, also
+  // behind the end of the frame ahead, so the abandon reaches it.
   logic waiting_start;
 
   assign waiting_start = head_valid && head.sof && eof_count_q == '0 && merged && !drop_q &&
@@ -284,15 +285,28 @@ module tsn_mm_tx #(
   logic [PosW-1:0] in_total;
   logic [PosW-1:0] floor_now;
   logic short_frame;
+  logic in_merge_q;
+  logic in_merged;
   logic eof_ok;
 
   assign in_total = in_pos_q + PosW'(in_last[1]) + 1'b1;
   assign floor_now = pos_q > floor_q ? pos_q : floor_q;
   assign short_frame = in_total < min_data + PosW'(MinFinal);
 
+  // the frame being taken is merged if its first word was, or if preemption is active now
+  assign in_merged = (active || in_merge_q) && link_up;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_merge_q <= 1'b0;
+    end else if (push && in_sof[1]) begin
+      in_merge_q <= active;
+    end
+  end
+
   always_comb begin
     if (eof_count_q != '0) begin
-      eof_ok = short_frame;
+      eof_ok = short_frame && !in_merged;
     end else if (drop_q || state_q == StWhole) begin
       eof_ok = 1'b1;
     end else if (remainder_q) begin
@@ -792,6 +806,11 @@ module tsn_mm_tx #(
   assert property (@(posedge clk) disable iff (!rst_n) abandon |=> !abandon);
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(op_valid && op_ready && op_start && op_preempt && (abandon_d || abandon)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid && op_ready && op_start && op_preempt |-> pre_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_valid && head.sof && head.merge && link_up && !drop_q &&
+                   state_q != StWhole && state_q != StPacket |-> eof_count_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == StIdle && in_valid[0] |-> in_sof[0]);
   assert property (@(posedge clk) disable iff (!rst_n)

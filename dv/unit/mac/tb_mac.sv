@@ -2788,7 +2788,7 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the abandons before the start");
     $display("abandons before the start done at %0t", $time);
 
-    // short frames taken whole behind a frame in transmission, then back to back
+    // short frames offered whole behind a frame in transmission, then back to back
     fork
       tx_abandon_behind(PortXg);
       tx_abandon_behind(PortG);

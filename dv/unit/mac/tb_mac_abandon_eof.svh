@@ -1,4 +1,4 @@
-  // short preemptable frames taken whole behind a frame in transmission
+  // short preemptable frames offered whole behind a frame in transmission
 
   // preemptable starts and end words offered behind another frame's end, seen inside the port
   time mac_pre_start_time[NumPorts] = '{default: 0};
@@ -131,13 +131,17 @@
   // Back-to-back short preemptable frames under active preemption, so every end word waits in
   // the transmit MAC until its frame has started.
   task automatic tx_preemptable_line_rate(int port, int count, output real utilization);
-    time t_end;
+    int first;
+    time t_start;
     wait_tx_idle(port);
+    first = tx_log[port].size();
     for (int i = 0; i < count; i++)
       queue_tx(port, make_tx(1, TxNormal, $urandom_range(123, 64)));
     tx_wire_bytes[port] = 0;
-    tx_first_start[port] = 0;
     wait_tx_idle(port);
-    t_end = tx_last_end[port];
-    utilization = real'(tx_wire_bytes[port]) * byte_ps(port) / real'(t_end - tx_first_start[port]);
+
+    // the span runs from the first preamble to the last end, without the gap after it
+    t_start = tx_log[port][first].sfd_time - time'(7.0 * byte_ps(port));
+    utilization = real'(tx_wire_bytes[port] - 12) * byte_ps(port) /
+        real'(tx_log[port][$].end_time - t_start);
   endtask
