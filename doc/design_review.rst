@@ -321,7 +321,8 @@ XGMII receive rules and from the transmit, statistics and table tests, C-60 to C
 closed-gate check with preemption active, the gate lead and the formal build, C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
-preemptable frame before its start, and C-73 from the one miss of the fault campaign.
+preemptable frame before its start, C-73 from the one miss of the fault campaign, and C-74 from a
+short preemptable frame taken whole behind another frame before its start.
 
 .. list-table::
    :header-rows: 1
@@ -1094,3 +1095,27 @@ preemptable frame before its start, and C-73 from the one miss of the fault camp
      - ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
        indexes reported; an upset in copy A of way 0 read by a table read of way 3: index of way
        0 only). No test covers the loss at the holding register.
+   * - C-74
+     - A short preemptable frame whose words the transmit MAC offered while the end word of the
+       frame ahead was still in the look-ahead buffer was taken whole, its end word included,
+       before it started. The abandon of a frame not yet started requires that no end word is in
+       the buffer, so when the frame then waited behind hold and express frames past the close of
+       its class it was not abandoned, and it started with SMD-S once hold fell with the gate
+       still closed. The top-level traffic of the report showed it at 1 of 32 seeds on a 10G and
+       on a 1G port.
+     - major
+     - ``tsn_mm_tx`` takes the end word of a frame behind the end of another one only while the
+       frame being taken is not merged, the rule it already applied to the first frame in the
+       buffer. A frame whose first word was taken under active preemption, or whose end word is
+       offered while preemption is active, keeps that word in the transmit MAC until it starts,
+       so the abandon reaches it. Both port kinds share the change. Assertions check that no
+       preemptable frame starts while ``pre_open`` is low and that an unstarted frame taken under
+       active preemption has no end word in the buffer. A short frame taken whole while
+       preemption is not active and started after preemption became active leaves with SMD-S and
+       cannot be abandoned, so hold can delay it past its close although its permit counted it
+       whole. No test covers that case.
+     - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, three short frames offered whole
+       behind a frame on the line, each abandoned unstarted at the close although hold falls with
+       the gate still closed, and short preemptable frames back to back at line rate). Before the
+       change, at seed 1, both ports failed the first case: the frame was not withdrawn and an
+       SMD-S mPacket started in the closed window.
