@@ -1116,6 +1116,12 @@ short preemptable frame taken whole behind another frame before its start.
        whole. No test covers that case.
      - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, three short frames offered whole
        behind a frame on the line, each abandoned unstarted at the close although hold falls with
-       the gate still closed, and short preemptable frames back to back at line rate). Before the
-       change, at seed 1, both ports failed the first case: the frame was not withdrawn and an
-       SMD-S mPacket started in the closed window.
+       the gate still closed, and short preemptable frames back to back at 99.95% on the 10G port
+       and 99.94% on the 1G port). Before the change, at seed 1, the assertion on the end word
+       fired in the first case on the 10G port, and with assertions off every case on both ports
+       failed with the frame not withdrawn and an SMD-S mPacket in the closed window, while the
+       back-to-back figures were the same. After the change ``top-release_abandon``,
+       ``top-release_abandon_gig``, ``top-corner_gate_close_fragment``,
+       ``top-preempt_gate_close_10g``, ``top-preempt_gate_close_gig`` and
+       ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its listed
+       line alone.
