@@ -495,6 +495,23 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 1G port 8 for 60 us at about 0.9 Gb/s from ports 0, 2 and 9, with the same
        list, so that most class-0 closes fall while an express frame is on the wire and a short
        class-0 frame can wait behind it
+   * - ``top-preempt_abandon_eof``
+     - 10G port 1 with preemption active and class 0 alone preemptable, classes 0 and 7 open for
+       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 12 class-0 closes a 600-byte
+       class-7 frame is placed to end on the line, and a 123-byte and a 64-byte class-0 frame
+       arrive behind it, so that the MAC merge takes both while the express frame is sent. The
+       end of the express frame is swept from a quarter of the wire time of the 123-byte frame
+       inside the hold lead to one and a quarter of it outside. The start events of the
+       preemptable MAC are paired in order with the SMD-S mPackets on the line. The case is
+       reached when a frame whose start event came before the end of the frame ahead on the line,
+       less the shortest start delay on an idle line, has not started at the close, and the test
+       fails unless that happens at least once. No byte crosses a close, every start event has
+       its SMD-S or an abandon, every frame leaves once with its own bytes, at least one copy
+       returns after an abandon with no errored final fragment, no assertion fires, and the MAC
+       merge counters agree with the line
+   * - ``top-preempt_abandon_eof_gig``
+     - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
+       4,000 ns, a 300-byte class-7 frame and 8 closes
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave

@@ -1,7 +1,8 @@
 // short preemptable frames taken behind the frame ahead of them at a class-0 close
 
-int eof_ahead_length = 123;
+int eof_ahead_length = 64;
 int eof_short_length = 64;
+int eof_second_src = 3;
 
 // last byte of a frame at the MII, as the closed-gate check places it
 function automatic realtime eof_line_end(int port, tb_frame f);
@@ -34,7 +35,8 @@ endtask
 // class-0 frames behind it reach the MAC merge while it is on the line, so both are taken before
 // the first one starts, and the second one is short.
 task automatic eof_burst(int egress, int express_src, int class0_src, int express_length,
-                         real close, real lead, real latency, real ahead_delay);
+                         real close, real lead, real latency, real ahead_delay,
+                         int second_length, real second_delay);
   real send_at = close - lead - latency;
   bytes_t x = make_frame(express_src, 0, egress, express_length, 1, ExpressPcp);
   bytes_t ahead = make_frame(class0_src, 0, egress, eof_ahead_length);
@@ -42,6 +44,10 @@ task automatic eof_burst(int egress, int express_src, int class0_src, int expres
   real ingress_ns = real'(express_length + 20) * gate_check.byte_ps(express_src) / 1000.0;
   closed_wait_until(longint'(send_at - ingress_ns));
   fork
+    if (second_length > 0) begin
+      wait_ns(real'(express_length + 20) * gate_check.byte_ps(egress) / 1000.0 + second_delay);
+      send_frame(eof_second_src, make_frame(eof_second_src, 0, egress, second_length, 1, ExpressPcp));
+    end
     begin
       send_frame(express_src, x);
       if ($test$plusargs("show_bursts"))
@@ -76,6 +82,22 @@ task automatic eof_pair_starts(input int egress, input longint base, input longi
   abandoned = 0;
   late = 0;
   foreach (line[i]) if (smd_start_index(line[i].code) >= 0) smd.push_back(i);
+  if ($test$plusargs("show_line")) begin
+    foreach (line[i]) begin
+      real first = gate_check.ptp_at(line[i].first_at);
+      $display("line: class %0d code 0x%02h, %0d bytes, %0.1f to %0.1f ns from the close at %0.1f",
+               line[i].tclass, line[i].code, line[i].length,
+               first - eof_close_after(base, cycle, shared, first - real'(shared)),
+               gate_check.ptp_at(line[i].last_at) - eof_close_after(base, cycle, shared, first - real'(shared)),
+               eof_close_after(base, cycle, shared, first - real'(shared)));
+    end
+    foreach (closed_start_events[m, i]) begin
+      real at = gate_check.ptp_at(closed_start_events[m][i]);
+      $display("start event of MAC %0d at %0.1f ns from the close at %0.1f", m,
+               at - eof_close_after(base, cycle, shared, at - real'(shared)),
+               eof_close_after(base, cycle, shared, at - real'(shared)));
+    end
+  end
 
   // start delay on an idle line
   foreach (closed_start_events[1][i]) begin
@@ -130,16 +152,15 @@ task automatic eof_pair_starts(input int egress, input longint base, input longi
 endtask
 
 task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, int express_length,
-                                   int rounds);
+                                   int rounds, real ahead_delay, real second_delay,
+                                   real sweep_low, real sweep_high);
   int express_src = 2;
   int class0_src = 0;
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{egress};
   real ahead_ns;
-  real sweep_low = -0.25;
-  real sweep_high = 1.25;
-  real ahead_delay = 0;
+  int second_length = express_length;
   real hold_ns;
   real latency;
   real spread = 0;
@@ -159,8 +180,10 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   void'($value$plusargs("sweep_low=%f", sweep_low));
   void'($value$plusargs("sweep_high=%f", sweep_high));
   void'($value$plusargs("ahead_delay=%f", ahead_delay));
+  void'($value$plusargs("second_length=%d", second_length));
+  void'($value$plusargs("second_delay=%f", second_delay));
   ahead_ns = real'(eof_ahead_length + 20) * gate_check.byte_ps(egress) / 1000.0;
-  closed_start((1 << egress) | (1 << express_src) | (1 << class0_src));
+  closed_start((1 << egress) | (1 << express_src) | (1 << class0_src) | (1 << eof_second_src));
   merge_attach();
   regs_merge_configure(egress, 1, 1, 1, 0, 8'h01, ok);
   if (!ok) core_finish(", MAC merge configuration refused");
@@ -189,7 +212,7 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
                                       real'(rounds));
     real close = real'(closed_next(base, cycle, shared, longint'(lead + latency + 2.0 * ahead_ns) + 3_000));
     eof_burst(egress, express_src, class0_src, express_length, close, lead, latency,
-              ahead_delay);
+              ahead_delay, second_length, second_delay);
   end
   drain(100_000);
   wait_ns(real'(2 * cycle));
@@ -218,7 +241,7 @@ task automatic test_preempt_abandon_eof();
   int rounds = 12;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 3_000 * rounds;
-  preempt_abandon_eof(1, 4_000, 3_000, 600, rounds);
+  preempt_abandon_eof(1, 4_000, 3_000, 600, rounds, -100.0, -20.0, 2.5, 6.0);
 endtask
 
 // 1G: classes 0 and 7 for 12,000 ns, class 7 alone for 4,000 ns
@@ -226,7 +249,7 @@ task automatic test_preempt_abandon_eof_gig();
   int rounds = 8;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 10_000 * rounds;
-  preempt_abandon_eof(NumXg, 16_000, 12_000, 300, rounds);
+  preempt_abandon_eof(NumXg, 16_000, 12_000, 300, rounds, -100.0, 200.0, 0.5, 2.9);
 endtask
 
 task automatic run_abandon_eof_test(string name, output bit handled);
