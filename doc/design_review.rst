@@ -1124,4 +1124,6 @@ short preemptable frame taken whole behind another frame before its start.
        ``top-release_abandon_gig``, ``top-corner_gate_close_fragment``,
        ``top-preempt_gate_close_10g``, ``top-preempt_gate_close_gig`` and
        ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its listed
-       line alone.
+       line alone. ``top-preempt_abandon_eof_gig`` (seed 1), which had 7 closed-gate violations
+       before the change, passes after it with 7 frames taken behind the frame ahead, each
+       abandoned at the close and returned.
