@@ -321,10 +321,11 @@ XGMII receive rules and from the transmit, statistics and table tests, C-60 to C
 closed-gate check with preemption active, the gate lead and the formal build, C-68 to C-71
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
-preemptable frame before its start, C-73 from the one miss of the fault campaign, C-75 from
-the egress tags of express frames that pass a preemptable frame after preemption stops, and
-C-76 and C-77 from the transmit count of a frame abandoned before its start and from an
-abandon that reaches the transmit MAC while a core reset clears its crossings.
+preemptable frame before its start, C-73 from the one miss of the fault campaign, C-74 from a
+short preemptable frame taken whole behind another frame before its start, C-75 from the
+egress tags of express frames that pass a preemptable frame after preemption stops, and C-76
+and C-77 from the transmit count of a frame abandoned before its start and from an abandon
+that reaches the transmit MAC while a core reset clears its crossings.
 
 .. list-table::
    :header-rows: 1
@@ -1105,6 +1106,38 @@ abandon that reaches the transmit MAC while a core reset clears its crossings.
        overflow count 14 flag 1, expected 0``. ``top-fault_campaign`` (seed 1) misses no upset,
        and ``unit-ingress`` (upsets planted in copy B of ways 0 and 3 of one set, one lookup: both
        indexes reported) passes.
+   * - C-74
+     - A short preemptable frame whose words the transmit MAC offered while the end word of the
+       frame ahead was still in the look-ahead buffer was taken whole, its end word included,
+       before it started. The abandon of a frame not yet started requires that no end word is in
+       the buffer, so when the frame then waited behind hold and express frames past the close of
+       its class it was not abandoned, and it started with SMD-S once hold fell with the gate
+       still closed. The top-level traffic of the report showed it at 1 of 32 seeds on a 10G and
+       on a 1G port.
+     - major
+     - ``tsn_mm_tx`` takes the end word of a frame behind the end of another one only while the
+       frame being taken is not merged, the rule it already applied to the first frame in the
+       buffer. A frame whose first word was taken under active preemption, or whose end word is
+       offered while preemption is active, keeps that word in the transmit MAC until it starts,
+       so the abandon reaches it. Both port kinds share the change. Assertions check that no
+       preemptable frame starts while ``pre_open`` is low and that an unstarted frame taken under
+       active preemption has no end word in the buffer. A short frame taken whole while
+       preemption is not active and started after preemption became active leaves with SMD-S and
+       cannot be abandoned, so hold can delay it past its close although its permit counted it
+       whole. No test covers that case.
+     - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, three short frames offered whole
+       behind a frame on the line, each abandoned unstarted at the close although hold falls with
+       the gate still closed, and short preemptable frames back to back at 99.95% on the 10G port
+       and 99.94% on the 1G port). Before the change, at seed 1, the assertion on the end word
+       fired in the first case on the 10G port, and with assertions off every case on both ports
+       failed with the frame not withdrawn and an SMD-S mPacket in the closed window, while the
+       back-to-back figures were the same. After the change ``top-release_abandon``,
+       ``top-release_abandon_gig``, ``top-corner_gate_close_fragment``,
+       ``top-preempt_gate_close_10g``, ``top-preempt_gate_close_gig`` and
+       ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its listed
+       line alone. ``top-preempt_abandon_eof_gig`` (seed 1), which had 7 closed-gate violations
+       before the change, passes after it with 7 frames taken behind the frame ahead, each
+       abandoned at the close and returned.
    * - C-75
      - After preemption stopped, a preemptable frame that the MAC merge had taken under active
        preemption still waited, and express frames passed it as the rules of a configuration
