@@ -501,11 +501,12 @@ violations, and each violation fails the test with its port, class, PTP times an
        class-0 frame can wait behind it
    * - ``top-preempt_abandon_eof``
      - 10G port 1 with preemption active and class 0 alone preemptable, classes 0 and 7 open for
-       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 12 class-0 closes a 600-byte
-       class-7 frame is placed to end on the line, and a 123-byte and a 64-byte class-0 frame
-       arrive behind it, so that the MAC merge takes both while the express frame is sent. The
-       end of the express frame is swept from a quarter of the wire time of the 123-byte frame
-       inside the hold lead to one and a quarter of it outside. The start events of the
+       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 12 class-0 closes two 64-byte
+       class-0 frames from port 0 arrive just before a 600-byte class-7 frame from port 2, so that
+       the MAC merge takes the first one and holds it while the express frame passes. A second
+       600-byte class-7 frame from port 3 reaches the MAC merge while the first class-0 frame is
+       on the line, so the second one, taken behind it, waits over the close. The end of the first
+       express frame is swept from 306 to 521 ns before the close. The start events of the
        preemptable MAC are paired in order with the SMD-S mPackets on the line. The case is
        reached when a frame whose start event came before the end of the frame ahead on the line,
        less the shortest start delay on an idle line, has not started at the close, and the test
@@ -515,7 +516,8 @@ violations, and each violation fails the test with its port, class, PTP times an
        merge counters agree with the line
    * - ``top-preempt_abandon_eof_gig``
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
-       4,000 ns, a 300-byte class-7 frame and 8 closes
+       4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
+       from 1.7 to 3.1 us before the close
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -614,6 +616,24 @@ to -0.7 ns of their own frames and the one failing line is the transmit counter 
 started, 55 on the line), so the test is listed in ``dv/known_issues.txt``. At seed 1
 ``top-preempt_abandon_tag_gig`` reaches no abandon before a start and counts 2 host requests
 as unanswered, and is listed too.
+
+``top-preempt_abandon_eof_gig`` was run at seed 1 on the design before the mend of the short
+frame taken behind the end word of another frame. In 7 of its 8 rounds the second 64-byte frame
+was taken about 736 ns before the frame ahead of it ended on the line, waited over the close
+behind the second express frame, was not abandoned and started with SMD-S 2.6 to 3.2 us after
+the close, before the reopen. It failed with 7 closed-gate violations, the first line being
+"closed gate: port 8 class 0, 64 bytes from 101574.2 to 102142.2 ns PTP" (136 s of processor
+time). With the mend it passes at seed 1: the same 7 frames are abandoned before their start and
+leave once, about 90 ns after the reopen, with no violation among 77 frames and mPackets (131 s).
+
+``top-preempt_abandon_eof`` does not reach its case. At 10G the start event of the second
+class-0 frame comes about 57 ns before the end of the frame ahead on the line, which is less
+than the 62.7 ns start delay of an idle line, so the short frame is not taken behind the end word
+of the frame ahead. Its 12 short frames wait over the close and are abandoned before their start
+on the design before the mend as well as with it (seed 1, 67 to 95 s), and the test fails with
+"no class-0 frame taken behind the end of the frame ahead waited at a close, the case is void".
+It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
+frames ahead of the short one, and neither reached the case.
 
 Single-bit upset campaign
 -------------------------

@@ -31,9 +31,10 @@ task automatic eof_express_latency(input int egress, input int src, input int le
   if (latency < 0) sb.fail($sformatf("port %0d: the express frame of the calibration did not leave", egress));
 endtask
 
-// An express frame is placed to end on the egress line d ns before a class-0 close. The two
-// class-0 frames behind it reach the MAC merge while it is on the line, so both are taken before
-// the first one starts, and the second one is short.
+// The first express frame is placed to end on the egress line lead ns before a class-0 close.
+// The class-0 pair arrives just ahead of it, so the first of the two is taken and then waits
+// behind it. The second express frame reaches the MAC merge while that frame is on the line, so
+// the short frame taken behind it waits over the close.
 task automatic eof_burst(int egress, int express_src, int class0_src, int express_length,
                          real close, real lead, real latency, real ahead_delay,
                          int second_length, real second_delay);
@@ -241,7 +242,7 @@ task automatic test_preempt_abandon_eof();
   int rounds = 12;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 3_000 * rounds;
-  preempt_abandon_eof(1, 4_000, 3_000, 600, rounds, -100.0, -20.0, 2.5, 6.0);
+  preempt_abandon_eof(1, 4_000, 3_000, 600, rounds, -100.0, 35.0, 2.5, 6.0);
 endtask
 
 // 1G: classes 0 and 7 for 12,000 ns, class 7 alone for 4,000 ns
