@@ -593,7 +593,7 @@ and the overrun counter (table port 3, select 0) of the specification. The refer
 not discard such copies, so their egress ports are optional in the model, and every frame of these
 tests is counted on the line by its serial number instead.
 
-Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
+Results at seed 1, each test run as ``make top-<name>`` runs it or in its group of ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -617,34 +617,26 @@ Results at seed 1 on this tree, each test run as ``make top-<name>`` runs it:
        preemptable frame on an idle line and up to 211.9 ns before it behind other frames, and up
        to 30.8 ns before an express frame behind other frames (343 s of processor time)
    * - ``top-gate_too_long_edge``
-     - fails: the usable-time read is refused and the frames behind the 1,189-byte frame never
-       leave, because the discard is not built. The check also finds the 1,188-byte frame,
-       permitted at the open, ending 12.4 ns after the close of its 1,000 ns window. Every frame
-       permitted at an open in ``top-gate_other_mac_permit`` starts 55 to 61 ns after the open at
-       the MII, which is more than the permit margin and stage term of the guard band allow for
+     - passes: 1,187 bytes kept and 1,188 discarded in a 1,000 ns window, 27 frames judged, no
+       violation
    * - ``top-gate_step_permit``
-     - fails: a permitted 64-byte frame starts on 1G port 8 about 71 ns after the write of a step,
-       while the lists realign, after the forward step and after the step back of the same sweep
-       point (489 s of processor time)
+     - passes: 53 frames and mPackets judged, 15 of them on the wire at a clock step, no violation
    * - ``top-gate_step_30us``
      - passes with the check on: 64 frames judged, one on the wire at the step, no violation
    * - ``top-release_withdraw``, ``top-corner_swap_past``
      - pass with the check on: 52 and 105 frames judged, no violation
    * - ``top-gate_too_long_wrap``
-     - fails like ``top-gate_too_long_edge``, and the 1,438-byte frame permitted at the open ends
-       17.2 ns after the close
+     - passes: with the window across the cycle end, 1,437 bytes kept and 1,438 discarded
    * - ``top-gate_too_long_swap``, ``top-gate_too_long_hold``, ``top-gate_too_long_mass``
-     - fail because the discard is not built: the frames behind the long ones never leave, no
-       overrun is counted and the usable-time reads are refused; the check finds no violation
+     - pass: the 1,500-byte frame discarded after the shortening swap, the 1,510-byte frame
+       between P and U discarded, 8 copies discarded after the shortening swap, no violation
    * - ``top-gate_too_long_hold_past``
-     - fails: the usable-time reads are refused, and neither 1G port sends its 1,500-byte class-0
-       frame, although class 0 is open in every entry of both lists (12.2 us of wire time against
-       a cycle of 10 us)
+     - passes: the class open in every entry keeps its 1,500-byte frames on both 1G lists
+   * - ``top-gate_too_long_rtag``
+     - passes: the 1,185-byte frame is kept without and discarded with an R-TAG
 
-The run of ``top-gate_step_permit`` used an earlier form of the check, which also judged a frame
-against the realignment of an earlier step and so flagged one 10G frame that had started within
-the announcement band of its own step. The check now takes the last step only, and that form has
-not been run. ``top-gate_too_long_rtag`` was not run on this tree.
+The results of ``top-gate_too_long_*`` and ``top-gate_step_permit`` are those of the CI run of
+``.ci/run`` at commit ``edf2261``.
 
 ``top-preempt_abandon_tag`` was run on the design before the mend of the abandon before a start,
 at seeds 1 to 5. It fails at each of them, at seed 1 with the first failing line "port 1: 3 of 6
