@@ -16,3 +16,5 @@ rtl/core/tsn_bufmgr_queue.sv
 rtl/core/tsn_bufmgr.sv
 dv/unit/bufmgr/tb_bufmgr_env.sv
 dv/unit/bufmgr/tb_bufmgr.sv
+dv/formal/tsn_formal_bufmgr_check.sv
+dv/formal/tsn_formal_bufmgr_bind.sv
