@@ -18,25 +18,25 @@ module tsn_formal_bufmgr #(
 
     input tsn_pkg::csr_cfg_t csr_cfg,
 
-    input logic                        wr_go,
-    input logic                        end_go,
-    input logic [                 2:0] end_drop,
-    input logic [ tsn_pkg::ClassW-1:0] end_class,
-    input logic [        NumPorts-1:0] end_ports,
-    input logic [  tsn_pkg::PortW-1:0] end_in_port,
-    input logic                        out_ready,
-    input logic [        NumPorts-1:0] keep_ports,
-    input logic                        deq_go,
-    input logic [ tsn_pkg::QueueW-1:0] deq_queue,
-    input logic                        rd_go,
-    input tsn_pkg::cell_rd_req_t       rd_pick,
-    input logic                        release_go,
-    input logic [           HeldW-1:0] release_pick,
-    input logic                        requeue_go,
-    input logic [           HeldW-1:0] requeue_pick,
-    input logic                        scrub_go,
-    input logic [                 2:0] scrub_table,
-    input logic [                15:0] scrub_index
+    input logic                                        wr_go,
+    input logic                                        end_go,
+    input logic                  [                2:0] end_drop,
+    input logic                  [tsn_pkg::ClassW-1:0] end_class,
+    input logic                  [       NumPorts-1:0] end_ports,
+    input logic                  [ tsn_pkg::PortW-1:0] end_in_port,
+    input logic                                        out_ready,
+    input logic                  [       NumPorts-1:0] keep_ports,
+    input logic                                        deq_go,
+    input logic                  [tsn_pkg::QueueW-1:0] deq_queue,
+    input logic                                        rd_go,
+    input tsn_pkg::cell_rd_req_t                       rd_pick,
+    input logic                                        release_go,
+    input logic                  [          HeldW-1:0] release_pick,
+    input logic                                        requeue_go,
+    input logic                  [          HeldW-1:0] requeue_pick,
+    input logic                                        scrub_go,
+    input logic                  [                2:0] scrub_table,
+    input logic                  [               15:0] scrub_index
 );
 
   import tsn_pkg::*;
@@ -315,7 +315,9 @@ module tsn_formal_bufmgr #(
   end
 
   assign deq_open = deq_go && 32'(busy_slots) < Held && 32'(deq_queue) < NumQueues &&
-      queue_nonempty[deq_queue[$clog2(NumQueues)-1:0]];
+      queue_nonempty[deq_queue[$clog2(
+      NumQueues
+  )-1:0]];
   assign deq_valid = deq_wait_q || deq_open;
   assign deq_req.queue = deq_wait_q ? deq_queue_q : deq_queue;
   assign deq_fire = deq_valid && deq_ready;
@@ -327,9 +329,9 @@ module tsn_formal_bufmgr #(
       inflight_q <= '0;
       inflight_queue_q <= '0;
     end else begin
-      deq_wait_q <= deq_valid && !deq_ready;
+      deq_wait_q  <= deq_valid && !deq_ready;
       deq_queue_q <= deq_req.queue;
-      inflight_q <= inflight_q + (HeldW + 1)'(deq_fire) - (HeldW + 1)'(deq_rsp_valid);
+      inflight_q  <= inflight_q + (HeldW + 1)'(deq_fire) - (HeldW + 1)'(deq_rsp_valid);
       for (int unsigned i = 0; i < Held; i++) begin
         if (deq_rsp_valid && i + 1 < Held) begin
           inflight_queue_q[i] <= inflight_queue_q[i+1];
@@ -364,15 +366,15 @@ module tsn_formal_bufmgr #(
       end
       if (slot_q[s] == SlotRequeue) begin
         requeue_slot = HeldW'(s);
-        requeueing = 1'b1;
+        requeueing   = 1'b1;
       end
     end
   end
 
   assign release_valid = releasing;
-  assign release_req = slot_req_q[release_slot];
+  assign release_req   = slot_req_q[release_slot];
   assign requeue_valid = requeueing;
-  assign requeue_req = slot_req_q[requeue_slot];
+  assign requeue_req   = slot_req_q[requeue_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

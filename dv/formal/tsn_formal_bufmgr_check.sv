@@ -11,35 +11,35 @@ module tsn_formal_bufmgr_check #(
     localparam int unsigned CellW = $clog2(NumCells),
     localparam int unsigned CountW = CellW + 1
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  ecc_error,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         ecc_error,
     // cell writes
-    input logic                                  wr_fire,
-    input logic             [tsn_pkg::CellIdW-1:0] wr_cell,
-    input logic                                  wr_link_valid,
-    input logic             [tsn_pkg::CellIdW-1:0] wr_link_prev,
+    input logic                                         wr_fire,
+    input logic                  [tsn_pkg::CellIdW-1:0] wr_cell,
+    input logic                                         wr_link_valid,
+    input logic                  [tsn_pkg::CellIdW-1:0] wr_link_prev,
     // frames dropped by admission and frames enqueued
-    input logic                                  adm_drop,
-    input tsn_pkg::frame_desc_t                  adm_drop_desc,
-    input logic                                  enq_fire,
-    input tsn_pkg::frame_desc_t                  enq_desc,
+    input logic                                         adm_drop,
+    input tsn_pkg::frame_desc_t                         adm_drop_desc,
+    input logic                                         enq_fire,
+    input tsn_pkg::frame_desc_t                         enq_desc,
     // copies
-    input logic                                  deq_rsp_valid,
-    input tsn_pkg::deq_rsp_t                     deq_rsp,
-    input logic                                  release_fire,
-    input tsn_pkg::release_req_t                 release_req,
-    input logic                                  requeue_fire,
-    input tsn_pkg::release_req_t                 requeue_req,
+    input logic                                         deq_rsp_valid,
+    input tsn_pkg::deq_rsp_t                            deq_rsp,
+    input logic                                         release_fire,
+    input tsn_pkg::release_req_t                        release_req,
+    input logic                                         requeue_fire,
+    input tsn_pkg::release_req_t                        requeue_req,
     // release steps, the free FIFO and the paths that return cells
-    input logic                                  step,
-    input logic             [         CellW-1:0] step_cell,
-    input logic             [               3:0] step_count,
-    input logic                                  step_frees,
-    input logic                                  push_valid,
-    input logic             [         CellW-1:0] push_cell,
-    input logic             [  tsn_pkg::CellIdW:0] free_cells,
-    input logic                                  returns_idle
+    input logic                                         step,
+    input logic                  [           CellW-1:0] step_cell,
+    input logic                  [                 3:0] step_count,
+    input logic                                         step_frees,
+    input logic                                         push_valid,
+    input logic                  [           CellW-1:0] push_cell,
+    input logic                  [  tsn_pkg::CellIdW:0] free_cells,
+    input logic                                         returns_idle
 );
 
   // shadow of every cell
@@ -295,17 +295,46 @@ module tsn_formal_bufmgr_check #(
       .ok(settled)
   );
 `else
+  int unsigned checked_steps = 0;
+  int unsigned checked_pushes = 0;
+  int unsigned checked_copies = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !broken) begin
+      checked_steps  <= checked_steps + 32'(step);
+      checked_pushes <= checked_pushes + 32'(push_valid);
+      checked_copies <= checked_copies + 32'(deq_rsp_valid);
+    end
+  end
+
+  final begin
+    $display("%m: %0d release steps, %0d returned cells and %0d dequeued copies checked",
+             checked_steps, checked_pushes, checked_copies);
+  end
+
+  alloc_free_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) alloc_free);
+  push_owned_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) push_owned);
+  push_unheld_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) push_unheld);
+  push_walked_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) push_walked);
+  step_owned_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) step_owned);
+  step_count_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) step_count_ok);
+  step_frees_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) step_frees_ok);
+  deq_queued_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) deq_queued);
+  release_held_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) release_held);
+  requeue_held_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) requeue_held);
+  total_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) total);
+  settled_check :
   assert property (@(posedge clk) disable iff (!rst_n || broken) settled);
 `endif
 

@@ -51,8 +51,46 @@ module tb_formal;
       .watched(watched)
   );
 
+  // cell block: frames written, dropped or released at random, scrubs of its three small RAMs
+  logic wr_go;
+  logic end_go;
+  logic end_drop;
+  logic [1:0] end_copies;
+  logic release_go;
+  logic [1:0] release_pick;
+  logic scrub_go;
+  logic [1:0] scrub_table;
+  logic [3:0] scrub_row;
+
+  tsn_formal_cells #(
+      .Scrub (1'b1),
+      .Frames(4),
+      .Cfg   (tsn_pkg::CfgFormal)
+  ) u_cells (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_go       (wr_go),
+      .end_go      (end_go),
+      .end_drop    (end_drop),
+      .end_copies  (end_copies),
+      .release_go  (release_go),
+      .release_pick(release_pick),
+      .scrub_go    (scrub_go),
+      .scrub_table (scrub_table),
+      .scrub_row   (scrub_row)
+  );
+
   initial begin
     rst_n = 1'b0;
+    wr_go = 1'b0;
+    end_go = 1'b0;
+    end_drop = 1'b0;
+    end_copies = '0;
+    release_go = 1'b0;
+    release_pick = '0;
+    scrub_go = 1'b0;
+    scrub_table = '0;
+    scrub_row = '0;
     take = 1'b0;
     push_valid = 1'b0;
     push_id = '0;
@@ -75,6 +113,15 @@ module tb_formal;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       take = u_pool.avail_valid && ($urandom_range(3) != 0);
+      wr_go = $urandom_range(1) == 0;
+      end_go = $urandom_range(3) == 0;
+      end_drop = $urandom_range(4) == 0;
+      end_copies = 2'($urandom);
+      release_go = $urandom_range(1) == 0;
+      release_pick = 2'($urandom);
+      scrub_go = $urandom_range(7) == 0;
+      scrub_table = 2'($urandom);
+      scrub_row = 4'($urandom);
       push_valid = 1'b0;
       if (owned != '0 && $urandom_range(2) == 0) begin
         int unsigned pick;
@@ -93,7 +140,9 @@ module tb_formal;
         base = watched - 16'd24;
       end
       if (cycle % 200 == 0) base = watched - 16'($urandom_range(40));
-      case ($urandom_range(19))
+      case ($urandom_range(
+          19
+      ))
         0: kind = OpTimer;
         1: kind = OpReset;
         default: kind = OpFrame;
@@ -111,12 +160,13 @@ module tb_formal;
         pushed++;
       end
     end
-    if (taken < 1000 || pushed < 1000 || watched_frames < 100) begin
-      $display("FAIL stimulus too thin: %0d taken, %0d pushed, %0d watched frames", taken, pushed,
-               watched_frames);
+    if (taken < 1000 || pushed < 1000 || watched_frames < 100 ||
+        u_cells.u_check.checked_steps < 1000 || u_cells.u_check.checked_pushes < 1000) begin
+      $display("FAIL stimulus too thin: %0d taken, %0d pushed, %0d watched frames, %0d steps",
+               taken, pushed, watched_frames, u_cells.u_check.checked_steps);
     end else begin
-      $display("PASS %0d cells taken, %0d pushed, %0d watched frames", taken, pushed,
-               watched_frames);
+      $display("PASS %0d cells taken, %0d pushed, %0d watched frames, %0d release steps", taken,
+               pushed, watched_frames, u_cells.u_check.checked_steps);
     end
     $finish;
   end
