@@ -14,7 +14,9 @@ bind tsn_bufmgr tsn_formal_bufmgr_check #(
     // The proof injects no error, and the RAM error flags would pull the cell data into it.
     .ecc_error    (1'b0),
 `else
-    .ecc_error    (err_double != '0),
+    // An uncorrectable word of a data bank (errors 0 to 3) or of an admission count loses no
+    // cell, so only the link, release count, free FIFO and queue RAMs stop the checks.
+    .ecc_error    (err_double[AdmRamBase-1:4] != '0),
 `endif
     .wr_fire      (cell_wr_valid && cell_wr_ready),
     .wr_cell      (alloc_cell),
