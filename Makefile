@@ -278,7 +278,7 @@ GATE_LEMMAS := hold state part above0 above1 falls read sum fits
 GATE_PORTS := 0 1 2
 # Cell conservation of the whole buffer manager (formal-bufmgr-bmc) and the attempt at an unbounded
 # proof of the cell block (formal-bufmgr-cells_prove) take longer and run outside CI.
-FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove bufmgr-cells_bmc \
+FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove bufmgr-cells_bmc bufmgr-cells_scrub \
 	$(foreach p,$(GATE_PORTS),$(addprefix gate-port$(p)_,$(GATE_LEMMAS)) gate-port$(p))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))

@@ -89,7 +89,8 @@ Unit testbenches
        cell and descriptor free at the end of each phase (DR-3), the post-reset walk from random
        RAM contents with no port open during it and then every word of every RAM and state array
        read behind the ports and checked against the code (R-10), copies returned to the head of
-       their queue under random traffic and dequeued again with their own copy descriptor
+       their queue under random traffic and dequeued again with their own copy descriptor, and
+       the cell conservation checker of the proofs in every cycle at both sizes
    * - ``unit-egress``
      - scheduler and editor
      - every frame's bytes and FCS for unedited frames, tag and R-TAG insertion at 64 and 1,522
@@ -1134,8 +1135,12 @@ the permit unit. Both ``unit-sched`` and the top-level testbench list that file,
 assertions run at every line port in the scheduler bench at every seed, in every top-level test of
 the full build and in the tests of the formal build. There every group of the proof is asserted
 and none is assumed. The top-level tests also check the rule at the MII with the testbench's own
-gate model (``tb_gate_check``). A task that ends in anything but a pass, including a timeout after
-``FORMAL_TIMEOUT`` (600 s), fails the target.
+gate model (``tb_gate_check``). The cell conservation checker of the buffer manager
+(``tsn_formal_bufmgr_check``) is bound the same way, into ``tsn_bufmgr`` in ``unit-bufmgr`` and in
+its proof. Its harnesses reach into the unit, so the unit and the harness are read together with
+their concurrent assertions ignored, and the immediate properties sit in two small modules
+(``tsn_formal_props.sv``) read on their own. A task that ends in anything but a pass, including a
+timeout after ``FORMAL_TIMEOUT`` (600 s), fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -1166,6 +1171,21 @@ gate model (``tb_gate_check``). A task that ends in anything but a pass, includi
        task family (two 10G, one 1G) with the inputs of the other ports tied to zero
      - the closed-gate rule and its lemmas below
      - proved (k-induction, depth 2, bitwuzla)
+   * - ``formal-bufmgr-cells_bmc``
+     - cell block of the buffer manager (``tsn_bufmgr_cells``: free cell pool, link and release
+       count RAMs, release walk, drop port) at 16 cells, with frame slots in place of admission
+       and the queues
+     - cell conservation (below)
+     - bounded, depth 42 cycles
+   * - ``formal-bufmgr-cells_scrub``
+     - the same, with scrub requests on the link, release count and free cell FIFO RAMs
+     - cell conservation (below)
+     - bounded, depth 42 cycles
+   * - ``formal-bufmgr-bmc`` (outside CI)
+     - whole buffer manager (``tsn_bufmgr``) at the formal build: 4 ports, 32 queues, 16 cells, 32
+       copy descriptors
+     - cell conservation (below)
+     - bounded, depth 44 cycles
 
 The number is free, so the proofs cover a window that straddles zero. A number that has fallen
 behind the window is rogue until the counter wraps back to it, and it may then pass again, as the
@@ -1322,9 +1342,135 @@ The other MAC's permitted frame whose start has not been reported is counted in 
 so the case of a 982-byte express frame permitted one cycle ahead of a 1,424-byte preemptable
 frame on an idle 10G port is covered by the rule.
 
-Not proved yet: cell conservation across the whole buffer manager (reference counts, release walk,
-flush and drop), the FRER pipeline with its hazard bypass and the staggered second copy, and the
-ordering property. The pool proof of ``formal-pool-prove4`` with abc pdr at 8 and at 16 cells,
+Cell conservation
+~~~~~~~~~~~~~~~~~
+
+The checker keeps a shadow of every cell and of every frame. A cell is owned from the cycle it is
+written until it is pushed into the free cell FIFO, and it joins the frame of the cell named by
+``cell_wr_link_prev``. A frame is named by a tag that it keeps while it owns a cell, and not by
+its head cell, because the last copy frees the head cell in its first step and a new frame can take
+that cell before the walk ends. A frame holds its cells while it is written and until it is
+enqueued or dropped, and then through every copy that is queued or dequeued and not yet released.
+Its copy count is the number of ports in the mask it is enqueued with. The checker counts the
+release steps on every cell. Every event comes from the ports of the buffer manager except the
+release steps, the pushes into the free cell FIFO and the idle state of the drop and release paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds
+   * - ``alloc_free``
+     - a cell is written only while it is free
+   * - ``push_owned``, ``push_unheld``, ``push_walked``
+     - a cell is pushed into the free cell FIFO only while it is owned, only when no frame, queued
+       copy or dequeued copy holds it any more, and only after as many release steps as its frame
+       has copies (none for a dropped frame)
+   * - ``step_owned``
+     - a release step is of an owned cell whose frame has had more copies released than there
+       were steps on the cell
+   * - ``step_count``
+     - the release count that a step takes, read or bypassed, equals the number of earlier steps
+       on the cell since it was written
+   * - ``step_frees``
+     - a step frees its cell exactly when it is the step of the last copy
+   * - ``deq_queued``
+     - a dequeued copy belongs to a frame with a queued copy, and its record gives that frame's
+       cell and copy counts
+   * - ``release_held``, ``requeue_held``
+     - every release and every return to a queue is of a dequeued copy, a rule of the scheduler
+   * - ``total``
+     - the free cell count plus the owned cells equals the 16 cells of the buffer
+   * - ``settled``
+     - while no dropped frame waits and no release waits or walks, every owned cell belongs to a
+       frame that still holds it
+
+In simulation the checker is bound into both buffer managers of ``unit-bufmgr`` (formal and layout
+sizes), and ``unit-formal`` drives the cell block harness for 200,000 cycles with random frames,
+drops, releases and scrubs. After an uncorrectable error in the link, release count, free cell FIFO
+or queue RAMs the checker stops until the next reset, because such an error may lose cells by
+design. Errors in the data banks and the admission counts leave it on. At the end of a run it
+prints what it checked.
+
+.. list-table:: Checks made in simulation at seed 1
+   :header-rows: 1
+
+   * - Test
+     - Release steps
+     - Returned cells
+     - Dequeued copies
+   * - ``unit-bufmgr``, formal size
+     - 16,669
+     - 15,712
+     - 7,680
+   * - ``unit-bufmgr``, layout size
+     - 40,664
+     - 13,297
+     - 7,584
+   * - ``unit-formal``, cell block
+     - 85,697
+     - 42,736
+     - 18,137
+
+The whole-unit harness writes one frame at a time and offers it to admission with any drop reason,
+class and port mask, and it may write the next frame while one waits. A frame cut at its first cell
+has no cell and is always dropped. An admitted frame waits in one register, where any of its copies
+can be removed as FRER does. Up to two dequeued copies are held, and each is released or returned
+to its queue once, with the cell and copy counts of the record read at dequeue. Cell reads of any
+cell and the admission limits are free in every cycle. Every request is held with its data until it
+is taken, and a queue is dequeued only while ``queue_nonempty`` shows it. Scrub requests are off in
+the task, because the error flags of the bank scrub pull the four data banks into the model. The
+cell block harness ends a frame into a drop, whose cells it returns through the drop port, or into
+one of three slots with one to four copies, whose release requests it sends in any order. It reads
+no cell. In ``formal-bufmgr-cells_scrub`` it sends one scrub request at a time to any word of the
+link, release count or free cell FIFO RAM, held until taken.
+
+The post-reset walk takes 32 cycles with every port closed, so the first cell is written in cycle
+33. Within 42 cycles the cell block harness writes, drops and releases frames of a few cells, with
+two steps on one cell back to back (the count bypass). Within 44 cycles the whole unit admits,
+drops and enqueues frames, returns the cells of frames dropped at admission and at enqueue, and
+links copies onto queues, but no dequeue response or release occurs before cycle 46.
+
+.. list-table:: Bounded runs, as SymbiYosys reports them on the shared machine under a load of about 20
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Time
+   * - ``make formal-bufmgr-cells_bmc``
+     - yices, depth 42
+     - 18 s wall-clock, 12 s of processor time
+   * - ``make formal-bufmgr-cells_scrub``
+     - yices, depth 42
+     - 39 s wall-clock, 27 s of processor time
+   * - ``make formal-bufmgr-bmc``
+     - abc bmc3, depth 44
+     - 455 s wall-clock, 84 s of processor time
+
+Each step beyond these depths costs several times the one before. On the cell block, abc bmc3
+passed step 42 after 32 s and had not finished step 43 two minutes later, yices passed steps 0 to
+43 in 51 s and had not finished step 44 within another 50 s, and btormc passed bound 44 after
+about 8 min. On the whole unit with scrub requests on, yices passed steps 0 to 46 in 6 min and had
+not finished step 47 after 8 more minutes, and abc bmc3 with scrubs off passed step 45 after 304 s.
+No bound therefore reaches a cell freed and taken again, which comes only from the free cell FIFO
+once the 16 cells never used have been taken.
+
+A planted fault in a copy of ``tsn_bufmgr_release`` that writes back the count it read, without
+the increment, for a step that does not free its cell fails ``formal-bufmgr-cells_bmc`` and
+``formal-bufmgr-cells_scrub`` in step 41 on ``step_count``. In simulation it fails ``unit-formal``
+and ``unit-bufmgr`` at their first such step on ``step_count_check``. A planted fault in a copy
+of ``tsn_bufmgr_drop`` that ends the return of a dropped frame one cell early fails
+``formal-bufmgr-bmc`` in step 42 on ``settled``.
+
+The attempt at an unbounded proof of the cell block with abc pdr (task ``cells_prove``, outside CI
+and listed in the known issues) was run by hand without a time limit. It had proved one of the
+twelve properties and reached frame 47 when it was stopped after 18 min of wall-clock time and
+476 s of processor time. No induction invariant has been written for the free cell FIFO, the link
+chains or the release counts.
+
+Not proved yet: cell conservation beyond the bounds above (releases and reuse in the whole unit,
+flush, scrub races on the release counts and frames of more than a few cells), the FRER pipeline
+with its hazard bypass and the staggered second copy, and the ordering property. The pool proof of ``formal-pool-prove4`` with abc pdr at 8 and at 16 cells,
 run by hand on the loaded machine, had not ended when it was stopped after 900 s (673 s of
 processor time) and after 1,200 s of wall-clock time. A mutant of each proved unit (the pool's write pointer held, the recovery's
 history test removed, its rogue test removed) was run against its task by hand and failed it.

@@ -114,6 +114,7 @@ module tsn_formal_bufmgr #(
   scrub_rsp_t scrub_rsp;
 
   // outputs that no property reads
+  // verilator lint_off UNUSEDSIGNAL
   logic rd_rsp_valid;
   cell_rd_rsp_t rd_rsp;
   logic [CellIdW:0] free_cells;
@@ -123,6 +124,7 @@ module tsn_formal_bufmgr #(
   fault_t fault;
   logic init_done;
   logic [NumPorts-1:0] admission_drop;
+  // verilator lint_on UNUSEDSIGNAL
 
   tsn_bufmgr #(
       .Cfg(Cfg)

@@ -295,11 +295,17 @@ module tsn_formal_bufmgr_check #(
       .ok(settled)
   );
 `else
-  int unsigned checked_steps = 0;
-  int unsigned checked_pushes = 0;
-  int unsigned checked_copies = 0;
+  int unsigned checked_steps;
+  int unsigned checked_pushes;
+  int unsigned checked_copies;
 
-  always_ff @(posedge clk) begin
+  initial begin
+    checked_steps  = 0;
+    checked_pushes = 0;
+    checked_copies = 0;
+  end
+
+  always @(posedge clk) begin
     if (rst_n && !broken) begin
       checked_steps  <= checked_steps + 32'(step);
       checked_pushes <= checked_pushes + 32'(push_valid);

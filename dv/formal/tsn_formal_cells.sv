@@ -9,7 +9,6 @@ module tsn_formal_cells #(
     parameter logic [11:0] Prove = '1,
     parameter tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NumCells = Cfg.num_cells,
-    localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg),
     localparam int unsigned CellW = $clog2(NumCells),
     localparam int unsigned WalkW = $clog2(2 * NumCells),
     localparam int unsigned FrameW = $clog2(Frames)
@@ -71,7 +70,6 @@ module tsn_formal_cells #(
   assign walk_we = walk_q && !walk_index_q[0];
 
   // cell block
-  logic alloc_valid;
   logic [CellIdW-1:0] alloc_cell;
   logic cell_wr_valid;
   logic cell_wr_ready;
@@ -87,6 +85,7 @@ module tsn_formal_cells #(
   logic [CellIdW:0] free_cells;
 
   // outputs that no property reads
+  // verilator lint_off UNUSEDSIGNAL
   logic rd_ready;
   logic rd_rsp_valid;
   cell_rd_rsp_t rd_rsp;
@@ -98,6 +97,8 @@ module tsn_formal_cells #(
   logic [6:0] err_single;
   logic [6:0] err_double;
   logic [6:0][15:0] err_index;
+  logic alloc_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [1:0] scrub_q;
   logic [1:0] scrub_table_q;
