@@ -276,9 +276,9 @@ coverage:
 # only lemmas that the tasks before it in GATE_LEMMAS prove, so the rule task runs after them.
 GATE_LEMMAS := hold state part above0 above1 falls read sum fits
 GATE_PORTS := 0 1 2
-# Cell conservation of the whole buffer manager (formal-bufmgr-bmc) and the attempt at an unbounded
-# proof of the cell block (formal-bufmgr-cells_prove) take longer and run outside CI.
-FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove bufmgr-cells_bmc bufmgr-cells_scrub \
+# The attempt at an unbounded proof of cell conservation (bufmgr-cells_prove) does not end and
+# runs outside CI.
+FORMAL_TASKS := pool-prove4 pool-bmc16 recover-prove bufmgr-cells_bmc bufmgr-cells_scrub bufmgr-bmc \
 	$(foreach p,$(GATE_PORTS),$(addprefix gate-port$(p)_,$(GATE_LEMMAS)) gate-port$(p))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))

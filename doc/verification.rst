@@ -1181,7 +1181,7 @@ timeout after ``FORMAL_TIMEOUT`` (600 s), fails the target.
      - the same, with scrub requests on the link, release count and free cell FIFO RAMs
      - cell conservation (below)
      - bounded, depth 42 cycles
-   * - ``formal-bufmgr-bmc`` (outside CI)
+   * - ``formal-bufmgr-bmc``
      - whole buffer manager (``tsn_bufmgr``) at the formal build: 4 ports, 32 queues, 16 cells, 32
        copy descriptors
      - cell conservation (below)
@@ -1426,10 +1426,11 @@ no cell. In ``formal-bufmgr-cells_scrub`` it sends one scrub request at a time t
 link, release count or free cell FIFO RAM, held until taken.
 
 The post-reset walk takes 32 cycles with every port closed, so the first cell is written in cycle
-33. Within 42 cycles the cell block harness writes, drops and releases frames of a few cells, with
-two steps on one cell back to back (the count bypass). Within 44 cycles the whole unit admits,
-drops and enqueues frames, returns the cells of frames dropped at admission and at enqueue, and
-links copies onto queues, but no dequeue response or release occurs before cycle 46.
+33. Within 42 cycles the cell block harness writes, drops and releases frames of a few cells, and
+two steps on one cell can follow each other (the count bypass). Within 44 cycles the whole unit
+can admit, drop and enqueue frames, return the cells of frames dropped at admission and link
+copies onto queues. A dequeue response comes no earlier than cycle 46, so the whole-unit task
+checks no release.
 
 .. list-table:: Bounded runs, as SymbiYosys reports them on the shared machine under a load of about 20
    :header-rows: 1
@@ -1445,7 +1446,10 @@ links copies onto queues, but no dequeue response or release occurs before cycle
      - 39 s wall-clock, 27 s of processor time
    * - ``make formal-bufmgr-bmc``
      - abc bmc3, depth 44
-     - 455 s wall-clock, 84 s of processor time
+     - 50 s wall-clock, 54 s of processor time
+
+An earlier run of the whole-unit task, which had 18% of a processor, took 455 s of wall-clock time,
+within 150 s of the 600-s limit of a formal task.
 
 Each step beyond these depths costs several times the one before. On the cell block, abc bmc3
 passed step 42 after 32 s and had not finished step 43 two minutes later, yices passed steps 0 to
@@ -1464,14 +1468,16 @@ of ``tsn_bufmgr_drop`` that ends the return of a dropped frame one cell early fa
 
 The attempt at an unbounded proof of the cell block with abc pdr (task ``cells_prove``, outside CI
 and listed in the known issues) was run by hand without a time limit. It had proved one of the
-twelve properties and reached frame 47 when it was stopped after 18 min of wall-clock time and
+twelve properties (the harness returns no copy to a queue, so ``requeue_held`` holds there
+trivially) and reached frame 47 when it was stopped after 18 min of wall-clock time and
 476 s of processor time. No induction invariant has been written for the free cell FIFO, the link
 chains or the release counts.
 
-Not proved yet: cell conservation beyond the bounds above (releases and reuse in the whole unit,
-flush, scrub races on the release counts and frames of more than a few cells), the FRER pipeline
-with its hazard bypass and the staggered second copy, and the ordering property. The pool proof of ``formal-pool-prove4`` with abc pdr at 8 and at 16 cells,
-run by hand on the loaded machine, had not ended when it was stopped after 900 s (673 s of
+Not proved yet: cell conservation beyond the bounds above (releases, returns to a queue and the
+reuse of freed cells in the whole unit, and frames, walks and scrub races longer than the bounds
+reach), the FRER pipeline with its hazard bypass and the staggered second copy, and the ordering
+property. The pool proof of ``formal-pool-prove4`` with abc pdr at 8 and at 16 cells, run by hand
+on the loaded machine, had not ended when it was stopped after 900 s (673 s of
 processor time) and after 1,200 s of wall-clock time. A mutant of each proved unit (the pool's write pointer held, the recovery's
 history test removed, its rogue test removed) was run against its task by hand and failed it.
 
