@@ -1440,13 +1440,13 @@ checks no release.
      - Time
    * - ``make formal-bufmgr-cells_bmc``
      - yices, depth 42
-     - 18 s wall-clock, 12 s of processor time
+     - 8 s wall-clock, 9 s of processor time
    * - ``make formal-bufmgr-cells_scrub``
      - yices, depth 42
-     - 39 s wall-clock, 27 s of processor time
+     - 31 s wall-clock, 35 s of processor time
    * - ``make formal-bufmgr-bmc``
      - abc bmc3, depth 44
-     - 50 s wall-clock, 54 s of processor time
+     - 67 s wall-clock, 70 s of processor time
 
 An earlier run of the whole-unit task, which had 18% of a processor, took 455 s of wall-clock time,
 within 150 s of the 600-s limit of a formal task.

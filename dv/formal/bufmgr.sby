@@ -21,7 +21,7 @@ cells_prove: abc pdr
 
 [script]
 read_slang -D FORMAL tsn_formal_props.sv --top tsn_formal_assert --top tsn_formal_assume
-bmc: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_secded_enc.sv tsn_secded_dec.sv tsn_ram_sp.sv tsn_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsn_bufmgr_scrub.sv tsn_bufmgr_pool.sv tsn_bufmgr_release.sv tsn_bufmgr_cells.sv tsn_bufmgr_drop.sv tsn_bufmgr_adm.sv tsn_bufmgr_queue.sv tsn_bufmgr.sv tsn_formal_bufmgr_check.sv tsn_formal_bufmgr_bind.sv tsn_formal_bufmgr.sv --top tsn_formal_bufmgr -G Scrub=0
+bmc: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_secded_enc.sv tsn_secded_dec.sv tsn_ram_sp.sv tsn_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsn_bufmgr_scrub.sv tsn_bufmgr_pool.sv tsn_bufmgr_release.sv tsn_bufmgr_cells.sv tsn_bufmgr_drop.sv tsn_bufmgr_adm.sv tsn_bufmgr_queue.sv tsn_bufmgr.sv tsn_formal_bufmgr_check.sv tsn_formal_bufmgr_bind.sv tsn_formal_bufmgr.sv --top tsn_formal_bufmgr
 cells_bmc: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_secded_enc.sv tsn_secded_dec.sv tsn_ram_sp.sv tsn_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsn_bufmgr_scrub.sv tsn_bufmgr_pool.sv tsn_bufmgr_release.sv tsn_bufmgr_cells.sv tsn_formal_bufmgr_check.sv tsn_formal_cells.sv --top tsn_formal_cells
 cells_scrub: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_secded_enc.sv tsn_secded_dec.sv tsn_ram_sp.sv tsn_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsn_bufmgr_scrub.sv tsn_bufmgr_pool.sv tsn_bufmgr_release.sv tsn_bufmgr_cells.sv tsn_formal_bufmgr_check.sv tsn_formal_cells.sv --top tsn_formal_cells -G Scrub=1
 cells_prove: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.sv tsn_secded_enc.sv tsn_secded_dec.sv tsn_ram_sp.sv tsn_ram_1r1w.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv tsn_bufmgr_scrub.sv tsn_bufmgr_pool.sv tsn_bufmgr_release.sv tsn_bufmgr_cells.sv tsn_formal_bufmgr_check.sv tsn_formal_cells.sv --top tsn_formal_cells

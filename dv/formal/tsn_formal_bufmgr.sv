@@ -5,8 +5,8 @@
 module tsn_formal_bufmgr #(
     parameter int unsigned MaxCells = tsn_pkg::MaxFrameCells,
     parameter int unsigned Held = 2,
-    parameter bit Scrub = 1'b1,
-    parameter bit Limits = 1'b1,
+    // scrub requests pull the data banks into the model through the error flags of their scrub
+    parameter bit Scrub = 1'b0,
     localparam tsn_pkg::cfg_t Cfg = tsn_pkg::CfgDefault,
     localparam int unsigned NumPorts = tsn_pkg::num_ports(Cfg),
     localparam int unsigned NumQueues = tsn_pkg::num_queues(Cfg),
@@ -66,19 +66,6 @@ module tsn_formal_bufmgr #(
       .ok(rst_n == !init_q)
   );
 
-  // admission limits, or none that a frame can reach
-  csr_cfg_t cfg;
-
-  always_comb begin
-    cfg = csr_cfg;
-    if (!Limits) begin
-      cfg.queue_cell_limit = '1;
-      cfg.port_cell_limit = '1;
-      cfg.total_cell_limit = '1;
-      cfg.copy_reserve = '0;
-    end
-  end
-
   // buffer manager
   logic alloc_valid;
   logic [CellIdW-1:0] alloc_cell;
@@ -131,7 +118,7 @@ module tsn_formal_bufmgr #(
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .csr_cfg           (cfg),
+      .csr_cfg           (csr_cfg),
       .alloc_valid       (alloc_valid),
       .alloc_cell        (alloc_cell),
       .cell_wr_valid     (cell_wr_valid),

@@ -140,9 +140,7 @@ module tb_formal;
         base = watched - 16'd24;
       end
       if (cycle % 200 == 0) base = watched - 16'($urandom_range(40));
-      case ($urandom_range(
-          19
-      ))
+      case ($urandom_range(19))
         0: kind = OpTimer;
         1: kind = OpReset;
         default: kind = OpFrame;
