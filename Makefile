@@ -136,13 +136,15 @@ top: $(addprefix top-,$(TOP_TESTS))
 
 # The same testbench on the formal build (two 10G ports, one 1G port, 16 cells), for cases that
 # need its small buffer. Its generated C++ is about 60% of that of the full build.
+# The cell conservation checker is bound into its buffer manager, which has the checker's size.
 TOPF_TESTS ?= two_long_frames
 TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
+CONSERVATION := dv/formal/tsn_formal_bufmgr_check.sv dv/formal/tsn_formal_bufmgr_bind.sv
 
 $(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/formal.f \
-	rtl/full.f dv/tb/tb_top.f $(TB_C)
+	rtl/full.f dv/tb/tb_top.f $(TB_C) $(CONSERVATION)
 	mkdir -p $(BUILD)/top-formal
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f \
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f $(CONSERVATION) \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C) $(TB_C)) \
 		>$(BUILD)/top-formal/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top-formal/build.log; echo "FAIL  top-formal (build)"; exit 1)

@@ -1386,8 +1386,9 @@ release steps, the pushes into the free cell FIFO and the idle state of the drop
        frame that still holds it
 
 In simulation the checker is bound into both buffer managers of ``unit-bufmgr`` (formal and layout
-sizes), and ``unit-formal`` drives the cell block harness for 200,000 cycles with random frames,
-drops, releases and scrubs. After an uncorrectable error in the link, release count, free cell FIFO
+sizes) and into the buffer manager of the top-level tests on the formal build, and ``unit-formal``
+drives the cell block harness for 200,000 cycles with random frames, drops, releases and scrubs.
+It is not bound in the full build, whose 8,192 cells it would scan every cycle. After an uncorrectable error in the link, release count, free cell FIFO
 or queue RAMs the checker stops until the next reset, because such an error may lose cells by
 design. Errors in the data banks and the admission counts leave it on. At the end of a run it
 prints what it checked.
@@ -1411,6 +1412,10 @@ prints what it checked.
      - 85,697
      - 42,736
      - 18,137
+   * - ``topf-two_long_frames``, also at seeds 2 and 3
+     - 2
+     - 17
+     - 2
 
 The whole-unit harness writes one frame at a time and offers it to admission with any drop reason,
 class and port mask, and it may write the next frame while one waits. A frame cut at its first cell
