@@ -1428,7 +1428,10 @@ the task, because the error flags of the bank scrub pull the four data banks int
 cell block harness ends a frame into a drop, whose cells it returns through the drop port, or into
 one of three slots with one to four copies, whose release requests it sends in any order. It reads
 no cell. In ``formal-bufmgr-cells_scrub`` it sends one scrub request at a time to any word of the
-link, release count or free cell FIFO RAM, held until taken.
+link, release count or free cell FIFO RAM, held until taken. Both environments are narrower than
+the interface allows, because the ingress writes the frames of several sources interleaved and
+FRER and the scheduler hold more frames and copies than one register and two slots. The table
+port is left idle.
 
 The post-reset walk takes 32 cycles with every port closed, so the first cell is written in cycle
 33. Within 42 cycles the cell block harness writes, drops and releases frames of a few cells, and
