@@ -28,6 +28,7 @@ cells_prove: read_slang --ignore-assertions -D TSN_CFG_FORMAL -D FORMAL tsn_pkg.
 bmc: prep -top tsn_formal_bufmgr
 ~bmc: prep -top tsn_formal_cells
 flatten
+# only the logic that the properties read is kept, so that the data banks leave the model
 select -set coi t:$check t:$assert t:$assume %u %u %ci*
 delete c:* @coi %d
 opt_clean
