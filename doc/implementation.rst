@@ -689,8 +689,7 @@ clock, and the buffers stay until a budget of the top-level tree is known.
 The register unit (``make pnr-csr``) has 26,355 cells and no macros after synthesis in the flow.
 At 30% utilization I/O placement stopped with ``PPL-0024``, because the die perimeter of 426 um
 holds 4,372 pin positions for its 5,035 ports. At 20% the die is 129.9 um square, and the run
-was given four threads at the lowest priority. It was stopped when it reached detailed routing,
-so that the two routers would not hold memory at once while the host timestamp unit routed.
+was given two threads at low priority.
 
 .. list-table::
    :header-rows: 1
@@ -730,9 +729,21 @@ so that the two routers would not hold memory at once while the host timestamp u
      - +22.1
      - 12 min
      - 1.23 GB
+   * - detailed route and finish
+     - 37,530
+     - 24.6%
+     - +59.7
+     - +19.1
+     - 2 h 52 min
+     - 12.1 GB
 
 Its clock tree step inserts 4,834 hold buffers, and global route routed 37,435 nets with no
-overflow and at most 18.8% of the routing capacity used.
+overflow and at most 18.8% of the routing capacity used. The repair after global route inserts two
+buffers. Detailed routing left 7,681 violations after its first iteration, 942, 602 and 10 after
+the next three and none after the fifth. The wall time of that step includes about an hour in
+which the run was stopped to free the cores, and the whole run took 145 min of processor time.
+``pnr/check_reports.py`` passes it with all 37,441 nets routed (the 37,439 of global route and the
+two of the inserted buffers), no DRC or antenna violation and no negative slack.
 
 A run of the safety unit was stopped in global placement, because Yosys in the flow gave it
 175,303 cells, far more than a single run takes in this time.

@@ -80,6 +80,21 @@ def read_drc(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
 
+# The repair after global route can insert buffers, each with a net of its own, after the global
+# route count was taken. Every such net must reach the detailed router as well.
+def buffers_after_global_route(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    added = 0
+    for line in path.read_text().splitlines():
+        if "RSZ-0038" in line:
+            match = re.search(r"Inserted (\d+) buffers in (\d+) nets", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line {line!r}")
+            added += int(match.group(1))
+    return added
+
+
 def check(work_home, unit):
     base = Path("asap7") / unit / "base"
     results = work_home / "results" / base
@@ -90,7 +105,8 @@ def check(work_home, unit):
     drc = read_drc(work_home / "reports" / base / "5_route_drc.rpt")
 
     failures = []
-    if metrics["detailedroute__route__net"] != metrics["globalroute__route__net"]:
+    added = buffers_after_global_route(work_home / "logs" / base / "5_1_grt.log")
+    if metrics["detailedroute__route__net"] != metrics["globalroute__route__net"] + added:
         failures.append("nets left unrouted")
     if metrics["detailedroute__route__drc_errors"] != 0 or drc != 0:
         failures.append(f"{drc} router DRC violations")
