@@ -572,7 +572,7 @@ file (``pnr/constraint.sdc``). The results go to ``$(BUILD)/pnr``. The target do
        (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``), ``MACRO_PLACE_HALO = 10 10``,
        ``GDS_ALLOW_EMPTY = fake.*``
    * - Memory limit
-     - ``SYNTH_MEMORY_MAX_BITS = 4240``, the 10G receive FIFO
+     - ``SYNTH_MEMORY_MAX_BITS = 4528``, the host receive staging (4 entries of 1,132 bits), above the 10G receive FIFO of 4,240 bits
    * - Floorplan
      - 30% core utilization (20% for ``csr``), placement density 0.55
 

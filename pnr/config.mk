@@ -16,9 +16,10 @@ export SYNTH_SLANG_ARGS = -y $(TSN_ROOT)/rtl/macros
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(TSN_ROOT)/pnr/constraint.sdc
 
-# The 10G receive FIFO holds 16 x 265 bits in flip-flops, because the macros have one clock, so
-# the limit is raised to that array.
-export SYNTH_MEMORY_MAX_BITS = 4240
+# The 10G receive FIFO holds 16 x 265 bits in flip-flops, because the macros have one clock, and
+# the host receive adapter stages 4 frame entries of 1,132 bits in flip-flops, so the limit is
+# raised to the larger of the two arrays.
+export SYNTH_MEMORY_MAX_BITS = 4528
 
 # Adders are left to the Kogge-Stone map of the synthesis step, as in make synth.
 export ADDER_MAP_FILE =
