@@ -265,8 +265,10 @@ module tsn_mm_tx #(
   logic merged;
 
   // A frame taken while preemption was active has been reported started under it, so it still
-  // leaves with SMD-S if preemption stops before its first byte.
-  assign merged = (active || head.merge) && link_up;
+  // leaves with SMD-S if preemption stops before its first byte. A frame taken whole while it was
+  // not active leaves whole and is not held when preemption becomes active before its start,
+  // because the abandon cannot reach a frame whose end word has left the MAC.
+  assign merged = (head.merge || (active && eof_count_q == '0)) && link_up;
   // A start in the cycle of an abandon would be emptied from the buffer under its own preamble.
   assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
       !abandon_d && (!merged || (!hold && lookahead_ready));
@@ -812,6 +814,8 @@ module tsn_mm_tx #(
   assert property (@(posedge clk) disable iff (!rst_n) abandon |=> !abandon);
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(op_valid && op_ready && op_start && op_preempt && (abandon_d || abandon)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid && op_ready && op_start && op_preempt |-> eof_count_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    op_valid && op_ready && op_start && op_preempt |-> pre_open);
   assert property (@(posedge clk) disable iff (!rst_n)

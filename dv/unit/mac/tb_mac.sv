@@ -2836,6 +2836,24 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the stops");
     $display("stops of preemption done at %0t", $time);
 
+    // preemption becomes active while a preemptable frame waits to start
+    fork
+      begin
+        tx_enable_whole(PortXg, 0);
+        tx_enable_whole(PortXg, 1);
+        tx_enable_partial(PortXg, 110);
+        tx_enable_partial(PortXg, $urandom_range(600, 124));
+      end
+      begin
+        tx_enable_whole(PortG, 0);
+        tx_enable_whole(PortG, 1);
+        tx_enable_partial(PortG, 110);
+        tx_enable_partial(PortG, $urandom_range(600, 124));
+      end
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the activations");
+    $display("activations of preemption done at %0t", $time);
+
     // gate closed at the MAC between the permit and the start, on both FIFOs
     fork
       for (int fifo = 0; fifo < 2; fifo++) tx_gate_closed(PortXg, fifo);
@@ -2920,5 +2938,6 @@ module tb_mac;
   `include "tb_mac_abandon.svh"
   `include "tb_mac_stop_tags.svh"
   `include "tb_mac_abandon_eof.svh"
+  `include "tb_mac_enable.svh"
 
 endmodule
