@@ -113,8 +113,9 @@ from their start events:
 
 The fragment limit applies once preemption has been active for 8 cycles, and only to a
 preemptable frame whose start event arrived after that point, or while no preemptable frame is
-counted. A frame that started while preemption was inactive is sent whole, and the 8 cycles cover
-a start event that reaches the core later than the status change that followed it.
+counted. A frame that started while preemption was inactive is counted whole, because it can
+leave whole, and the 8 cycles cover a start event that reaches the core later than the status
+change that followed it.
 
 The other MAC of the port can hold a permit whose start has not been reported yet. Its frame may
 reach the wire first, so it is counted as well:
@@ -178,7 +179,9 @@ merge sublayer must keep that limit true after preemption stops:
 A link loss flushes both FIFOs, so it needs none of these. The MAC merge sublayer follows the
 three rules as described under "Configuration changes" in "Frame preemption". The start of
 preemption needs no help from the MAC, because a frame that started before it is counted whole as
-described under "Permit timing".
+described under "Permit timing". The MAC merge sublayer sends a frame that it took whole before
+the start as it was taken, and abandons a frame taken only in part at its close as it abandons
+every merged frame that has not started.
 
 Withdrawal
 ~~~~~~~~~~

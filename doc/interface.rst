@@ -545,7 +545,8 @@ behind the withdrawn frame and get their permits once it has been reported.
 
 A preempted remainder that cannot be finished before the gate of its class closes is abandoned,
 and so is a preemptable frame that the MAC merge sublayer has taken but not started when its gate
-closes. The MAC merge sublayer signals the abandon to the transmit MAC while the frame is held. The MAC
+closes, if the frame is to leave with SMD-S. A frame that it sends whole with an SFD is not
+abandoned (see "Frame preemption"). The MAC merge sublayer signals the abandon to the transmit MAC while the frame is held. The MAC
 drops the rest of the frame and reports it ``ReportWithdrawn``. From then on it withdraws every
 frame that reaches the head of that FIFO, whether or not it has a permit, and drops every permit
 it receives, until the core resumes the FIFO. Reports arrive in FIFO order and a withdrawn frame

@@ -225,6 +225,17 @@ because it flushes the port. The rules are checked by ``unit-mac`` (one case for
 ports). The transmit counters of table port 3 count a frame later, from the SMD-S event of the
 port, so a frame abandoned before its first byte is not among the frames started on the port.
 
+When preemption becomes active, a preemptable frame that has not started is sent according to
+what the MAC merge holds of it. A frame whose end word was taken while preemption was not active
+is sent whole with an SFD, is not held and goes ahead of waiting express frames, as it would have
+without the change. Its permit counted it whole and without holds, and an abandon could no longer
+reach it, because the transmit MAC reports a frame sent once its end word has left. Such a frame
+fits the look-ahead buffer of the MAC merge and is therefore at most 96 bytes long. A frame of
+which only the first words were taken is merged at the activation. It leaves with SMD-S, waits
+behind hold, and is abandoned at the close of its class if it has not started by then.
+``unit-mac`` checks both on each port, with the activation by ``preempt_enable`` and by a
+received respond.
+
 The transmit MAC can take back the offer of the first word of a frame at a flush or when the gate
 of the frame's class is closed, because the MAC merge keeps nothing of an offer before it takes
 the word. Every later word of a frame stays offered until it is taken, except at an abandon.

@@ -60,7 +60,12 @@ Unit testbenches
        short frames offered whole behind a frame on the line that wait behind hold until their
        gate closes and are abandoned unstarted although hold then falls with the gate still
        closed, each copy sent once after the gate opens, short preemptable frames back to back
-       under active preemption at line rate (at least 99.5% on each port), verification that
+       under active preemption at line rate (at least 99.5% on each port), a frame of 64 to 96
+       bytes taken whole while responds owed to the partner keep the line busy and preemption
+       becomes active through ``preempt_enable`` or a received respond, with hold asserted before
+       the close and released after it (the frame must leave whole with an SFD ahead of the
+       close), frames of 110 bytes and of 124 to 600 bytes taken in part at the activation,
+       which must be abandoned unstarted at the close, verification that
        succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
