@@ -322,10 +322,11 @@ closed-gate check with preemption active, the gate lead and the formal build, C-
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
 preemptable frame before its start, C-73 from the one miss of the fault campaign, C-74 from a
-short preemptable frame taken whole behind another frame before its start, C-75 from the
-egress tags of express frames that pass a preemptable frame after preemption stops, and C-76
-and C-77 from the transmit count of a frame abandoned before its start and from an abandon
-that reaches the transmit MAC while a core reset clears its crossings.
+short preemptable frame taken whole behind another frame or before preemption becomes active,
+C-75 from the egress tags of express frames that pass a preemptable frame after preemption
+stops, C-76 and C-77 from the transmit count of a frame abandoned before its start and from an
+abandon that reaches the transmit MAC while a core reset clears its crossings, and C-78 from
+verify and respond mPackets sent ahead of permitted frames.
 
 .. list-table::
    :header-rows: 1
@@ -1122,9 +1123,13 @@ that reaches the transmit MAC while a core reset clears its crossings.
        so the abandon reaches it. Both port kinds share the change. Assertions check that no
        preemptable frame starts while ``pre_open`` is low and that an unstarted frame taken under
        active preemption has no end word in the buffer. A short frame taken whole while
-       preemption is not active and started after preemption became active leaves with SMD-S and
-       cannot be abandoned, so hold can delay it past its close although its permit counted it
-       whole. No test covers that case.
+       preemption was not active was still treated as merged once preemption became active
+       before its start, so hold delayed it past its close. ``tsn_mm_tx`` now treats a frame
+       whose first word was taken while preemption was not active as merged only while its end
+       word is still in the transmit MAC. Such a frame taken whole leaves whole with an SFD and
+       is not held, which its permit, counted whole, allows. A frame taken in part is merged at
+       the activation and abandoned at its close. An assertion checks that no frame starts with
+       SMD-S while its end word is in the buffer.
      - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, three short frames offered whole
        behind a frame on the line, each abandoned unstarted at the close although hold falls with
        the gate still closed, and short preemptable frames back to back at 99.95% on the 10G port
@@ -1137,7 +1142,20 @@ that reaches the transmit MAC while a core reset clears its crossings.
        ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its listed
        line alone. ``top-preempt_abandon_eof_gig`` (seed 1), which had 7 closed-gate violations
        before the change, passes after it with 7 frames taken behind the frame ahead, each
-       abandoned at the close and returned.
+       abandoned at the close and returned. For the activation, ``unit-mac`` at seeds 1 to 3 (on
+       each port, a frame of 64 to 96 bytes taken whole while eight responds owed to the partner
+       keep the line busy, preemption made active by ``preempt_enable`` with hold asserted before
+       it and by a received respond with hold asserted after it, the close placed after the frame
+       could have left and hold released after the close, and frames of 110 and of 124 to 600
+       bytes taken in part, each abandoned unstarted at the close). Before the change, at seed 1,
+       the new assertion fired in the first of these cases on the 10G port, and with assertions
+       off (run from the MAC merge cases on, ``+mm_only``) the four cases of a frame taken whole
+       failed on both ports with the frame sent with SMD-S after the close. After it
+       ``unit-mac`` passes at seeds 1 to 3, with short preemptable frames back to back at 99.95%
+       to 99.97% on the 10G port and 99.94% on the 1G port, and
+       ``top-preempt_abandon_eof_gig``, ``top-preempt_abandon_tag``, ``top-preempt_stop_tag``,
+       ``top-release_abandon``, ``top-preempt_gate_close_10g``, ``top-preempt_verify`` and
+       ``top-preempt_latency`` pass at seed 1.
    * - C-75
      - After preemption stopped, a preemptable frame that the MAC merge had taken under active
        preemption still waited, and express frames passed it as the rules of a configuration
@@ -1194,3 +1212,18 @@ that reaches the transmit MAC while a core reset clears its crossings.
        remainder, on both ports, a frame of each FIFO sent after every reset). At seeds 1 to 3
        the remainder ends with an error at the reset for delays of 0 to 1 or 0 to 2 core cycles
        and with its errored final fragment for the longer ones, on both ports.
+   * - C-78
+     - ``tsn_mm_tx`` sends an owed respond mPacket ahead of every frame at a frame boundary,
+       also ahead of an express frame whose permit has arrived and of a preemptable frame that
+       it has taken and reported started, and a frame permitted while its own verify mPacket is
+       on the line waits for it. A verify or respond occupies 84 byte times with its gap, and the
+       permit unit does not count it. An express frame, or a preemptable frame while preemption
+       is not active, that is permitted near the end of its window can therefore end after its
+       close by up to 84 byte times less the permit margin (16 bytes after reset) while the
+       partner or the port verifies.
+     - major
+     - No change. Either the MAC merge holds a respond back while a frame of either FIFO holds
+       its permit or waits in the look-ahead buffer, or the permit unit counts one verify and
+       one respond ahead of each frame while verification can run on the link. A permit margin
+       of at least 84 bytes per mPacket keeps the rule at the cost of that much of every window.
+     - None. Found by reading ``tsn_mm_tx`` (the order of its idle state) and the permit rule.

@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.95% on the 10G port, 99.94% on the 1G port | `make unit-mac` |
+| Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.97% on the 10G port, 99.94% on the 1G port (99.95% to 99.97% and 99.94% at seeds 1 to 3) | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 40 min 32 s on 8 cores at commit `99542bf`, the machine otherwise idle, with an object cache filled by earlier builds of nearly the same tree (265 min of user CPU time, with the two top-level builds, elaboration, 126 unit and top-level runs (two listed as known), 33 formal tasks, lint and 40 mutant rows); no two-core run was made, and the suite has not run as a whole since the changes below. `make test` now runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time (36% less, side by side on the loaded 8-core machine), and over the 101 grouped tests the 83 bring-ups left out are about 40 min of CPU time. From the CPU times of the 8-core runs, a two-core run is expected at about 127 to 138 min by the sum of its parts and at about 155 to 170 min from the total of the last complete cold run, so the two-core limit is still not met | `bash .ci/run`, `make topg-<n>` against `make top-<name>` |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test); the scheduler's copy list alone (+304 ps, `make synth-egress_copies`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the whole gate unit and the whole scheduler did not finish on the shared machine, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
