@@ -141,7 +141,7 @@
     wait_core(p_wait(port, 400));
 
     if (mac_active_rise[port] > mac_fifo_start[port] || mac_fifo_start[port] < taken)
-      fail($sformatf("port %0d %s: preemption not active when the frame started", port, name));
+      fail($sformatf("port %0d %s: frame did not start after the activation", port, name));
     foreach (tx_log[port][i])
     if (tx_log[port][i].sfd_time == p.sent_time && tx_log[port][i].code == Sfd) whole = 1;
     if (p.sent_time == 0 || p.sent_time > t_close)
@@ -162,8 +162,8 @@
   endtask
 
   // A longer frame has only its first words taken at the activation, so it is held and is
-  // abandoned unstarted at the close like every frame taken under active preemption. The first
-  // one is short but does not fit the look-ahead buffer.
+  // abandoned unstarted at the close like every frame taken under active preemption. A 110-byte
+  // frame has no legal cut point but does not fit the look-ahead buffer either.
   task automatic tx_enable_partial(int port, int length);
     tx_frame p = make_tx(1, TxNormal, length);
     string name = "frame partly taken at the activation";
