@@ -560,6 +560,26 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
        4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
        from 1.7 to 3.1 us before the close
+   * - ``top-preempt_enable_gate``
+     - 10G port 1 with class 0 preemptable, ``verify_disable`` set and ``preempt_enable`` clear,
+       classes 0 and 7 open for 3,000 ns and class 7 alone for 1,000 ns. In each of 12 rounds a
+       600-byte class-7 frame from port 2 ends on the line 250 ns before a class-0 close, a class-0
+       frame of 64 to 123 bytes from port 0 reaches the port while it is on the line, so the MAC
+       merge takes it behind it, and a 200-byte class-7 frame from port 3 would start 30 ns before
+       that end on an idle line. The write that sets ``preempt_enable`` is swept from about 400 to
+       220 ns before the close, and the bit is cleared again once the round is over. The case is
+       reached when the start event of the short frame came before the activation and the frame had
+       not started on the line at the close, and the test fails unless that happens at least once.
+       An event counts as before the activation when it comes less than three transmit clock periods
+       after the write handshake, because ``preempt_enable`` passes four synchronizer stages. No
+       byte crosses a close, every frame leaves once with its own bytes, the frames started on the
+       port (table port 3, select 0) equal the frames on the line plus the errored final fragments,
+       no assertion fires, and the MAC merge counters agree with the line
+   * - ``top-preempt_enable_gate_gig``
+     - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
+       4,000 ns, a 300-byte class-7 frame ending 1,800 ns before the close, the second class-7
+       frame due 200 ns before that end, and the write swept from about 1,995 to 1,920 ns before
+       the close
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
