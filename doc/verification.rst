@@ -760,6 +760,62 @@ on the design before the mend as well as with it (seed 1, 67 to 95 s), and the t
 It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
 frames ahead of the short one, and neither reached the case.
 
+``top-preempt_enable_gate_gig`` was run at seed 1 on the design before the mend of the frame taken
+whole before preemption becomes active. Four of its 12 rounds reached the case. In rounds 7 and 8
+(writes 1,946 and 1,939 ns before the close) the short frame was taken 24 and 32 ns before the
+write, the second express frame went ahead of it, and it left with SMD-S about 1,050 ns after the
+close with class 0 still closed. The test failed with two closed-gate violations, the first line
+being "FAIL preempt_enable_gate_gig seed 1: 2 errors, first: closed gate: port 8 class 0, 76 bytes
+from 196030.2 to 196694.2 ns PTP" (166 s of processor time). In rounds 3 and 6 the frame was taken
+in part, merged at the activation, abandoned at the close and sent once after the reopen. With the
+mend the test passes at seed 1 (154 s). The frames of rounds 7 and 8 leave whole with an SFD ahead
+of the second express frame and end before the close, and rounds 3 and 6 reach the case as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Round
+     - Write before the close
+     - Start event of the short frame before the close
+     - Design before the mend
+     - Design with the mend
+   * - 0, 4, 9 to 11
+     - 1,994, 1,967 and 1,934 to 1,919 ns
+     - 1,971 to 1,962 ns
+     - started with SMD-S before the close
+     - the same
+   * - 1, 2, 5
+     - 1,987 to 1,960 ns
+     - 1,931 to 1,898 ns
+     - taken 56 to 62 ns after the write, abandoned at the close
+     - the same
+   * - 3
+     - 1,974 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 6
+     - 1,953 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 7, 8
+     - 1,946 and 1,939 ns
+     - 1,971 ns
+     - taken whole, started with SMD-S after the close
+     - taken whole, started with an SFD before the close
+
+``top-preempt_enable_gate`` does not reach its case. At 10G the start event of the short frame
+comes about 17 ns before its first byte on the line (269 ns before the close against 252 ns),
+while a write of ``preempt_enable`` takes about 50 ns to change how the MAC merge sends a frame.
+At seed 1 all 12 short frames of the sweep are taken after the write, held behind the second
+express frame and abandoned at the close, before the mend and with it (100 and 91 s), and the
+test fails with "no short class-0 frame taken before preemption became active waited over a
+close". In a run by hand on the design before the mend, with the second express frame due 20 ns
+after the end of the first and the write swept from 299 to 253 ns before the close, every short
+frame left whole with an SFD 252 ns before the close. The test is listed in
+``dv/known_issues.txt``.
+
 Single-bit upset campaign
 -------------------------
 
