@@ -805,6 +805,15 @@ of the second express frame and end before the close, and rounds 3 and 6 reach t
      - taken whole, started with SMD-S after the close
      - taken whole, started with an SFD before the close
 
+With the mend the case as the test counts it is reached only by frames taken in part, because a
+frame taken whole before the activation leaves before its close. At seeds 2 and 3 no round takes a
+frame in part at the activation, and the test fails as void with "no short class-0 frame taken
+before preemption became active waited over a close in 12 rounds" (204 s at seed 2), while 3 and 1
+short frames taken before the write leave whole with an SFD ahead of the second express frame. A
+run by hand with 24 rounds (the same sweep in steps half as long, about 320 s of processor time)
+reached the case in 2 rounds at seed 2 and in none at seed 3. Only seed 1 runs in ``make test``,
+and the other seeds were not run on the design before the mend.
+
 ``top-preempt_enable_gate`` does not reach its case. At 10G the start event of the short frame
 comes about 17 ns before its first byte on the line (269 ns before the close against 252 ns),
 while a write of ``preempt_enable`` takes about 50 ns to change how the MAC merge sends a frame.
