@@ -29,9 +29,9 @@ function automatic real enable_send_at(int src, int egress, int length, real lat
 endfunction
 
 // An express frame ends on the egress line p.lead ns before a class-0 close. The short class-0
-// frame reaches the port while it is on the line, so the MAC merge takes it whole behind it. A
-// second express frame would start p.second_lead ns before that end on an idle line, and the
-// write that sets preempt_enable starts p.write_lead ns before it.
+// frame reaches the port while it is on the line, so the MAC merge takes it behind it before it
+// starts, at 1G whole. A second express frame would start p.second_lead ns before that end on an
+// idle line, and the write that sets preempt_enable starts p.write_lead ns before it.
 task automatic enable_round(int egress, int class0_src, int express_src, int second_src,
                             enable_plan_t p, real close, real ahead_latency,
                             real second_latency, output enable_round_t round);
@@ -126,7 +126,8 @@ function automatic int enable_rounds_reached(int egress, real reopen);
                gate_check.ptp_at(round.write_at) - round.close,
                taken ? gate_check.ptp_at(take_at) - round.close : 0.0, short_start - round.close,
                code, hit ? ", case reached" : "");
-    if ($test$plusargs("show_line")) enable_show_line(egress, round, round.close + reopen + 1_000.0);
+    if ($test$plusargs("show_line"))
+      enable_show_line(egress, round, round.close + reopen + 1_000.0);
   end
   return reached;
 endfunction
