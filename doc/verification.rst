@@ -566,6 +566,26 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
        4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
        from 1.7 to 3.1 us before the close
+   * - ``top-preempt_enable_gate``
+     - 10G port 1 with class 0 preemptable, ``verify_disable`` set and ``preempt_enable`` clear,
+       classes 0 and 7 open for 3,000 ns and class 7 alone for 1,000 ns. In each of 12 rounds a
+       600-byte class-7 frame from port 2 ends on the line 250 ns before a class-0 close, a class-0
+       frame of 64 to 123 bytes from port 0 reaches the port while it is on the line, so the MAC
+       merge takes it behind it, and a 200-byte class-7 frame from port 3 would start 30 ns before
+       that end on an idle line. The write that sets ``preempt_enable`` is swept from about 400 to
+       220 ns before the close, and the bit is cleared again once the round is over. The case is
+       reached when the start event of the short frame came before the activation and the frame had
+       not started on the line at the close, and the test fails unless that happens at least once.
+       An event counts as before the activation when it comes less than three transmit clock periods
+       after the write handshake, because ``preempt_enable`` passes four synchronizer stages. No
+       byte crosses a close, every frame leaves once with its own bytes, the frames started on the
+       port (table port 3, select 0) equal the frames on the line plus the errored final fragments,
+       no assertion fires, and the MAC merge counters agree with the line
+   * - ``top-preempt_enable_gate_gig``
+     - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
+       4,000 ns, a 300-byte class-7 frame ending 1,800 ns before the close, the second class-7
+       frame due 200 ns before that end, and the write swept from about 1,995 to 1,920 ns before
+       the close
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -732,6 +752,71 @@ on the design before the mend as well as with it (seed 1, 67 to 95 s), and the t
 "no class-0 frame taken behind the end of the frame ahead waited at a close, the case is void".
 It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
 frames ahead of the short one, and neither reached the case.
+
+``top-preempt_enable_gate_gig`` was run at seed 1 on the design before the mend of the frame taken
+whole before preemption becomes active. Four of its 12 rounds reached the case. In rounds 7 and 8
+(writes 1,946 and 1,939 ns before the close) the short frame was taken 24 and 32 ns before the
+write, the second express frame went ahead of it, and it left with SMD-S about 1,050 ns after the
+close with class 0 still closed. The test failed with two closed-gate violations, the first line
+being "FAIL preempt_enable_gate_gig seed 1: 2 errors, first: closed gate: port 8 class 0, 76 bytes
+from 196030.2 to 196694.2 ns PTP" (166 s of processor time). In rounds 3 and 6 the frame was taken
+in part, merged at the activation, abandoned at the close and sent once after the reopen. With the
+mend the test passes at seed 1 (154 s). The frames of rounds 7 and 8 leave whole with an SFD ahead
+of the second express frame and end before the close, and rounds 3 and 6 reach the case as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Round
+     - Write before the close
+     - Start event of the short frame before the close
+     - Design before the mend
+     - Design with the mend
+   * - 0, 4, 9 to 11
+     - 1,994, 1,967 and 1,934 to 1,919 ns
+     - 1,971 to 1,962 ns
+     - started with SMD-S before the close
+     - the same
+   * - 1, 2, 5
+     - 1,987 to 1,960 ns
+     - 1,931 to 1,898 ns
+     - taken 56 to 62 ns after the write, abandoned at the close
+     - the same
+   * - 3
+     - 1,974 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 6
+     - 1,953 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 7, 8
+     - 1,946 and 1,939 ns
+     - 1,971 ns
+     - taken whole, started with SMD-S after the close
+     - taken whole, started with an SFD before the close
+
+With the mend the case as the test counts it is reached only by frames taken in part, because a
+frame taken whole before the activation leaves before its close. At seeds 2 and 3 no round takes a
+frame in part at the activation, and the test fails as void with "no short class-0 frame taken
+before preemption became active waited over a close in 12 rounds" (204 s at seed 2), while 3 and 1
+short frames taken before the write leave whole with an SFD ahead of the second express frame. A
+run by hand with 24 rounds (the same sweep in steps half as long, about 320 s of processor time)
+reached the case in 2 rounds at seed 2 and in none at seed 3. Only seed 1 runs in ``make test``,
+and the other seeds were not run on the design before the mend.
+
+``top-preempt_enable_gate`` does not reach its case. At 10G the start event of the short frame
+comes about 17 ns before its first byte on the line (269 ns before the close against 252 ns),
+while a write of ``preempt_enable`` takes about 50 ns to change how the MAC merge sends a frame.
+At seed 1 all 12 short frames of the sweep are taken after the write, held behind the second
+express frame and abandoned at the close, before the mend and with it (100 and 91 s), and the
+test fails with "no short class-0 frame taken before preemption became active waited over a
+close". In a run by hand on the design before the mend, with the second express frame due 20 ns
+after the end of the first and the write swept from 299 to 253 ns before the close, every short
+frame left whole with an SFD 252 ns before the close. The test is listed in
+``dv/known_issues.txt``.
 
 Single-bit upset campaign
 -------------------------
