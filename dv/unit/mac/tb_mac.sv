@@ -2862,6 +2862,17 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_reports(p);
     $display("closed gates at the start done at %0t", $time);
 
+    // verify and respond mPackets next to frames permitted close to their close
+    fork
+      tx_mpacket_window(PortXg);
+      tx_mpacket_window(PortG);
+    join
+    for (int p = 0; p < NumPorts; p++) begin
+      check_reports(p);
+      check_mm_counts(p, "after the mPackets next to permitted frames");
+    end
+    $display("mPackets next to permitted frames done at %0t", $time);
+
     // verification
     fork
       verify_answered(PortXg);
@@ -2939,5 +2950,6 @@ module tb_mac;
   `include "tb_mac_stop_tags.svh"
   `include "tb_mac_abandon_eof.svh"
   `include "tb_mac_enable.svh"
+  `include "tb_mac_mpacket.svh"
 
 endmodule
