@@ -1222,8 +1222,21 @@ verify and respond mPackets sent ahead of permitted frames.
        close by up to 84 byte times less the permit margin (16 bytes after reset) while the
        partner or the port verifies.
      - major
-     - No change. Either the MAC merge holds a respond back while a frame of either FIFO holds
-       its permit or waits in the look-ahead buffer, or the permit unit counts one verify and
-       one respond ahead of each frame while verification can run on the link. A permit margin
-       of at least 84 bytes per mPacket keeps the rule at the cost of that much of every window.
-     - None. Found by reading ``tsn_mm_tx`` (the order of its idle state) and the permit rule.
+     - No change. Holding a verify or respond back in the MAC merge while a frame of either
+       FIFO holds its permit or waits unstarted in the look-ahead buffer is not enough, because
+       a permit can reach the MAC while an mPacket that left on an idle line is still being
+       sent, and under back-to-back permitted frames such a hold keeps a respond back for as
+       long as the frames flow. The scheduler must therefore learn of an mPacket before it is
+       sent, for example through a request of the MAC merge that stops the permits of the port
+       until the mPacket has started and is counted in the line time, or count one mPacket in
+       the guard band and the window rule while the MAC merge sends at most one between two
+       frames. A permit margin of at least 84 bytes per mPacket keeps the rule at the cost of
+       that much of every window.
+     - ``unit-mac`` at seeds 1 to 3, on both ports: an express frame and a preemptable frame
+       sent whole, each permitted while a 1,522-byte express frame is on the wire and a verify
+       of the partner is owed a respond, and a frame permitted in the core cycle after the port
+       takes its own verify on an idle line, each against the close at the MII that the permit
+       rule allows. All six close checks fail. On the 10G port the frames end 59 to 64 ns after
+       the close behind a respond and 31 to 36 ns behind the own verify, and on the 1G port 526
+       to 546 ns after it. The case is listed in the known issues. The respond to a verify received
+       during back-to-back 1,522-byte express frames leaves within 1 ms.

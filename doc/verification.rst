@@ -71,8 +71,9 @@ Unit testbenches
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
        every counter event of ``mm_events`` against the decoders, and on each FIFO of both ports a
-       permitted frame whose class gate is closed at the MAC, which is withdrawn unstarted. CI
-       runs it at seeds 1, 2 and 3 (``unit-mac``, ``unit-mac-seed2``, ``unit-mac-seed3``)
+       permitted frame whose class gate is closed at the MAC, which is withdrawn unstarted, and
+       verify and respond mPackets next to permitted frames (described below). CI runs it at
+       seeds 1, 2 and 3 (``unit-mac``, ``unit-mac-seed2``, ``unit-mac-seed3``)
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
@@ -1051,6 +1052,19 @@ bench requires three verifies 0.99 to 1.01 ms apart, the state verifying until 2
 third timer expires and failed within 10 us after it, no further verify in the next 1.2 ms, and
 no SMD-S while verifying or failed, with an express frame queued after each 1,522-byte
 preemptable frame. ``top-preempt_verify`` checks the first verify time of a silent partner.
+
+The mPacket case of ``unit-mac`` places the close of a permitted frame's gate at the MII where
+the permit rule of egress scheduling allows it, with a permit margin of 16 bytes. A frame of *L*
+bytes permitted while a 1,522-byte express frame is on the wire must end within *L* + 36 byte
+times of the end of that frame, which covers the gap, the preamble and the margin. It is an
+express frame, or a preemptable frame while preemption is not active, and a verify of the
+partner has arrived before its permit, so a respond is owed. A frame permitted on an idle line
+must end within the gate lead of the port (44 ns at 10G, 60 ns at 1G) and *L* + 24 byte times
+of its permit. A control frame with no mPacket near it is checked against that bound first, and
+then a frame is permitted in the core cycle after the port takes its own verify. Under express
+frames of 1,522 bytes that are sent back to back for more than 1 ms after a verify arrives, the
+respond must start within 1 ms, the shortest verify time of a partner. Each check runs on both
+ports.
 
 Each receive case of ``top-preempt_rx_errors`` adds the counts below, which follow from the
 receive rules of frame preemption in the interface specification. The good frame in two mPackets
