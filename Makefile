@@ -109,6 +109,13 @@ $(addprefix unit-mac-seed,$(MAC_SEEDS)): unit-mac-seed%: unit-mac
 	$(RUN) unit-mac-seed$* $(BUILD)/unit-mac/run-seed$*.log $(BUILD)/unit-mac/obj/Vtb_mac \
 		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-mac-seed$*)
 
+# the verify and respond cases next to permitted frames, from the same build
+unit: unit-mac-mpacket
+
+unit-mac-mpacket: unit-mac
+	$(RUN) unit-mac-mpacket $(BUILD)/unit-mac/run-mpacket.log $(BUILD)/unit-mac/obj/Vtb_mac \
+		$(RUNFLAGS) +mpacket $(call cov_file,unit-mac-mpacket)
+
 # the scheduler bench draws its gate windows and frames from the seed, so CI runs it at two more
 SCHED_SEEDS := 2 3
 
@@ -257,7 +264,7 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 # the tests on the formal build start last, so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate top-groups \
 	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
-	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf
+	unit-mac-mpacket $(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first
