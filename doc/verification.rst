@@ -735,6 +735,15 @@ on the design before the mend as well as with it (seed 1, 67 to 95 s), and the t
 It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
 frames ahead of the short one, and neither reached the case.
 
+Two other kinds of 10G traffic were run on the mended design at seed 1 without reaching the case.
+With a 500-byte class-0 frame ahead and a 1,500-byte class-7 frame due on an idle line from 27 ns
+after to 402 ns before its end (16 rounds), the start event of the short frame came 52 ns before
+the end of the frame ahead. Where the express frame was due 58 ns or more before that end, the
+frame ahead was preempted and its remainder abandoned at the close. With 1,500-byte class-7 frames on the line when the
+class-0 pair arrived (the pair sent 0 to 700 ns after the express frame was received), the first
+class-0 frame was taken within 7 ns of the end of the express frame and started right after it,
+and the short frame was taken as the frame ahead started on the line.
+
 Single-bit upset campaign
 -------------------------
 
