@@ -63,6 +63,18 @@ task automatic eof_burst(int egress, int express_src, int class0_src, int expres
   join
 endtask
 
+int eof_held_frames;
+
+// frames whose end word the MAC merge held behind the end word of the frame ahead
+task automatic eof_count_held(int egress);
+  bit held_before = 0;
+  forever begin
+    @(posedge clk_core);
+    if (abandon_count_on && eof_held_behind[egress] && !held_before) eof_held_frames++;
+    held_before = eof_held_behind[egress];
+  end
+endtask
+
 // Pairs the start events of the preemptable MAC with the SMD-S mPackets on the line, in order.
 // An event ahead of a close whose mPacket starts after the close is a frame taken and not
 // started there. If that mPacket starts only after the next open, the frame was abandoned and
@@ -201,10 +213,12 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   gate_check.keep_line = 1;
   gate_check.line[egress].delete();
   abandon_resumes = 0;
+  eof_held_frames = 0;
   abandon_count_on = 1;
   fork
     closed_watch_starts(egress);
     abandon_count_resumes(egress);
+    eof_count_held(egress);
   join_none
 
   // the end of the express frame swept over the wire time of the frame ahead, past the hold lead
@@ -222,8 +236,8 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
 
   eof_pair_starts(egress, base, cycle, shared, pending, behind, abandoned, late);
   if (gate_check.checked[egress] == checked_from) sb.fail("no frame checked at the MII");
-  if (behind == 0)
-    sb.fail($sformatf("port %0d: no class-0 frame taken behind the end of the frame ahead waited at a close, the case is void",
+  if (eof_held_frames == 0)
+    sb.fail($sformatf("port %0d: no short end word held behind the end word of the frame ahead, the case is void",
                       egress));
   if (abandon_resumes <= mm_tx[egress].errored_finals)
     sb.fail($sformatf("port %0d: %0d returns after an abandon for %0d errored final fragments, no frame abandoned before its start",
@@ -233,8 +247,8 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   merge_protocol_checks();
   final_checks();
   regs_check_no_loss();
-  core_finish($sformatf(", hold lead %0.1f ns, %0d frames taken and waiting at a close, %0d of them behind the frame ahead, %0d abandoned, %0d started late, %0d returns",
-                        hold_ns, pending, behind, abandoned, late, abandon_resumes));
+  core_finish($sformatf(", hold lead %0.1f ns, %0d end words held behind the frame ahead, %0d frames taken and waiting at a close, %0d of them behind the frame ahead, %0d abandoned, %0d started late, %0d returns",
+                        hold_ns, eof_held_frames, pending, behind, abandoned, late, abandon_resumes));
 endtask
 
 // 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns

@@ -156,9 +156,13 @@ module tb_top;
   virtual tsn_gmii_if g_rx_vif[NumG];
   virtual tsn_gmii_if g_tx_vif[NumG];
 
+  // short end words held in the transmit MAC behind the frame ahead, per port
+  logic [NumLine-1:0] eof_held_behind;
+
   for (genvar i = 0; i < NumXg; i++) begin : g_xg
     logic rx_clk;
     logic tx_clk;
+    assign eof_held_behind[i] = dut.g_xg[i].u_port.u_mm_tx.eof_held_behind;
     assign rx_clk = xg_rx_clk[i];
     assign tx_clk = xg_tx_clk[i];
 
@@ -177,6 +181,7 @@ module tb_top;
   for (genvar i = 0; i < NumG; i++) begin : g_g
     logic rx_clk;
     logic tx_clk;
+    assign eof_held_behind[NumXg+i] = dut.g_g[i].u_port.u_mm_tx.eof_held_behind;
     assign rx_clk = g_rx_clk[i];
     assign tx_clk = g_tx_clk[i];
 

@@ -289,6 +289,7 @@ module tsn_mm_tx #(
   logic short_frame;
   logic in_merge_q;
   logic in_merged;
+  logic eof_held_behind;
   logic eof_ok;
 
   assign in_total = in_pos_q + PosW'(in_last[1]) + 1'b1;
@@ -305,6 +306,10 @@ module tsn_mm_tx #(
       in_merge_q <= active;
     end
   end
+
+  // end word of a merged short frame kept in the MAC behind the end word of the frame ahead
+  assign eof_held_behind = in_valid[1] && in_eof[1] && eof_count_q != '0 && short_frame &&
+      in_merged;
 
   always_comb begin
     if (eof_count_q != '0) begin
@@ -831,5 +836,7 @@ module tsn_mm_tx #(
                    head_valid && head.sof && !(in_valid[0] && in_ready[0]) :
                    in_valid[0] && in_ready[0] && in_sof[0]));
   assert property (@(posedge clk) disable iff (!rst_n) squash_start |-> starts_q != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n) eof_held_behind);
 
 endmodule
