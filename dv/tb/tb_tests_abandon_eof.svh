@@ -1,6 +1,5 @@
 // short preemptable frames taken behind the frame ahead of them at a class-0 close
 
-int eof_ahead_length = 64;
 int eof_short_length = 64;
 int eof_second_src = 3;
 
@@ -36,11 +35,11 @@ endtask
 // behind it. The second express frame reaches the MAC merge while that frame is on the line, so
 // the short frame taken behind it waits over the close.
 task automatic eof_burst(int egress, int express_src, int class0_src, int express_length,
-                         real close, real lead, real latency, real ahead_delay,
+                         int ahead_length, real close, real lead, real latency, real ahead_delay,
                          int second_length, real second_delay);
   real send_at = close - lead - latency;
   bytes_t x = make_frame(express_src, 0, egress, express_length, 1, ExpressPcp);
-  bytes_t ahead = make_frame(class0_src, 0, egress, eof_ahead_length);
+  bytes_t ahead = make_frame(class0_src, 0, egress, ahead_length);
   bytes_t short_frame = make_frame(class0_src, 0, egress, eof_short_length);
   real ingress_ns = real'(express_length + 20) * gate_check.byte_ps(express_src) / 1000.0;
   closed_wait_until(longint'(send_at - ingress_ns));
@@ -66,11 +65,17 @@ endtask
 int eof_held_frames;
 
 // frames whose end word the MAC merge held behind the end word of the frame ahead
-task automatic eof_count_held(int egress);
+task automatic eof_count_held(int egress, longint base, longint cycle, longint shared);
   bit held_before = 0;
   forever begin
     @(posedge clk_core);
-    if (abandon_count_on && eof_held_behind[egress] && !held_before) eof_held_frames++;
+    if (abandon_count_on && eof_held_behind[egress] && !held_before) begin
+      real at = gate_check.ptp_at($realtime);
+      real close = eof_close_after(base, cycle, shared, at);
+      eof_held_frames++;
+      $display("close at %0.1f ns: short end word held behind the frame ahead %0.1f ns before it",
+               close, close - at);
+    end
     held_before = eof_held_behind[egress];
   end
 endtask
@@ -165,14 +170,14 @@ task automatic eof_pair_starts(input int egress, input longint base, input longi
 endtask
 
 task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, int express_length,
-                                   int rounds, real ahead_delay, real second_delay,
-                                   real sweep_low, real sweep_high);
+                                   int ahead_length, int ahead_lengths, int rounds,
+                                   real ahead_delay, real second_delay, real sweep_low,
+                                   real sweep_high);
   int express_src = 2;
   int class0_src = 0;
   longint base;
   closed_entry_t e[$];
   int list_ports[$] = '{egress};
-  real ahead_ns;
   int second_length = express_length;
   real hold_ns;
   real latency;
@@ -187,7 +192,8 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   bit active;
   bit ok;
 
-  void'($value$plusargs("ahead_length=%d", eof_ahead_length));
+  void'($value$plusargs("ahead_length=%d", ahead_length));
+  void'($value$plusargs("ahead_lengths=%d", ahead_lengths));
   void'($value$plusargs("short_length=%d", eof_short_length));
   void'($value$plusargs("express_length=%d", express_length));
   void'($value$plusargs("sweep_low=%f", sweep_low));
@@ -195,7 +201,6 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   void'($value$plusargs("ahead_delay=%f", ahead_delay));
   void'($value$plusargs("second_length=%d", second_length));
   void'($value$plusargs("second_delay=%f", second_delay));
-  ahead_ns = real'(eof_ahead_length + 20) * gate_check.byte_ps(egress) / 1000.0;
   closed_start((1 << egress) | (1 << express_src) | (1 << class0_src) | (1 << eof_second_src));
   merge_attach();
   regs_merge_configure(egress, 1, 1, 1, 0, 8'h01, ok);
@@ -218,15 +223,19 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   fork
     closed_watch_starts(egress);
     abandon_count_resumes(egress);
-    eof_count_held(egress);
+    eof_count_held(egress, base, cycle, shared);
   join_none
 
-  // the end of the express frame swept over the wire time of the frame ahead, past the hold lead
+  // The end of the express frame is swept over the wire time of the frame ahead, past the hold
+  // lead. The length of the frame ahead steps by one byte from round to round, so that its end
+  // falls on every lane and the idle count of the encoder takes its other values.
   for (int r = 0; r < rounds; r++) begin
+    int length = ahead_length + r % ahead_lengths;
+    real ahead_ns = real'(length + 20) * gate_check.byte_ps(egress) / 1000.0;
     real lead = hold_ns + ahead_ns * (sweep_low + (sweep_high - sweep_low) * (real'(r) + 0.5) /
                                       real'(rounds));
     real close = real'(closed_next(base, cycle, shared, longint'(lead + latency + 2.0 * ahead_ns) + 3_000));
-    eof_burst(egress, express_src, class0_src, express_length, close, lead, latency,
+    eof_burst(egress, express_src, class0_src, express_length, length, close, lead, latency,
               ahead_delay, second_length, second_delay);
   end
   drain(100_000);
@@ -246,17 +255,22 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   merge_check_sent(egress);
   merge_protocol_checks();
   final_checks();
+  regs_tx_restarts[egress] = mm_tx[egress].errored_finals;
+  regs_check_counters();
   regs_check_no_loss();
-  core_finish($sformatf(", hold lead %0.1f ns, %0d end words held behind the frame ahead, %0d frames taken and waiting at a close, %0d of them behind the frame ahead, %0d abandoned, %0d started late, %0d returns",
-                        hold_ns, eof_held_frames, pending, behind, abandoned, late, abandon_resumes));
+  core_finish($sformatf(", hold lead %0.1f ns, %0d end words held behind the frame ahead, %0d frames taken and waiting at a close, %0d of them behind the frame ahead, %0d abandoned, %0d started late, %0d returns, %0d preempted",
+                        hold_ns, eof_held_frames, pending, behind, abandoned, late, abandon_resumes,
+                        mm_tx[egress].preempted));
 endtask
 
-// 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns
+// 10G: classes 0 and 7 for 3,000 ns, class 7 alone for 1,000 ns. The frame ahead is long enough
+// for the second express frame to preempt it, so that its end word is taken after the resume with
+// the look-ahead buffer full.
 task automatic test_preempt_abandon_eof();
-  int rounds = 12;
+  int rounds = 24;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 3_000 * rounds;
-  preempt_abandon_eof(1, 4_000, 3_000, 600, rounds, -100.0, 35.0, 2.5, 6.0);
+  preempt_abandon_eof(1, 4_000, 3_000, 600, 128, 8, rounds, -100.0, 35.0, 2.5, 6.0);
 endtask
 
 // 1G: classes 0 and 7 for 12,000 ns, class 7 alone for 4,000 ns
@@ -264,7 +278,7 @@ task automatic test_preempt_abandon_eof_gig();
   int rounds = 8;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 10_000 * rounds;
-  preempt_abandon_eof(NumXg, 16_000, 12_000, 300, rounds, -100.0, 200.0, 0.5, 2.9);
+  preempt_abandon_eof(NumXg, 16_000, 12_000, 300, 64, 1, rounds, -100.0, 200.0, 0.5, 2.9);
 endtask
 
 task automatic run_abandon_eof_test(string name, output bit handled);
