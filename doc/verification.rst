@@ -543,23 +543,26 @@ violations, and each violation fails the test with its port, class, PTP times an
        8 us) and three times the durations
    * - ``top-preempt_abandon_eof``
      - 10G port 1 with preemption active and class 0 alone preemptable, classes 0 and 7 open for
-       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 12 class-0 closes two 64-byte
-       class-0 frames from port 0 arrive just before a 600-byte class-7 frame from port 2, so that
-       the MAC merge takes the first one and holds it while the express frame passes. A second
-       600-byte class-7 frame from port 3 reaches the MAC merge while the first class-0 frame is
-       on the line, so the second one, taken behind it, waits over the close. The end of the first
-       express frame is swept from 306 to 521 ns before the close. The start events of the
-       preemptable MAC are paired in order with the SMD-S mPackets on the line. The case is
-       reached when a frame whose start event came before the end of the frame ahead on the line,
-       less the shortest start delay on an idle line, has not started at the close, and the test
-       fails unless that happens at least once. No byte crosses a close, every start event has
-       its SMD-S or an abandon, every frame leaves once with its own bytes, at least one copy
-       returns after an abandon with no errored final fragment, no assertion fires, and the MAC
-       merge counters agree with the line
+       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 24 class-0 closes a class-0
+       frame of 128 to 135 bytes (one byte longer each round) and a 64-byte class-0 frame from
+       port 0 arrive just before a 600-byte class-7 frame from port 2, so that the MAC merge
+       takes the first one and holds it while the express frame passes. A second 600-byte
+       class-7 frame from port 3 reaches the MAC merge while the first class-0 frame is on the
+       line and preempts it. The end word of the frame ahead is then taken after its resume with
+       the look-ahead buffer full, and the end word of the short frame is offered while it is
+       still there. The end of the first express frame is swept from 4.8 to 5.6 wire times of
+       the frame ahead, past the hold lead, before the close. The case is reached when the MAC
+       merge keeps the end word of a merged short frame in the transmit MAC because the end word
+       of the frame ahead is in its look-ahead buffer (``eof_held_behind`` in ``tsn_mm_tx``,
+       counted once per frame), and the test fails unless that happens at least once. No byte
+       crosses a close, every start event has its SMD-S or an abandon, every frame leaves once
+       with its own bytes, at least one copy returns after an abandon with no errored final
+       fragment, no assertion fires, and the MAC merge counters and the transmit counter agree
+       with the line
    * - ``top-preempt_abandon_eof_gig``
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
-       4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
-       from 1.7 to 3.1 us before the close
+       4,000 ns, 64-byte frames ahead, 300-byte class-7 frames, 8 closes, and the end of the
+       first express frame swept from 1.7 to 3.1 us before the close
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -717,32 +720,44 @@ Other seeds have not been run. A stop at which the class-0 frame has already sta
 been taken yet, leaves nothing waiting across it, so a seed can reach the case at no stop, and the
 1G test then fails as void.
 
-``top-preempt_abandon_eof_gig`` was run at seed 1 on the design before the mend of the short
-frame taken behind the end word of another frame. In 7 of its 8 rounds the second 64-byte frame
-was taken about 736 ns before the frame ahead of it ended on the line, waited over the close
-behind the second express frame, was not abandoned and started with SMD-S 2.6 to 3.2 us after
-the close, before the reopen. It failed with 7 closed-gate violations, the first line being
-"closed gate: port 8 class 0, 64 bytes from 101574.2 to 102142.2 ns PTP" (136 s of processor
-time). With the mend it passes at seed 1: the same 7 frames are abandoned before their start and
-leave once, about 90 ns after the reopen, with no violation among 77 frames and mPackets (131 s).
+At 10G the look-ahead buffer of the MAC merge drains as fast as the transmit MAC fills it, and
+the end word of a frame on the line is taken only once fewer than 64 bytes of it are left in the
+buffer. The end word of a 64-byte frame behind it is then offered one cycle after that end word
+has left, so a frame ahead that starts on an idle line never holds the short one back. The 10G
+test therefore lets the second express frame preempt the frame ahead. The end word of the frame
+ahead is taken after the resume, while the buffer is full, and stays there for more cycles than
+the short frame needs to offer its own. With 64-, 100-, 120- and 200-byte frames ahead and the
+express frame swept from 2.5 to 6.0 wire times in 12 rounds, no end word was held at seed 1.
 
-``top-preempt_abandon_eof`` does not reach its case. At 10G the start event of the second
-class-0 frame comes about 57 ns before the end of the frame ahead on the line, which is less
-than the 62.7 ns start delay of an idle line, so the short frame is not taken behind the end word
-of the frame ahead. Its 12 short frames wait over the close and are abandoned before their start
-on the design before the mend as well as with it (seed 1, 67 to 95 s), and the test fails with
-"no class-0 frame taken behind the end of the frame ahead waited at a close, the case is void".
-It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
-frames ahead of the short one, and neither reached the case.
+Both tests were run at seed 1 on the design before the mend of the short frame taken behind the
+end word of another frame, with the probe replaced by the same condition on the signals of that
+design (``in_valid[1]``, ``in_eof[1]``, ``eof_count_q``, ``short_frame``, ``active`` and
+``link_up`` of ``tsn_mm_tx``), where it marks an end word that is taken. Every short frame so
+taken waited over the close, was not abandoned and started with SMD-S after the close:
 
-Two other kinds of 10G traffic were run on the mended design at seed 1 without reaching the case.
-With a 500-byte class-0 frame ahead and a 1,500-byte class-7 frame due on an idle line from 27 ns
-after to 402 ns before its end (16 rounds), the start event of the short frame came 52 ns before
-the end of the frame ahead. Where the express frame was due 58 ns or more before that end, the
-frame ahead was preempted and its remainder abandoned at the close. With 1,500-byte class-7 frames on the line when the
-class-0 pair arrived (the pair sent 0 to 700 ns after the express frame was received), the first
-class-0 frame was taken within 7 ns of the end of the express frame and started right after it,
-and the short frame was taken as the frame ahead started on the line.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before the mend
+     - With the mend
+   * - ``top-preempt_abandon_eof``
+     - fails with 5 end words taken behind the frame ahead and 5 closed-gate violations, one
+       for each of these frames, the first line being "closed gate: port 1 class 0, 64 bytes
+       from 125398.6 to 125455.4 ns PTP" (107 s of processor time)
+     - passes with 5 end words held, the 5 frames abandoned before their start and returned, and
+       no violation among 165 frames and mPackets (92 s)
+   * - ``top-preempt_abandon_eof_gig``
+     - fails with 7 end words taken and 7 closed-gate violations, the frames starting 1.4
+       to 2.6 us after the close, the first line being "closed gate: port 8 class 0, 64 bytes from
+       101574.2 to 102142.2 ns PTP" (144 s)
+     - passes with 7 end words held, the 7 frames abandoned before their start and leaving once
+       after the reopen, and no violation among 77 frames and mPackets (140 s)
+
+Other seeds have not been run. A held end word leads to an abandon only where it is offered
+within about 170 ns of the close, so that the short frame still waits there. The sweep of 4.8 to
+5.6 wire times places 5 of the 24 rounds of the 10G test there at seed 1 (136 to 168 ns). The
+count of held end words does not require that any of them waits over a close.
 
 Single-bit upset campaign
 -------------------------

@@ -270,7 +270,7 @@ task automatic test_preempt_abandon_eof();
   int rounds = 24;
   void'($value$plusargs("rounds=%d", rounds));
   max_cycles = core_cycles + 200_000 + 3_000 * rounds;
-  preempt_abandon_eof(1, 4_000, 3_000, 600, 128, 8, rounds, -100.0, 35.0, 2.5, 6.0);
+  preempt_abandon_eof(1, 4_000, 3_000, 600, 128, 8, rounds, -100.0, 35.0, 4.8, 5.6);
 endtask
 
 // 1G: classes 0 and 7 for 12,000 ns, class 7 alone for 4,000 ns
