@@ -227,8 +227,8 @@ task automatic preempt_abandon_eof(int egress, longint cycle, longint shared, in
   join_none
 
   // The end of the express frame is swept over the wire time of the frame ahead, past the hold
-  // lead. The length of the frame ahead steps by one byte from round to round, so that its end
-  // falls on every lane and the idle count of the encoder takes its other values.
+  // lead. The frame ahead grows by one byte per round up to ahead_lengths values, so that its
+  // end falls on every byte lane of a 10G word.
   for (int r = 0; r < rounds; r++) begin
     int length = ahead_length + r % ahead_lengths;
     real ahead_ns = real'(length + 20) * gate_check.byte_ps(egress) / 1000.0;
