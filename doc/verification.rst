@@ -754,10 +754,12 @@ taken waited over the close, was not abandoned and started with SMD-S after the 
      - passes with 7 end words held, the 7 frames abandoned before their start and leaving once
        after the reopen, and no violation among 77 frames and mPackets (140 s)
 
-Other seeds have not been run. A held end word leads to an abandon only where it is offered
-within about 170 ns of the close, so that the short frame still waits there. The sweep of 4.8 to
-5.6 wire times places 5 of the 24 rounds of the 10G test there at seed 1 (136 to 168 ns). The
-count of held end words does not require that any of them waits over a close.
+A held end word leads to an abandon only where it is offered within about 170 ns of the close,
+so that the short frame still waits there. The sweep of 4.8 to 5.6 wire times places 5 of the 24
+rounds of the 10G test there at seed 1 (136 to 168 ns). The count of held end words does not
+require that any of them waits over a close. With the mend the 10G test also passes at seeds 2
+and 3, with 12 and 11 end words held and 10 and 11 frames abandoned before their start (98 and
+101 s). Other seeds, and the design before the mend at seeds other than 1, have not been run.
 
 Single-bit upset campaign
 -------------------------
