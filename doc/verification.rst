@@ -722,8 +722,8 @@ been taken yet, leaves nothing waiting across it, so a seed can reach the case a
 
 At 10G the look-ahead buffer of the MAC merge drains as fast as the transmit MAC fills it, and
 the end word of a frame on the line is taken only once fewer than 64 bytes of it are left in the
-buffer. The end word of a 64-byte frame behind it is then offered one cycle after that end word
-has left, so a frame ahead that starts on an idle line never holds the short one back. The 10G
+buffer. The end word of a 64-byte frame behind it is then offered only after that end word has
+left, so a frame ahead that starts on an idle line never holds the short one back. The 10G
 test therefore lets the second express frame preempt the frame ahead. The end word of the frame
 ahead is taken after the resume, while the buffer is full, and stays there for more cycles than
 the short frame needs to offer its own. With 64-, 100-, 120- and 200-byte frames ahead and the
@@ -754,8 +754,8 @@ taken waited over the close, was not abandoned and started with SMD-S after the 
      - passes with 7 end words held, the 7 frames abandoned before their start and leaving once
        after the reopen, and no violation among 77 frames and mPackets (140 s)
 
-A held end word leads to an abandon only where it is offered within about 170 ns of the close,
-so that the short frame still waits there. The sweep of 4.8 to 5.6 wire times places 5 of the 24
+At seed 1 a held end word led to an abandon only where it was offered within about 170 ns of the
+close, so that the short frame still waited there. The sweep of 4.8 to 5.6 wire times places 5 of the 24
 rounds of the 10G test there at seed 1 (136 to 168 ns). The count of held end words does not
 require that any of them waits over a close. With the mend the 10G test also passes at seeds 2
 and 3, with 12 and 11 end words held and 10 and 11 frames abandoned before their start (98 and
