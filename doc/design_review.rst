@@ -1155,7 +1155,14 @@ verify and respond mPackets sent ahead of permitted frames.
        to 99.97% on the 10G port and 99.94% on the 1G port, and
        ``top-preempt_abandon_eof_gig``, ``top-preempt_abandon_tag``, ``top-preempt_stop_tag``,
        ``top-release_abandon``, ``top-preempt_gate_close_10g``, ``top-preempt_verify`` and
-       ``top-preempt_latency`` pass at seed 1.
+       ``top-preempt_latency`` pass at seed 1. Both ``top-preempt_abandon_eof`` tests count the
+       cycles in which the MAC merge holds back the end word of a merged short frame behind the
+       end word of the frame ahead (``eof_held_behind``, with a cover property) and fail without
+       one. The 10G test holds 5 end words at seed 1, each frame abandoned at its close, and had 5
+       closed-gate violations on the design before the change (first line "closed gate: port 1
+       class 0, 64 bytes from 125398.6 to 125455.4 ns PTP"). ``top-preempt_enable_gate_gig``
+       failed on the design before the activation change with 2 closed-gate violations at seed 1
+       and passes after it.
    * - C-75
      - After preemption stopped, a preemptable frame that the MAC merge had taken under active
        preemption still waited, and express frames passed it as the rules of a configuration
