@@ -51,3 +51,10 @@ export PLACE_DENSITY = 0.55
 ifeq ($(TSN_UNIT),csr)
 export CORE_UTILIZATION = 20
 endif
+
+# The host receive adapter fans its 256-bit stream and 4 x 1,132-bit staging into a die of about
+# 134 um at 30%, where global route overflows on every layer (1,630 edges), so it gets the area
+# of the register unit.
+ifeq ($(TSN_UNIT),host_rx)
+export CORE_UTILIZATION = 20
+endif
