@@ -38,7 +38,14 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 # file that also holds most of the unchanged ones.
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --output-split 20000 --output-groups 0 \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+	-MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+OPT_FAST := -O1
+
+# The full top level and tb_mac never wait for a delay of zero, so they are built without the
+# scheduling of #0 delays that Verilator keeps for any delay computed at run time. A #0 that runs
+# anyway stops the simulation with a fatal error.
+NO_ZERO_DELAY := --no-sched-zero-delay
+
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Rebuilds of mutated copies reuse the compiled objects of unchanged modules. Only paths inside
@@ -91,10 +98,18 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # unit tests
 unit: $(addprefix unit-,$(UNITS))
 
+# The benches whose runs take a second or two are compiled without optimization, because that
+# saves more build time than their runs lose, also in the rebuild of each mutant.
+QUICK_UNITS := csr common fwd host frer merge ingress psfp safety formal
+
+$(addprefix unit-,$(QUICK_UNITS)): OPT_FAST := -O0
+
+VFLAGS_mac := $(NO_ZERO_DELAY)
+
 unit-%:
 	mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit-$*/obj -f dv/unit/$*/files.f \
-		--top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
+	$(VERILATOR) $(VFLAGS) -MAKEFLAGS OPT_FAST=$(OPT_FAST) $(VFLAGS_$*) -Mdir $(BUILD)/unit-$*/obj \
+		-f dv/unit/$*/files.f --top-module tb_$* >$(BUILD)/unit-$*.build.log 2>&1 || \
 		(tail -30 $(BUILD)/unit-$*.build.log; echo "FAIL  unit-$* (build)"; exit 1)
 	$(RUN) unit-$* $(BUILD)/unit-$*/run.log $(BUILD)/unit-$*/obj/Vtb_$* $(RUNFLAGS) \
 		$(call cov_file,unit-$*)
@@ -127,7 +142,8 @@ TB_C := $(wildcard dv/tb/*.c)
 $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/full.f \
 	dv/tb/tb_top.f $(TB_C)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f rtl/full.f -f dv/tb/tb_top.f \
+	$(VERILATOR) $(VFLAGS) -MAKEFLAGS OPT_FAST=$(OPT_FAST) $(NO_ZERO_DELAY) -Mdir $(BUILD)/top/obj \
+		-f rtl/full.f -f dv/tb/tb_top.f \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C) $(TB_C)) \
 		>$(BUILD)/top/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top/build.log; echo "FAIL  top (build)"; exit 1)
@@ -142,7 +158,8 @@ TOPF_BIN := $(BUILD)/top-formal/obj/Vtb_top
 $(TOPF_BIN): $(wildcard rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/model/*.c dv/model/*.h) $(GATE_RULE) rtl/formal.f \
 	rtl/full.f dv/tb/tb_top.f $(TB_C)
 	mkdir -p $(BUILD)/top-formal
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top-formal/obj -f rtl/formal.f -f dv/tb/tb_top.f \
+	$(VERILATOR) $(VFLAGS) -MAKEFLAGS OPT_FAST=$(OPT_FAST) -Mdir $(BUILD)/top-formal/obj \
+		-f rtl/formal.f -f dv/tb/tb_top.f \
 		--top-module tb_top -CFLAGS -I$(CURDIR)/dv/model $(addprefix $(CURDIR)/,$(MODEL_C) $(TB_C)) \
 		>$(BUILD)/top-formal/build.log 2>&1 || \
 		(tail -30 $(BUILD)/top-formal/build.log; echo "FAIL  top-formal (build)"; exit 1)

@@ -1464,7 +1464,9 @@ testbenches still run their phases in one ``initial`` block.
 
 The generated C++ is compiled with ``-O1`` for the evaluation code and ``-O0`` for constructors
 and other code that runs once (the ``OPT_FAST`` and ``OPT_SLOW`` variables of Verilator's
-makefile). When ccache is installed it is used with one cache per build folder
+makefile). The unit benches of ``QUICK_UNITS``, whose runs take a second or two, compile the
+evaluation code at ``-O0`` as well, and so do the rebuilds of their mutants. The top-level
+testbench and ``unit-mac`` are built with ``--no-sched-zero-delay`` (see "Zero delays"). When ccache is installed it is used with one cache per build folder
 (``BUILD/ccache``) unless ``CCACHE_DIR`` is set. Every file that Verilator generates includes its
 precompiled header, and ccache only caches such a compile with the sloppiness
 ``pch_defines,time_macros``, which the makefile sets. With it, a build of ``unit-sched`` in a

@@ -489,7 +489,7 @@ task automatic test_fdb_learn_forward();
   wait_ns(0.5 * sweep);
   f.push_back(make_frame(0, 0, 0, 64, 0, 0, 0, aged));
   send_frame(0, f[8]);
-  #(t_learn + 2.2 * sweep * 1000.0 - $realtime);
+  wait_ns((t_learn + 2.2 * sweep * 1000.0 - $realtime) / 1000.0);
   f.push_back(make_frame(0, 0, 0, 64, 0, 0, 0, aged));
   send_frame(0, f[9]);
   f.push_back(make_frame(0, 0, 0, 64, 0, 0, 0, fixed));

@@ -320,7 +320,7 @@ task automatic rx_crossing_case(int port, int dst, int frames, int lag = 0, int 
   while (rx_seen(port) < target) rx_edge(port);
   repeat (lag) rx_edge(port);
   @(posedge clk_core);
-  #(phase_ps);
+  if (phase_ps > 0) #(phase_ps);
   t0 = $realtime;
   drive_rx_reset(port, 0);
   sb.rx_reset_from[port] = t0;

@@ -471,8 +471,9 @@ module tb_top;
     else g_drv[port-NumXg].idle_until_empty();
   endtask
 
+  // The build leaves out the scheduling of #0 delays, so a wait that rounds to zero is skipped.
   task automatic wait_ns(real ns);
-    #(ns * 1000.0);
+    if (ns * 1000.0 >= 0.5) #(ns * 1000.0);
   endtask
 
   // wait fork would also wait for the monitors, so senders are counted instead
