@@ -98,9 +98,9 @@ $(addprefix elab-,$(CONFIGS)): elab-%:
 # unit tests
 unit: $(addprefix unit-,$(UNITS))
 
-# The benches whose runs take a second or two are compiled without optimization, because that
-# saves more build time than their runs lose, also in the rebuild of each mutant.
-QUICK_UNITS := csr common fwd host frer merge ingress psfp safety formal
+# These benches are compiled without optimization, which saves more build time than their runs
+# lose. Their mutant rebuilds use the same level, so they still find the clean objects in the cache.
+QUICK_UNITS := csr common host merge ingress safety
 
 $(addprefix unit-,$(QUICK_UNITS)): OPT_FAST := -O0
 

@@ -1462,21 +1462,22 @@ module. A blocking write into DUT state (an injected bit error) is refused by Ve
 class method, so ``ecc_case`` of the buffer manager stays a module task. The other unit
 testbenches still run their phases in one ``initial`` block.
 
-The generated C++ is compiled with ``-O1`` for the evaluation code and ``-O0`` for constructors
-and other code that runs once (the ``OPT_FAST`` and ``OPT_SLOW`` variables of Verilator's
-makefile). The unit benches of ``QUICK_UNITS``, whose runs take a second or two, compile the
-evaluation code at ``-O0`` as well, and so do the rebuilds of their mutants. The top-level
-testbench and ``unit-mac`` are built with ``--no-sched-zero-delay`` (see "Zero delays"). When ccache is installed it is used with one cache per build folder
-(``BUILD/ccache``) unless ``CCACHE_DIR`` is set. Every file that Verilator generates includes its
-precompiled header, and ccache only caches such a compile with the sloppiness
-``pch_defines,time_macros``, which the makefile sets. With it, a build of ``unit-sched`` in a
-fresh copy of the checkout found every one of its 19 compiles in the cache, the precompiled
-headers included, and took 7 s before the run. Only paths inside the checkout are rewritten as relative paths
-(``CCACHE_BASEDIR`` is the checkout). A base of ``/`` would also rewrite the Verilator include
-path, whose relative form depends on the depth of the build folder, so a mutant copy would miss
-every object of the clean build. Every build uses ``--output-groups 0``. Verilator otherwise
-concatenates its C++ files into one file per build job, so the largest group sets the build time
-and a change in one module changes the file that also holds most of the unchanged ones.
+The generated C++ is compiled with ``-O1`` for the evaluation code and ``-O0`` for constructors and
+other code that runs once (the ``OPT_FAST`` and ``OPT_SLOW`` variables of Verilator's makefile).
+The unit benches of ``QUICK_UNITS``, whose builds cost far more than their runs, compile the
+evaluation code at ``-O0`` as well, and so do the rebuilds of their mutants (see "Build flags").
+The full top level and ``unit-mac`` are built with ``--no-sched-zero-delay`` (see "Zero
+delays"). When ccache is installed it is used with one cache per build folder (``BUILD/ccache``)
+unless ``CCACHE_DIR`` is set. Every file that Verilator generates includes its precompiled header,
+and ccache only caches such a compile with the sloppiness ``pch_defines,time_macros``, which the
+makefile sets. With it, a build of ``unit-sched`` in a fresh copy of the checkout found every one
+of its 19 compiles in the cache, the precompiled headers included, and took 7 s before the run.
+Only paths inside the checkout are rewritten as relative paths (``CCACHE_BASEDIR`` is the
+checkout). A base of ``/`` would also rewrite the Verilator include path, whose relative form
+depends on the depth of the build folder, so a mutant copy would miss every object of the clean
+build. Every build uses ``--output-groups 0``. Verilator otherwise concatenates its C++ files into
+one file per build job, so the largest group sets the build time and a change in one module changes
+the file that also holds most of the unchanged ones.
 
 CI runs ``.ci/run``, which installs the missing tools and then runs:
 
@@ -1828,6 +1829,74 @@ tests would save if they ran 13% faster as ``unit-gate`` did. The formal build w
 at ``-O2``, and the run time of a top-level test at ``-O2`` was not measured, so the variant is
 not taken.
 
+The opposite holds for the unit benches whose runs take a second or two, where the build is most
+of the cost. Each bench below was built cold (no cache, one compile job) at ``-O1`` and at
+``-O0`` side by side on the loaded machine and run at seed 1, and every run passed. The benches
+that gain (``QUICK_UNITS``: ``csr``, ``common``, ``host``, ``merge``, ``ingress`` and
+``safety``) compile their evaluation code at ``-O0``, which saves about 77 s of CPU time per
+clean build of the six. The others stay at ``-O1``, because their runs lose more than their builds
+gain.
+
+.. list-table:: Unit bench builds and runs at ``-O1`` and ``-O0``, CPU time, seed 1
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Bench
+     - Build ``-O1``
+     - Build ``-O0``
+     - Run ``-O1``
+     - Run ``-O0``
+   * - ``unit-csr``
+     - 126 s
+     - 79 s
+     - 0.4 s
+     - 4.5 s
+   * - ``unit-common``
+     - 61 s
+     - 45 s
+     - 0.9 s
+     - 3.1 s
+   * - ``unit-ingress``
+     - 73 s
+     - 60 s
+     - 0.2 s
+     - 1.9 s
+   * - ``unit-safety``
+     - 57 s
+     - 51 s
+     - 0.0 s
+     - 0.1 s
+   * - ``unit-merge``
+     - 25 s
+     - 22 s
+     - 0.0 s
+     - 0.1 s
+   * - ``unit-host``
+     - 16 s
+     - 14 s
+     - 0.1 s
+     - 0.9 s
+   * - ``unit-fwd``
+     - 43 s
+     - 34 s
+     - 1.1 s
+     - 12 s
+   * - ``unit-frer``
+     - 35 s
+     - 34 s
+     - 0.2 s
+     - 3.3 s
+   * - ``unit-psfp``
+     - 41 s
+     - 38 s
+     - 0.8 s
+     - 5.1 s
+   * - ``unit-formal``
+     - 9.8 s
+     - 9.7 s
+     - 0.1 s
+     - 1.0 s
+
 Profiles of ``top-gate_step_permit`` and ``top-safety_scrub_pass`` (``perf record`` at 250 Hz over
 their whole runs, seed 1) agree within 0.5% on every part.
 
@@ -1924,6 +1993,84 @@ and Verilator rewrites every generated file on each run, so a change to a test r
 whole top-level build unless ccache finds the unchanged files. After a change to two test tasks of
 ``dv/tb/tb_tests_preempt.svh`` it found them, and the rebuild took 496 s on the loaded machine,
 384 s of Verilator's conversion and 57 s of C++ with three jobs.
+
+Zero delays
+~~~~~~~~~~~
+
+Verilator 5.046 and later run a ``#0`` delay in the inactive region of its time step, as the
+standard gives it. A build in which some delay is computed at run time keeps that region in every
+time step (warning ``ZERODLY``) and pays for it in every step, whether or not a ``#0`` ever runs.
+The full top-level build and ``unit-mac`` are built with ``--no-sched-zero-delay``, which leaves
+the region out. A delay of zero that runs anyway then stops the simulation with
+``%Error-ZERODLY``, so it fails the test and cannot change its result unseen. The formal top
+level and the other unit benches keep the region, because their runs are short.
+
+The top-level testbench computes eleven delays, and three of them could be zero: the waits of
+``wait_ns`` (a random gap of zero, or no wait after a frame longer than 1,518 bytes in
+``top-host_to_line``), the reset phase of 0 ps after a core clock edge in
+``top-rx_reset_count`` and the wait for the aging sweep in ``top-fdb_learn_forward``, which now
+calls ``wait_ns``. A wait that rounds to zero is skipped. The two other waits that could be zero
+were already skipped at zero, the clock process always waits for a later edge, and the reset
+pulses and the measurement windows of the throughput tests are longer than zero. Built with the
+option but without the skips, ``top-rx_reset_count`` stopped at its reset of phase 0 ps.
+
+Each pair below ran side by side at seed 1 on the loaded 8-core machine, one run from a copy of
+the tree before the change and one from this tree (``make top-<name>``). Every pair gave the same
+result and the same log apart from Verilator's report.
+
+.. list-table:: CPU time with and without the scheduling of ``#0``, seed 1
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Result
+     - CPU, with
+     - CPU, without
+   * - ``top-latency``
+     - pass
+     - 117 s
+     - 88 s
+   * - ``top-host_to_line``
+     - pass
+     - 35 s
+     - 29 s
+   * - ``top-fdb_learn_forward``
+     - pass
+     - 42 s
+     - 34 s
+   * - ``top-smoke_10g``
+     - pass
+     - 34 s
+     - 28 s
+   * - ``top-preempt_abandon_tag``
+     - pass
+     - 61 s
+     - 49 s
+   * - ``top-preempt_stop_tag``
+     - pass
+     - 85 s
+     - 69 s
+   * - ``top-preempt_abandon_eof``
+     - listed, fails as listed
+     - 80 s
+     - 67 s
+   * - ``make topg-13`` (six tests and their bring-up)
+     - six pass
+     - 450 s
+     - 378 s
+   * - ``unit-mac``
+     - pass
+     - 106 s
+     - 76 s
+
+The run of ``top-latency`` without the region was made before the skips, which it does not
+reach. ``make topg-13`` runs ``top-rx_reset_count``, ``top-safety_stats``, ``top-pcap_cases``,
+``top-corner_frer_wrap_window``, ``top-gate_too_long_mass`` and ``top-preempt_abandon_tag_gig``,
+and the 25 capture and frame list files of ``top-pcap_cases`` were the same byte for byte. In
+all, the pairs used 18% less CPU time without the region (742 s against 904 s). ``unit-mac``
+was built from the same sources in two folders (``--no-sched-zero-delay`` added to one).
+@@UNITMAC@@
+The other top-level tests were not run without the region.
 
 Shared bring-up
 ~~~~~~~~~~~~~~~
@@ -2068,54 +2215,54 @@ sets no limit on the groups.
 Expected run time on two cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole suite has not run on two cores. Its expected run time is the serial part plus half of
-the CPU time of the jobs that run two at a time. The CPU times are those of the 8-core runs, whose
-sharing of the cache makes them an upper bound for an idle two-core machine. The top-level tests
-are taken at the 185 min of the 8-core run at ``6c921b3``, less the 13% that the single clock
-process saves (about 24 min, see "Clock generation") and the 83 bring-ups that the groups no
-longer simulate (about 40 min, see "Shared bring-up"). A cold build of the full top level with
-two jobs (``make -j2 JOBS=2 build/top/obj/Vtb_top``) took 1,378 s of CPU time on this tree on the
-loaded machine, and the formal top level, with about 60% of its C++, is taken at 60% of that. The
-CPU time of the unit bench builds is not known and is taken as one to two times their 1,017 s of
-wall-clock time with two jobs each.
+The whole suite has not run on two cores. There each make of ``.ci/run`` keeps both cores busy
+until its last jobs, so the run takes about half of the CPU time of the suite, plus the time in
+which one core waits for the last job of each make. The 8-core run of ``.ci/run`` at ``edf2261``
+(clean clone, empty HOME, cold object cache) used 265 min of CPU time on the shared machine,
+255 min of user and 10 min of system time. The top-level tests took 135 min of it, their 18
+bring-ups about 4 min and the unit test runs 14 min, and the rest went to the builds, the
+elaboration checks, the formal tasks, lint and the mutants. The changes made after that run save
+the CPU time below, at the rates measured in "Zero delays" and "Build flags".
 
-.. list-table:: Expected run time of ``.ci/run`` on two cores
+.. list-table:: CPU time of ``.ci/run`` after ``edf2261``, expected
    :header-rows: 1
-   :widths: 60 40
+   :widths: 60 20 20
 
    * - Part
-     - Time
-   * - install and the two top-level builds, serial (about 2,200 s of CPU time)
-     - 19 min to 22 min
-   * - top-level tests, CPU
-     - 121 min
-   * - unit test runs, CPU
-     - 12 min
-   * - unit bench builds, CPU
-     - 17 min to 34 min
-   * - elaboration checks, CPU
-     - 11 min
-   * - formal tasks, CPU
-     - 4 min
-   * - lint, CPU
-     - 4 min
-   * - the six rows above, two at a time
-     - 85 min to 93 min
-   * - mutants, 2,783 s of mutant time, two at a time
-     - 23 min
+     - At ``edf2261``
+     - Saved
+   * - top-level tests and bring-ups, built without the scheduling of ``#0`` (18%)
+     - 139 min
+     - 25 min
+   * - ``unit-mac`` at three seeds and its two waived mutant rows, which run the whole bench
+       (30 s each)
+     - 9 min
+     - 2.5 min
+   * - clean builds of the six unit benches of ``QUICK_UNITS`` at ``-O0``
+     - not split
+     - 1.3 min
    * - total
-     - about 127 min to 138 min
+     - 265 min
+     - about 29 min
 
-The sum of the parts is lower than the total CPU time of the last complete 8-core run with a cold
-cache (``4ad5e5b``, 56 min 12 s and 370 min of user CPU time, not split by part). Taken from that
-total, less the 64 min above, the two-core run is expected at about 155 min to 170 min. Either way
-the two-core limit of 120 minutes is not met. The largest parts left are the top-level tests
-themselves, the builds of the unit benches and the mutant builds (1,949 s). The runtime library
-compiled at ``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of ``top-smoke_10g``,
-``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and 31 s, side by side),
-so it is not used. Two extra seeds of the five reset tests, run from the same build the way
-``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed, so they are not
-added to CI while the two-core time is over the limit.
+A two-core run is therefore expected at about 118 min to 122 min (half of the 236 min left, and a few minutes at the end of each make), which is at the limit of 120 min and not
+well inside it. The CPU times are those of the loaded 8-core machine, where a test took up to 1.6
+times the CPU time of a quieter run (see "Shortened tests"), so an idle two-core machine should
+take less, but no two-core run was made to show it. The largest parts left are the top-level tests
+(about 114 min of CPU time), the mutants and the builds of the two top levels and the unit benches.
+The runtime library compiled at ``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of
+``top-smoke_10g``, ``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and
+31 s, side by side), so it is not used. Two extra seeds of the five reset tests, run from the same
+build the way ``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed, so they
+are not added to CI while the two-core time is at the limit.
+
+The mutant runner was also measured with the run of each mutant stopped at the first failing line
+of its test, which then decides the result. For the 11 rows of ``unit-mac``, ``unit-sched`` and
+``unit-gate`` (one mutant at a time, one build job) the rows took 973 s of CPU time, 551 s of it in
+test runs and 422 s in the copies, Verilator runs and builds. The stop saved little, because the
+killed mutants of ``unit-mac`` already end within 36 s at an assertion or at its limit of ten
+errors, the gate bench reports its errors only at the end of the run, and the waived rows run the
+whole bench. The runner therefore still runs every test to its end.
 
 At commit ``c67fda5`` on the loaded 8-core machine, ``top-host_reset`` passed at seed 3 (225 s of
 CPU time, 147 us). The four frames from before the core reset that the 1G ports sent whole ended 143
