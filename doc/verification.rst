@@ -2062,14 +2062,23 @@ result and the same log apart from Verilator's report.
      - pass
      - 106 s
      - 76 s
+   * - ``unit-mac`` at seed 2
+     - pass
+     - 118 s
+     - 83 s
+   * - ``unit-mac`` at seed 3
+     - pass
+     - 103 s
+     - 79 s
 
 The run of ``top-latency`` without the region was made before the skips, which it does not
 reach. ``make topg-13`` runs ``top-rx_reset_count``, ``top-safety_stats``, ``top-pcap_cases``,
 ``top-corner_frer_wrap_window``, ``top-gate_too_long_mass`` and ``top-preempt_abandon_tag_gig``,
 and the 25 capture and frame list files of ``top-pcap_cases`` were the same byte for byte. In
-all, the pairs used 18% less CPU time without the region (742 s against 904 s). ``unit-mac``
-was built from the same sources in two folders (``--no-sched-zero-delay`` added to one).
-@@UNITMAC@@
+all, the top-level pairs used 18% less CPU time without the region (742 s against 904 s). ``unit-mac``
+was built from the same sources in two folders, with ``--no-sched-zero-delay`` added to one, and
+both binaries were run side by side at each seed. Its two computed delays (a hold time and the
+rest of a 3 ms window) are never zero.
 The other top-level tests were not run without the region.
 
 Shared bring-up
@@ -2245,16 +2254,19 @@ the CPU time below, at the rates measured in "Zero delays" and "Build flags".
      - 265 min
      - about 29 min
 
-A two-core run is therefore expected at about 118 min to 122 min (half of the 236 min left, and a few minutes at the end of each make), which is at the limit of 120 min and not
-well inside it. The CPU times are those of the loaded 8-core machine, where a test took up to 1.6
-times the CPU time of a quieter run (see "Shortened tests"), so an idle two-core machine should
-take less, but no two-core run was made to show it. The largest parts left are the top-level tests
-(about 114 min of CPU time), the mutants and the builds of the two top levels and the unit benches.
-The runtime library compiled at ``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of
-``top-smoke_10g``, ``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and
-31 s, side by side), so it is not used. Two extra seeds of the five reset tests, run from the same
-build the way ``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed, so they
-are not added to CI while the two-core time is at the limit.
+A two-core run is therefore expected at about 118 min to 122 min (half of the 236 min left, and a
+few minutes at the end of each make), at the limit of 120 min and not well inside it. The order of
+the jobs is unchanged. The longest single jobs (``make elab`` at about 11 min of CPU time and
+``top-fault_campaign`` at about 9 min) start first, so each make ends on short jobs. The CPU times
+are those of the loaded 8-core machine, where a test took up to 1.6 times the CPU time of a quieter
+run (see "Shortened tests"), so an idle two-core machine should take less, but no two-core run was
+made to show it. The largest parts left are the top-level tests (about 114 min of CPU time), the
+mutants and the builds of the two top levels and the unit benches. The runtime library compiled at
+``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of ``top-smoke_10g``,
+``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and 31 s, side by side),
+so it is not used. Two extra seeds of the five reset tests, run from the same build the way
+``unit-mac`` runs at three seeds, would cost about 720 s of CPU time per seed, so they are not
+added to CI while the two-core time is at the limit.
 
 The mutant runner was also measured with the run of each mutant stopped at the first failing line
 of its test, which then decides the result. For the 11 rows of ``unit-mac``, ``unit-sched`` and

@@ -115,7 +115,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.95% on the 10G port, 99.94% on the 1G port | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. Since that run the full top level and `unit-mac` are built without Verilator's scheduling of `#0` delays, which used 18% less CPU time in seven top-level tests and one group of six, side by side (742 s against 904 s, same results and logs), and 76 s against 106 s in `unit-mac`, and the unit benches whose runs take a second or two compile at `-O0` (77 s less CPU time in the clean builds of six benches, `make unit-<name>`). With about 29 min of the 265 min saved, a two-core run is expected at about 118 min to 122 min, at the limit and not well inside it; no two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>`, `make top-<name>` and `make topg-13` before and after the change of build flags |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. Since that run the full top level and `unit-mac` are built without Verilator's scheduling of `#0` delays. Seven top-level tests and one group of six then used 742 s against 904 s of CPU time side by side (18% less) with the same results and logs, and `unit-mac` used 76 s against 106 s. Six unit benches whose runs take a second or two compile at `-O0`, which saves 77 s of CPU time per clean build. With about 29 min of the 265 min saved, a two-core run is expected at about 118 min to 122 min, at the limit and not well inside it. No two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>`, `make top-<name>`, `make topg-13` and `make unit-<name>` before and after the change of build flags |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test); the scheduler's copy list alone (+304 ps, `make synth-egress_copies`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), the safety unit (+218 ps), PSFP (+177 ps), the buffer manager (+10 ps), stream identification (+452 ps), the host adapters, time unit, register block, forwarding unit, ingress arbiter and port wrappers meet it; the whole gate unit and the whole scheduler did not finish on the shared machine, the counter RAMs and the top-level glue were not synthesized on the final RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
