@@ -2079,6 +2079,10 @@ all, the top-level pairs used 18% less CPU time without the region (742 s agains
 was built from the same sources in two folders, with ``--no-sched-zero-delay`` added to one, and
 both binaries were run side by side at each seed. Its two computed delays (a hold time and the
 rest of a 3 ms window) are never zero.
+
+With these builds the mutant rows of ``unit-mac``, ``unit-common`` and ``unit-csr`` (22 rows,
+``taskset -c 2,3 dv/mutants/run.sh unit-mac unit-common unit-csr``) gave the results of the
+table: 19 killed by their own tests and the three waived rows passing.
 The other top-level tests were not run without the region.
 
 Shared bring-up
