@@ -2071,14 +2071,14 @@ result and the same log apart from Verilator's report.
      - 103 s
      - 79 s
 
-The run of ``top-latency`` without the region was made before the skips, which it does not
-reach. ``make topg-13`` runs ``top-rx_reset_count``, ``top-safety_stats``, ``top-pcap_cases``,
+The run of ``top-latency`` without the region was made before the skips, which it does not reach.
+``make topg-13`` runs ``top-rx_reset_count``, ``top-safety_stats``, ``top-pcap_cases``,
 ``top-corner_frer_wrap_window``, ``top-gate_too_long_mass`` and ``top-preempt_abandon_tag_gig``,
-and the 25 capture and frame list files of ``top-pcap_cases`` were the same byte for byte. In
-all, the top-level pairs used 18% less CPU time without the region (742 s against 904 s). ``unit-mac``
+and the 25 capture and frame list files of ``top-pcap_cases`` were the same byte for byte. In all,
+the top-level pairs used 18% less CPU time without the region (742 s against 904 s). ``unit-mac``
 was built from the same sources in two folders, with ``--no-sched-zero-delay`` added to one, and
-both binaries were run side by side at each seed. Its two computed delays (a hold time and the
-rest of a 3 ms window) are never zero.
+both binaries were run side by side at each seed. Its two computed delays (a hold time and the rest
+of a 3 ms window) are never zero.
 
 With these builds the mutant rows of ``unit-mac``, ``unit-common`` and ``unit-csr`` (22 rows,
 ``taskset -c 2,3 dv/mutants/run.sh unit-mac unit-common unit-csr``) gave the results of the
