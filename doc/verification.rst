@@ -2083,7 +2083,8 @@ of a 3 ms window) are never zero.
 With these builds the mutant rows of ``unit-mac``, ``unit-common`` and ``unit-csr`` (22 rows,
 ``taskset -c 2,3 dv/mutants/run.sh unit-mac unit-common unit-csr``) gave the results of the
 table: 19 killed by their own tests and the three waived rows passing.
-The other top-level tests were not run without the region.
+``make topg-12`` and ``make topg-18`` were also run on this tree alone, and their 11 tests
+passed. The other 82 top-level tests were not run without the region.
 
 Shared bring-up
 ~~~~~~~~~~~~~~~
