@@ -67,7 +67,7 @@ module tsn_safety #(
   // this source has a write port of its own into the record fifo
   localparam int unsigned DirectSource = tsn_pkg::SourceGateUpper;
   localparam logic [NumHolds-1:0] DirectHold = NumHolds'(1) << DirectSource;
-  localparam int unsigned HoldW = $clog2(NumHolds);
+  localparam int unsigned RecW = $bits(tsn_pkg::fault_rec_t);
   localparam int unsigned GateLists = tsn_pkg::num_ports(Cfg) + tsn_gate_pkg::NumStreamGates;
   localparam int unsigned CountW = 16;
   localparam int unsigned LostW = $clog2(NumHolds + 1) + 1;
@@ -209,15 +209,23 @@ module tsn_safety #(
   logic [NumClasses-1:0] class_event;
 
   logic [NumHolds-1:0] hold_valid;
+  logic [NumHolds-1:0] hold_valid_next;
   tsn_pkg::fault_rec_t [NumHolds-1:0] hold_head;
   logic [NumHolds-1:0] hold_taken;
   logic [NumHolds-1:0] hold_lost;
-  logic [NumHolds-1:0] shared_valid;
   logic direct_valid;
 
-  logic [HoldW-1:0] last_q;
-  logic grant_valid;
-  logic [HoldW-1:0] grant;
+  logic [NumHolds-1:0] request;
+  logic [NumHolds-1:0] request_after;
+  logic [NumHolds-1:0] after_last;
+  logic [NumHolds-1:0] first_after;
+  logic [NumHolds-1:0] first_any;
+  logic [NumHolds-1:0] grant_next;
+  logic [NumHolds-1:0] last_now;
+  logic [NumHolds-1:0] last_q;
+  logic [NumHolds-1:0] grant_q;
+  logic grant_valid_q;
+  logic [RecW-1:0] grant_rec;
 
   logic record_first;
   logic [1:0] fifo_lost;
@@ -286,37 +294,46 @@ module tsn_safety #(
   end
 
   // holding queues and round robin into the record fifo
-  assign shared_valid = hold_valid & ~DirectHold;
+  // The grant of a cycle is chosen one cycle ahead from the queues that will hold a record
+  // then, so that only a one-hot select lies between the queue heads and the record RAM.
   assign direct_valid = hold_valid[DirectSource];
+  assign request = hold_valid_next & ~DirectHold;
+  assign last_now = grant_valid_q ? grant_q : last_q;
+  assign request_after = request & after_last;
 
-  always_comb begin
-    grant_valid = 1'b0;
-    grant = '0;
-    for (int unsigned offset = 1; offset <= NumHolds; offset++) begin
-      logic [  HoldW:0] position;
-      logic [HoldW-1:0] source;
-      position = (HoldW + 1)'(last_q) + (HoldW + 1)'(offset);
-      if (position >= (HoldW + 1)'(NumHolds)) position = position - (HoldW + 1)'(NumHolds);
-      source = HoldW'(position);
-      if (!grant_valid && shared_valid[source]) begin
-        grant_valid = 1'b1;
-        grant = source;
-      end
+  for (genvar source = 0; source < NumHolds; source++) begin : g_grant
+    if (source == 0) begin : g_first
+      assign after_last[source]  = 1'b0;
+      assign first_after[source] = request_after[source];
+      assign first_any[source]   = request[source];
+    end else begin : g_rest
+      assign after_last[source]  = |last_now[source-1:0];
+      assign first_after[source] = request_after[source] && !(|request_after[source-1:0]);
+      assign first_any[source]   = request[source] && !(|request[source-1:0]);
     end
   end
 
-  always_comb begin
-    for (int unsigned source = 0; source < NumHolds; source++) begin
-      hold_taken[source] = DirectHold[source] ? hold_valid[source] :
-          grant_valid && grant == HoldW'(source);
-    end
-  end
+  assign grant_next = (request_after != '0) ? first_after : first_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_q <= '0;
-    end else if (grant_valid) begin
-      last_q <= grant;
+      grant_q <= '0;
+      grant_valid_q <= 1'b0;
+      last_q <= NumHolds'(1);
+    end else begin
+      grant_q <= grant_next;
+      grant_valid_q <= request != '0;
+      last_q <= last_now;
+    end
+  end
+
+  always_comb begin
+    grant_rec = '0;
+    for (int unsigned source = 0; source < NumHolds; source++) begin
+      grant_rec = grant_rec | (hold_head[source] & {RecW{grant_q[source]}});
+    end
+    for (int unsigned source = 0; source < NumHolds; source++) begin
+      hold_taken[source] = DirectHold[source] ? hold_valid[source] : grant_q[source];
     end
   end
 
@@ -333,14 +350,15 @@ module tsn_safety #(
     tsn_safety_hold #(
         .Depth(int'(HoldDepth[source]))
     ) u_hold (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .push    (event_valid[source]),
-        .push_rec(event_rec),
-        .pop     (hold_taken[source]),
-        .valid   (hold_valid[source]),
-        .head    (hold_head[source]),
-        .lost    (hold_lost[source])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (event_valid[source]),
+        .push_rec  (event_rec),
+        .pop       (hold_taken[source]),
+        .valid     (hold_valid[source]),
+        .valid_next(hold_valid_next[source]),
+        .head      (hold_head[source]),
+        .lost      (hold_lost[source])
     );
   end
 
@@ -349,8 +367,8 @@ module tsn_safety #(
   ) u_record (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   ({direct_valid, grant_valid}),
-      .wr_rec     ({hold_head[DirectSource], hold_head[grant]}),
+      .wr_valid   ({direct_valid, grant_valid_q}),
+      .wr_rec     ({hold_head[DirectSource], grant_rec}),
       .wr_inject  (record_inject),
       .wr_first   (record_first),
       .wr_lost    (fifo_lost),
@@ -716,6 +734,9 @@ module tsn_safety #(
   for (genvar source = 0; source < NumHolds; source++) begin : g_assert_hold
     assert property (@(posedge clk) disable iff (!rst_n) !hold_lost[source]);
   end
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_q & ~hold_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_q == (grant_q != '0));
   for (genvar class_id = 0; class_id < NumClasses; class_id++) begin : g_assert_line
     assert property (@(posedge clk) disable iff (!rst_n) class_event[class_id] |=>
                      fault_line[class_id]);

@@ -12,6 +12,7 @@ module tsn_safety_hold #(
     input  tsn_pkg::fault_rec_t push_rec,
     input  logic                pop,
     output logic                valid,
+    output logic                valid_next,
     output tsn_pkg::fault_rec_t head,
     output logic                lost
 );
@@ -25,10 +26,11 @@ module tsn_safety_hold #(
   logic accept;
 
   // a full queue still takes an event in the cycle its head leaves
-  assign accept = push && (count_q != CountW'(Depth) || pop);
-  assign lost   = push && !accept;
-  assign valid  = count_q != '0;
-  assign head   = entry_q[rd_ptr_q];
+  assign accept     = push && (count_q != CountW'(Depth) || pop);
+  assign lost       = push && !accept;
+  assign valid      = count_q != '0;
+  assign valid_next = push || count_q > CountW'(pop);
+  assign head       = entry_q[rd_ptr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,5 +57,7 @@ module tsn_safety_hold #(
   // assertions
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= Depth);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_next |=> valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_next |=> !valid);
 
 endmodule
