@@ -184,12 +184,12 @@ neighbouring unit.
      - ``u_pipe.match_b_q[5]`` to the ``failed`` flag of ``u_pipe.stage_q[5]``
    * - ``u_safety``
      - ``make synth-safety``
-     - 186,711
-     - 26,016
+     - 204,547
+     - 29,848
      - 2
-     - +218
-     - 24
-     - ``last_q[1]`` to ``lost_q[4]``
+     - +279
+     - 16
+     - ``u_residence.check_queue_q[2]`` to ``u_residence.max_q[1488]``
    * - ``u_egress_sched``
      - ``make synth-egress_sched``
      - 235,236
@@ -206,6 +206,14 @@ neighbouring unit.
      - +304
      - 22
      - ``entry_q[1]``, the start-written flag of context 0 in slot 0, to ``release_req[11]``
+   * - ``u_egress_sched.u_counters``, the transmit counters alone
+     - ``make synth-egress_counters``
+     - 13,090
+     - 2,004
+     - 0
+     - +1,012
+     - 10
+     - ``u_counters.s2_init_q`` to ``u_counters.s3_sum_q[31]``
    * - ``u_gate.u_core_a.g_list[0].u_list``, port list of copy A
      - ``make synth-gate_port_list``
      - 16,150
@@ -320,20 +328,20 @@ neighbouring unit.
      - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
    * - 1G port, each of 4
      - ``make synth-port_g0``
-     - 55,770
-     - 8,456
+     - 77,693
+     - 11,515
      - 0
-     - +1,015
-     - 13
-     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
+     - +914
+     - 16
+     - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - 10G port, each of 8
      - ``make synth-port_xg0``
-     - 81,460
-     - 12,131
+     - 103,169
+     - 15,157
      - 0
-     - +1,017
-     - 13
-     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
+     - +890
+     - 16
+     - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - ``u_host_tx``
      - ``make synth-host_tx``
      - 32,052
@@ -468,6 +476,12 @@ the change, from the netlists of the unit:
      - +263, into the register of the picked word's data +298
      - ``tsn_safety_marks`` registers the picked word and writes its correction back a cycle
        later, and leaves the word out of that cycle's pick
+   * - safety unit, round robin of the holding queues through the selected head and the SECDED
+       encoder into the record RAM (``last_q`` to ``u_record`` array)
+     - -237
+     - +279 for the unit, +619 into the record RAM
+     - ``tsn_safety`` chooses the grant a cycle ahead from the ``valid_next`` flags of the
+       holding queues and holds it one-hot, so the heads pass only an AND-OR select
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
      - -97
      - +163, from the one-hot queue register
@@ -481,13 +495,16 @@ pipeline registers are one vector (``u_pipe.stage_q[0]``), and the paths above a
 fields of the RTL. The prefix OR of the issue rank was written with a local variable after the
 FRER run, for lint, with the same logic.
 
-The PSFP, buffer manager and FRER changes keep the cycle timing of every output of their units.
-The FRER counter RAM is written a cycle later, which the longer counter forwarding covers, and the
-copies now compare their vectors of lost numbers, which catches every disagreement that the
-compare of the counts caught. The fail-safe marks correct a single-bit error a cycle later than
-before. The mark output and the read data come from the decoded words, so they do not change,
-and the error is reported once, in the same cycle as before. Each forwarding match register and
-the one-hot enqueue queue has an assertion that compares it with the direct compare.
+The PSFP, buffer manager, FRER and safety round robin changes keep the cycle timing of every
+output of their units. The FRER counter RAM is written a cycle later, which the longer counter
+forwarding covers, and the copies now compare their vectors of lost numbers, which catches
+every disagreement that the compare of the counts caught. The fail-safe marks correct a
+single-bit error a cycle later than before. The mark output and the read data come from the
+decoded words, so they do not change, and the error is reported once, in the same cycle as
+before. Each forwarding match register and the one-hot enqueue queue has an assertion that
+compares it with the direct compare. The safety grant is chosen from the state that the holding
+queues will have in the next cycle, so every record enters the record FIFO in the same cycle as
+before, and an assertion of each queue checks that state against the queue a cycle later.
 
 The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr`` and ``make unit-csr``
 (which contains the safety unit) pass on this RTL, and ``make lint-full`` is clean. No unit test
