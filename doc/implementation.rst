@@ -28,8 +28,9 @@ netlist.
 
 Every unit but the glue is then timed alone (``syn/unit_sta.tcl``) against the layout
 constraints (``pnr/constraint.sdc``, see Layout), which give each unit port its own delays, and
-its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. Once every netlist is present,
-``make synth`` links the buffered netlists into the full hierarchy and times it against
+its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. For a port wrapper the file also
+gives the worst path between the flip-flops of each of its three clocks. Once every netlist is
+present, ``make synth`` links the buffered netlists into the full hierarchy and times it against
 ``syn/tsn_switch_top.sdc``, which covers the paths between units.
 
 A unit that is too large for one run on a shared machine can be timed in parts.
@@ -357,6 +358,43 @@ copy list, which do not touch those units, and the other rows are of units that 
 changes touch. The scheduler row is of the copy list before its second change. The whole gate
 unit, the whole scheduler, the counter RAMs and the top-level glue were not synthesized on this
 RTL, and the whole design was not timed, so the paths between units are not measured on it.
+
+The port rows give the core domain. The line domains of the same runs have the slack below. The transmit paths run from the preemptable FIFO
+of the transmit MAC into the MAC merge (10G) and into the tag queue of the transmit MAC (1G).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Domain
+     - Period (ns)
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - 10G
+     - transmit
+     - 6.4
+     - +4,451
+     - 25
+     - ``u_tx_mac.g_fifo[1].u_ends_fifo.u_fifo.rd_bin_q[0]`` to ``u_mm_tx.wr_ptr_q[2]``
+   * - 10G
+     - receive
+     - 6.4
+     - +4,690
+     - 27
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[10]``
+   * - 1G
+     - transmit
+     - 8
+     - +6,087
+     - 30
+     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_gray_q[3]`` to ``u_tx_mac.u_tags.g_fifo[1].tag_q[6]``
+   * - 1G
+     - receive
+     - 8
+     - +6,184
+     - 27
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[11]``
 
 The gate unit is timed in parts, because it does not finish in one run on the shared machine.
 ``make synth-gate`` was ended by the out-of-memory killer after 16 minutes in the memory passes

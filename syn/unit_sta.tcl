@@ -39,6 +39,16 @@ close $stat
 set summary [open [file join $out_dir unit_timing.txt] w]
 puts $summary "$unit [string trim $summary_values]"
 puts $summary "  internal [worst_path -from [all_registers -clock_pins] -to [all_registers -data_pins]]"
+
+# a port wrapper also gives the worst path of each of its clocks
+set clocks [all_clocks]
+if {[llength $clocks] > 1} {
+  foreach clock $clocks {
+    set name [get_name $clock]
+    puts $summary "  internal $name [worst_path -from [all_registers -clock $name -clock_pins] \
+        -to [all_registers -clock $name -data_pins]]"
+  }
+}
 puts $summary "  boundary [worst_path -from [all_inputs -no_clocks]]"
 puts $summary "  boundary [worst_path -to [all_outputs]]"
 close $summary
