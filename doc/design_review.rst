@@ -323,9 +323,10 @@ from the window rule at each phase of the open, the gate fault bound, the replic
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
 preemptable frame before its start, C-73 from the one miss of the fault campaign, C-74 from a
 short preemptable frame taken whole behind another frame before its start, C-75 from the
-egress tags of express frames that pass a preemptable frame after preemption stops, and C-76
+egress tags of express frames that pass a preemptable frame after preemption stops, C-76
 and C-77 from the transmit count of a frame abandoned before its start and from an abandon
-that reaches the transmit MAC while a core reset clears its crossings.
+that reaches the transmit MAC while a core reset clears its crossings, and C-79 from the
+synthesis of the safety unit's holding queues.
 
 .. list-table::
    :header-rows: 1
@@ -1194,3 +1195,20 @@ that reaches the transmit MAC while a core reset clears its crossings.
        remainder, on both ports, a frame of each FIFO sent after every reset). At seeds 1 to 3
        the remainder ends with an error at the reset for delays of 0 to 1 or 0 to 2 core cycles
        and with its errored final fragment for the longer ones, on both ports.
+   * - C-79
+     - After the holding queues were added, ``make synth-safety`` missed the core period by 237 ps
+       between flip-flops (26 levels). The round robin over the 17 queue heads started at
+       ``last_q``, and its grant selected one of the 104-bit heads, which passed through the
+       SECDED encoder of the record RAM into its flip-flop array in the same cycle.
+     - major
+     - The grant of each cycle is chosen one cycle ahead and held one-hot in ``grant_q``. Every
+       holding queue reports whether it will hold a record in the next cycle (``valid_next``),
+       and the round robin works on those flags, so only a one-hot AND-OR select lies between the
+       queue heads and the record RAM. The writes into the record FIFO fall in the same cycles as
+       before, so the write bounds of the event budgets are unchanged. Assertions check that the
+       grant is one-hot and names a queue that holds a record, and that ``valid_next`` agrees
+       with the queue in the next cycle.
+     - ``make synth-safety`` (+279 ps between flip-flops, now in the residence monitor, and
+       +619 ps into the record RAM). ``unit-safety``, whose 266 writes into the record FIFO
+       (cycle, port and record) are the same before and after the change, ``unit-csr``,
+       ``top-fault_lines``, ``top-safety_inject`` and ``top-fault_campaign`` (seed 1).
