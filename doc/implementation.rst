@@ -297,12 +297,12 @@ neighbouring unit.
      - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
    * - ``u_ingress_arb``
      - ``make synth-ingress_arb``
-     - 94,543
-     - 16,547
+     - 101,373
+     - 17,532
      - 11
-     - +495
-     - 15
-     - ``u_counters.upd_valid_q`` to ``u_counters.count_q[1439]``
+     - +681
+     - 16
+     - ``u_parser.s1_type_offset_q[2]`` to ``u_parser.s2_udp_ptp_q``
    * - ``u_fwd``
      - ``make synth-fwd``
      - 57,217
@@ -352,12 +352,15 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The editor, copy list and gate rows were measured on this RTL. The FRER, safety, PSFP, buffer
-manager and stream identification rows were measured before the changes to the gate unit and the
-copy list, which do not touch those units, and the other rows are of units that none of these
-changes touch. The scheduler row is of the copy list before its second change. The whole gate
-unit, the whole scheduler, the counter RAMs and the top-level glue were not synthesized on this
-RTL, and the whole design was not timed, so the paths between units are not measured on it.
+The safety, transmit counter, port, ingress arbiter, editor, copy list and gate rows were
+measured on this RTL. The PSFP and buffer manager rows were measured before later changes to
+those units (the meter write response, the fault indexes and the cut of a frame that finds no
+free cell) and were
+not measured again. The other rows are of units whose own RTL has not changed since they were
+measured, apart from a lint rewrite of one prefix OR in FRER with the same logic. The scheduler
+row is of the copy list before its second change. The whole gate unit, the whole scheduler and
+the top-level glue were not synthesized on this RTL, and the whole design was not timed, so the
+paths between units are not measured on it.
 
 The port rows give the core domain. The line domains of the same runs have the slack below. The transmit paths run from the preemptable FIFO
 of the transmit MAC into the MAC merge (10G) and into the tag queue of the transmit MAC (1G).
@@ -415,9 +418,12 @@ the read data come from flip-flops and the read address meets the RAM select, so
 are not measured. The next event time of a list leaves the list with 282 ps to spare under
 the output budget and is compared once more in the time-left stage before a register, which
 takes 514 ps to spare under the input budget. The two sides add up to about 1,830 ps of the
-1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of memory, the copy list 6 minutes with 1.6 GB,
-and each gate part 1 to 9 minutes with 1.2 GB, on a machine shared with other simulation and
-synthesis runs. In the earlier runs every unit used less than 3.1 GB
+1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of
+memory, the copy list 6 minutes with 1.6 GB, and each gate part 1 to 9 minutes with 1.2 GB, on a
+machine shared with other simulation and synthesis runs. On this RTL the safety unit took
+8 minutes, the 10G port 9 minutes, the 1G port 26 minutes, the ingress arbiter 12 minutes and the
+transmit counters 1 minute, each with at most 1.4 GB in Yosys, on a machine shared with a layout
+run and top-level simulations. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
 and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes
 and the FRER unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
@@ -551,9 +557,9 @@ injects an error into the fail-safe marks. The top-level tests of the changed un
 run, because the top-level testbench build had not finished after an hour on the shared machine
 and was stopped.
 
-The statistics rows above, and the ``u_ingress_arb`` path into ``u_counters.count_q``, were
-measured on the earlier counters in flip-flops. These counters are now counter RAMs (Counter RAMs
-in the safety chapter), which have not been synthesized.
+The statistics rows above were measured on the earlier counters in flip-flops. These counters
+are now counter RAMs (Counter RAMs in the safety chapter), which are timed within ``u_safety``,
+``u_ingress_arb`` and the transmit counter part of the scheduler.
 
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
