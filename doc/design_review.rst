@@ -1208,7 +1208,7 @@ synthesis of the safety unit's holding queues.
        before, so the write bounds of the event budgets are unchanged. Assertions check that the
        grant is one-hot and names a queue that holds a record, and that ``valid_next`` agrees
        with the queue in the next cycle.
-     - ``make synth-safety`` (+279 ps between flip-flops, now in the residence monitor, and
-       +619 ps into the record RAM). ``unit-safety``, whose 266 writes into the record FIFO
+     - ``make synth-safety`` (+279 ps between flip-flops, now in the residence monitor).
+       ``unit-safety``, whose 266 writes into the record FIFO
        (cycle, port and record) are the same before and after the change, ``unit-csr``,
        ``top-fault_lines``, ``top-safety_inject`` and ``top-fault_campaign`` (seed 1).

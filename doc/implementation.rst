@@ -249,12 +249,12 @@ neighbouring unit.
      - ``list_q[0]`` to ``seg_length_q[10]``
    * - ``u_psfp``
      - ``make synth-psfp``
-     - 69,563
-     - 19,606
+     - 69,362
+     - 19,589
      - 34
-     - +177
-     - 25
-     - ``u_meter.hist2_match_q`` to ``u_meter.wb_q[40]``
+     - +196
+     - 28
+     - ``u_meter.wb_match_q`` to ``u_meter.wb_q[48]``
    * - ``u_bufmgr``
      - ``make synth-bufmgr``
      - 269,604
@@ -355,15 +355,15 @@ neighbouring unit.
 The safety, transmit counter, port, ingress arbiter, editor, copy list and gate rows were
 measured on this RTL. The PSFP and buffer manager rows were measured before later changes to
 those units (the meter write response, the fault indexes and the cut of a frame that finds no
-free cell) and were
-not measured again. The other rows are of units whose own RTL has not changed since they were
-measured, apart from a lint rewrite of one prefix OR in FRER with the same logic. The scheduler
-row is of the copy list before its second change. The whole gate unit, the whole scheduler and
-the top-level glue were not synthesized on this RTL, and the whole design was not timed, so the
-paths between units are not measured on it.
+free cell) and were not measured again. The other rows are of units whose own RTL has not
+changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with the
+same logic. The scheduler row is of the copy list before its second change. The whole gate
+unit, the whole scheduler and the top-level glue were not synthesized on this RTL, and the whole
+design was not timed, so the paths between units are not measured on it.
 
-The port rows give the core domain. The line domains of the same runs have the slack below. The transmit paths run from the preemptable FIFO
-of the transmit MAC into the MAC merge (10G) and into the tag queue of the transmit MAC (1G).
+The port rows give the core domain. The line domains of the same runs have the slack below.
+The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge (10G)
+and into the tag queue of the transmit MAC (1G).
 
 .. list-table::
    :header-rows: 1
@@ -523,7 +523,7 @@ the change, from the netlists of the unit:
    * - safety unit, round robin of the holding queues through the selected head and the SECDED
        encoder into the record RAM (``last_q`` to ``u_record`` array)
      - -237
-     - +279 for the unit, +619 into the record RAM
+     - +279 for the unit, whose worst path is now in the residence monitor
      - ``tsn_safety`` chooses the grant a cycle ahead from the ``valid_next`` flags of the
        holding queues and holds it one-hot, so the heads pass only an AND-OR select
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
@@ -551,11 +551,13 @@ queues will have in the next cycle, so every record enters the record FIFO in th
 before, and an assertion of each queue checks that state against the queue a cycle later.
 
 The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr`` and ``make unit-csr``
-(which contains the safety unit) pass on this RTL, and ``make lint-full`` is clean. No unit test
-injects an error into the fail-safe marks. The top-level tests of the changed units
-(``make top-frer_hazard``, ``make top-frer_streams`` and ``make top-safety_inject``) were not
-run, because the top-level testbench build had not finished after an hour on the shared machine
-and was stopped.
+(which contains the safety unit) pass on the RTL of those changes, and ``make lint-full`` is
+clean. No unit test injects an error into the fail-safe marks. The top-level tests
+``make top-frer_hazard`` and ``make top-frer_streams`` were not run on those changes, because the
+top-level testbench build had not finished after an hour on the shared machine and was stopped.
+After the change of the safety round robin, ``make unit-safety``, ``make unit-csr``,
+``make top-fault_lines``, ``make top-safety_inject`` and ``make top-fault_campaign`` (seed 1)
+pass on this RTL.
 
 The statistics rows above were measured on the earlier counters in flip-flops. These counters
 are now counter RAMs (Counter RAMs in the safety chapter), which are timed within ``u_safety``,
