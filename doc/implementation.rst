@@ -257,12 +257,12 @@ neighbouring unit.
      - ``u_meter.wb_match_q`` to ``u_meter.wb_q[48]``
    * - ``u_bufmgr``
      - ``make synth-bufmgr``
-     - 269,604
-     - 700,503
+     - 275,090
+     - 701,299
      - 960
-     - +10
-     - 26
-     - ``u_queue.remaining_q[0]`` to ``u_adm.queue_code_q[2074]``
+     - -43
+     - 22
+     - ``u_queue.done_valid_q`` to ``u_adm.queue_code_q[374]``
    * - ``u_stream_id``
      - ``make synth-stream_id``
      - 143,770
@@ -352,14 +352,20 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The safety, transmit counter, port, ingress arbiter, editor, copy list and gate rows were
-measured on this RTL. The PSFP and buffer manager rows were measured before later changes to
-those units (the meter write response, the fault indexes and the cut of a frame that finds no
-free cell) and were not measured again. The other rows are of units whose own RTL has not
-changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with the
-same logic. The scheduler row is of the copy list before its second change. The whole gate
+The safety, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor, copy list and
+gate rows were measured on this RTL. The other rows are of units whose own RTL has not changed
+since they were measured, apart from a lint rewrite of one prefix OR in FRER with the same
+logic. The scheduler row is of the copy list before its second change. The whole gate
 unit, the whole scheduler and the top-level glue were not synthesized on this RTL, and the whole
 design was not timed, so the paths between units are not measured on it.
+
+The buffer manager misses the period on this RTL, where it had +10 ps before the changes for
+fault indexes and for the cut of a frame that finds no free cell. Its worst path returns the
+cells of a finished copy to the count of its queue. The return select picks the queue by
+``done_valid_q``, and the queue's codeword is read from the register array, decoded, reduced by
+the cells and encoded again into the array in one cycle. Yosys merged the ``done_valid_q`` of
+``u_adm`` with the register of the same name in ``u_queue``, which names the path. The path was
+not worked on.
 
 The port rows give the core domain. The line domains of the same runs have the slack below.
 The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge (10G)
@@ -421,13 +427,14 @@ takes 514 ps to spare under the input budget. The two sides add up to about 1,83
 1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of
 memory, the copy list 6 minutes with 1.6 GB, and each gate part 1 to 9 minutes with 1.2 GB, on a
 machine shared with other simulation and synthesis runs. On this RTL the safety unit took
-8 minutes, the 10G port 9 minutes, the 1G port 26 minutes, the ingress arbiter 12 minutes and the
-transmit counters 1 minute, each with at most 1.4 GB in Yosys, on a machine shared with a layout
+8 minutes, the 10G port 9 minutes, the 1G port 26 minutes, the ingress arbiter 12 minutes, PSFP
+2 minutes, the buffer manager 16 minutes and the transmit counters 1 minute, each with at most
+1.5 GB in Yosys, on a machine shared with a layout
 run and top-level simulations. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
 and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes
 and the FRER unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
-also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -841 ps under the
+also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -810 ps under the
 input and output budgets of 30% each, which was not worked on.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
