@@ -355,17 +355,17 @@ neighbouring unit.
 The safety, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor, copy list and
 gate rows were measured on this RTL. The other rows are of units whose own RTL has not changed
 since they were measured, apart from a lint rewrite of one prefix OR in FRER with the same
-logic. The scheduler row is of the copy list before its second change. The whole gate
-unit, the whole scheduler and the top-level glue were not synthesized on this RTL, and the whole
-design was not timed, so the paths between units are not measured on it.
+logic. The scheduler row is of the copy list before its second change. The whole gate unit, the
+whole scheduler and the top-level glue were not synthesized on this RTL, and the whole design
+was not timed, so the paths between units are not measured on it.
 
 The buffer manager misses the period on this RTL, where it had +10 ps before the changes for
 fault indexes and for the cut of a frame that finds no free cell. Its worst path returns the
 cells of a finished copy to the count of its queue. The return select picks the queue by
 ``done_valid_q``, and the queue's codeword is read from the register array, decoded, reduced by
 the cells and encoded again into the array in one cycle. Yosys merged the ``done_valid_q`` of
-``u_adm`` with the register of the same name in ``u_queue``, which names the path. The path was
-not worked on.
+``u_adm`` with the register of the same name in ``u_queue``, so the path starts at the latter.
+The path was not worked on.
 
 The port rows give the core domain. The line domains of the same runs have the slack below.
 The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge (10G)
