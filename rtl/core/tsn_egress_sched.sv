@@ -746,8 +746,24 @@ module tsn_egress_sched #(
 
   // faults: a response nobody waits for, or more beats returned than reserved, counter parity
   // last
-  assign counter_fault_taken = counter_fault.valid && !(rd_rsp_valid && !rsp_ok) &&
+  // The counter fault waits in a register of its own, so that the counter RAM is told that its
+  // fault was taken from flip-flops alone and not from this cycle's response checks.
+  tsn_pkg::fault_t counter_hold_q;
+  logic counter_hold_sent;
+
+  assign counter_fault_taken = counter_fault.valid && !counter_hold_q.valid;
+  assign counter_hold_sent = counter_hold_q.valid && !(rd_rsp_valid && !rsp_ok) &&
       !(deq_rsp_valid && !deq_head_valid) && !inflight_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_hold_q <= '0;
+    end else if (counter_fault_taken) begin
+      counter_hold_q <= counter_fault;
+    end else if (counter_hold_sent) begin
+      counter_hold_q.valid <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -765,8 +781,8 @@ module tsn_egress_sched #(
       end else if (inflight_err) begin
         fault.valid <= 1'b1;
         fault.index <= 16'h0300;
-      end else if (counter_fault.valid) begin
-        fault <= counter_fault;
+      end else if (counter_hold_q.valid) begin
+        fault <= counter_hold_q;
       end
     end
   end
