@@ -193,12 +193,12 @@ neighbouring unit.
      - ``u_residence.check_queue_q[2]`` to ``u_residence.max_q[1488]``
    * - ``u_egress_sched``
      - ``make synth-egress_sched``
-     - 235,236
-     - 33,876
+     - 407,552
+     - 60,394
      - 0
-     - -178
-     - 27
-     - ``u_copies.head_q[6]`` to ``u_copies.back_q[71]``
+     - -23
+     - 30
+     - ``u_permit.line_q[113]`` to ``u_permit.run_q[261]``
    * - ``u_egress_sched.u_copies``, the copy list alone
      - ``make synth-egress_copies``
      - 78,795
@@ -352,12 +352,16 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The safety, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor, copy list and
-gate rows were measured on this RTL. The other rows are of units whose own RTL has not changed
-since they were measured, apart from a lint rewrite of one prefix OR in FRER with the same
-logic. The scheduler row is of the copy list before its second change. The whole gate unit, the
-whole scheduler and the top-level glue were not synthesized on this RTL, and the whole design
-was not timed, so the paths between units are not measured on it.
+The safety, scheduler, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor,
+copy list and gate rows were measured on this RTL. The other rows are of units whose own RTL has
+not changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with
+the same logic. The whole gate unit and the top-level glue were not synthesized on this RTL, and
+the whole design was not timed, so the paths between units are not measured on it.
+
+The whole scheduler misses the period by 23 ps in the permit unit, from a line state register
+(``line_q``) to a run register (``run_q``). That path was not worked on. Its worst port path,
+from the read response (``rd_rsp``) into the fault register, has -115 ps under the 30% input
+budget.
 
 The buffer manager misses the period on this RTL, where it had +10 ps before the changes for
 fault indexes and for the cut of a frame that finds no free cell. Its worst path returns the
@@ -414,8 +418,9 @@ the first port list and the cycle unit of copy A, the walk, and the time-left st
 The list RAMs, the table access, the comparator of the two copies, the arbitration of the
 shared cycle unit and the stream lists are in no part and were not timed. The copy list was
 timed alone for the same reason, because the run of ``make synth-egress_sched`` on its second
-change reached 406,371 cells and 4.4 GB and its timing step had not finished. Why that step
-stalls was not looked into.
+change reached 406,371 cells and 4.4 GB and its timing step had not finished. On this RTL the
+whole scheduler finished in 34 minutes with 4.4 GB in Yosys, and its timing step took 10 to
+14 minutes.
 
 Paths through the ports of a part meet the 30% budgets of both sides only in part. In the port
 list, the event compares from ``now`` to the read address (``rd_addr``) have -88 ps, and the
@@ -533,6 +538,13 @@ the change, from the netlists of the unit:
      - +279 for the unit, whose worst path is now in the residence monitor
      - ``tsn_safety`` chooses the grant a cycle ahead from the ``valid_next`` flags of the
        holding queues and holds it one-hot, so the heads pass only an AND-OR select
+   * - scheduler, in-flight and response checks deciding whether the counter RAM's fault is
+       taken, into the counter RAM write data (``u_contexts.add_ctx_q`` to ``u_counters``)
+     - -250
+     - -23 for the unit, whose worst path is now in the permit unit
+     - ``tsn_egress_sched`` moves the counter fault into a register of its own whenever that
+       register is empty, and the response checks decide only when the held fault leaves. A
+       counter fault leaves the scheduler one cycle later than before
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
      - -97
      - +163, from the one-hot queue register
@@ -564,7 +576,9 @@ clean. No unit test injects an error into the fail-safe marks. The top-level tes
 top-level testbench build had not finished after an hour on the shared machine and was stopped.
 After the change of the safety round robin, ``make unit-safety``, ``make unit-csr``,
 ``make top-fault_lines``, ``make top-safety_inject`` and ``make top-fault_campaign`` (seed 1)
-pass on this RTL.
+pass. After the change of the scheduler's counter fault, ``make unit-egress``,
+``make unit-sched`` and ``make top-fault_campaign`` (seed 1, 1,000 upsets, none missed) pass,
+and the other top-level tests were not run on it.
 
 The statistics rows above were measured on the earlier counters in flip-flops. These counters
 are now counter RAMs (Counter RAMs in the safety chapter), which are timed within ``u_safety``,

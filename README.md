@@ -116,7 +116,7 @@ measured it.
 | Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.95% on the 10G port, 99.94% on the 1G port | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. From the 265 min of CPU time of this run, a two-core run needs at least 133 min, so the two-core limit is not met; no two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>` |
-| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), and the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps), the 10G port (core +890 ps, transmit +4,451 ps and receive +4,690 ps at 156.25 MHz, `make synth-port_xg0`) and the 1G port (core +914 ps, transmit +6,087 ps and receive +6,184 ps at 125 MHz, `make synth-port_g0`) meet it. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit and the whole scheduler did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
+| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`) and the whole scheduler -23 ps (a line state register of the permit unit into its run register, `make synth-egress_sched`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps), the 10G port (core +890 ps, transmit +4,451 ps and receive +4,690 ps at 156.25 MHz, `make synth-port_xg0`) and the 1G port (core +914 ps, transmit +6,087 ps and receive +6,184 ps at 125 MHz, `make synth-port_g0`) meet it. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The full-length upset and timestamp runs are
@@ -141,7 +141,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Fault handling target | met by the CI version and not measured at full length. The campaign credits an upset only with a record of its unit and of the index that the specification gives for its storage (Safety interface, fault indexes of protected storage), and `make top-fault_campaign` (seed 1) handles 100.00% of its 1,000 drawn upsets. `make measure-upsets` (10,000 upsets) has not been run on the current tree. A FRER record that names two RAMs of one read is credited to one upset only, so an upset in the other RAM counts as missed |
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (100.000% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
-| Timing | after synthesis of each unit alone FRER misses the core period after two attempts, and the buffer manager misses it since its changes for fault indexes and for the cut of a frame that finds no free cell, which was not worked on (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) and the scheduler (`make synth-egress_sched`) did not finish in one run on the shared machine, so they were timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`, `make synth-egress_copies`, `make synth-egress_counters`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration, the scheduler's too-long verdict and the paths between parts were not timed. The whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
+| Timing | after synthesis of each unit alone FRER misses the core period after two attempts. The buffer manager misses it since its changes for fault indexes and for the cut of a frame that finds no free cell, and the whole scheduler misses it in the permit unit, and neither was worked on (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) did not finish in one run on the shared machine, so it was timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration and the paths between its parts were not timed. The whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
 | Layout | the host timestamp unit (`make pnr-host_ts`, 17,120 cells and two macros) passes its report check (routed with no DRC violation, setup +29.0 ps at WC, hold +14.3 ps at BC), and no other unit has passed. The register unit (`make pnr-csr`, 26,355 cells) reached global route with no overflow (setup +72.8 ps, hold +22.1 ps) and was stopped before detailed routing to keep memory for the other run. The other units were not run: the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the rest did not fit in the time on the shared machine. The port paths get up to 265 ps of hold buffering (3,749 buffers in the host timestamp unit, 4,834 in the register unit), because the constraints launch inputs from an ideal clock while the unit's own clock tree has up to 277 ps of latency |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
