@@ -577,8 +577,11 @@ top-level testbench build had not finished after an hour on the shared machine a
 After the change of the safety round robin, ``make unit-safety``, ``make unit-csr``,
 ``make top-fault_lines``, ``make top-safety_inject`` and ``make top-fault_campaign`` (seed 1)
 pass. After the change of the scheduler's counter fault, ``make unit-egress``,
-``make unit-sched`` and ``make top-fault_campaign`` (seed 1, 1,000 upsets, none missed) pass,
-and the other top-level tests were not run on it.
+``make unit-sched``, ``make top-fault_campaign`` (seed 1, 1,000 upsets, none missed),
+``make top-fault_lines``, ``make top-safety_inject``, ``make top-smoke_10g``,
+``make top-latency``, ``make top-link_loss_reports``, ``make top-release_abandon``,
+``make top-gate_step_permit`` and ``make top-preempt_abandon_tag`` pass at seed 1, and the other
+top-level tests were not run on it.
 
 The statistics rows above were measured on the earlier counters in flip-flops. These counters
 are now counter RAMs (Counter RAMs in the safety chapter), which are timed within ``u_safety``,
