@@ -30,7 +30,7 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control preempt_gate_close_gig \
 	preempt_gate_close_10g gate_open_start_10g gate_open_start_gig preempt_abandon_tag \
 	preempt_abandon_tag_gig preempt_stop_tag preempt_stop_tag_gig preempt_abandon_eof \
-	preempt_abandon_eof_gig
+	preempt_abandon_eof_gig preempt_enable_gate preempt_enable_gate_gig
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per
@@ -108,6 +108,13 @@ unit: $(addprefix unit-mac-seed,$(MAC_SEEDS))
 $(addprefix unit-mac-seed,$(MAC_SEEDS)): unit-mac-seed%: unit-mac
 	$(RUN) unit-mac-seed$* $(BUILD)/unit-mac/run-seed$*.log $(BUILD)/unit-mac/obj/Vtb_mac \
 		+verilator+rand+reset+2 +verilator+seed+$* $(call cov_file,unit-mac-seed$*)
+
+# the verify and respond cases next to permitted frames, from the same build
+unit: unit-mac-mpacket
+
+unit-mac-mpacket: unit-mac
+	$(RUN) unit-mac-mpacket $(BUILD)/unit-mac/run-mpacket.log $(BUILD)/unit-mac/obj/Vtb_mac \
+		$(RUNFLAGS) +mpacket $(call cov_file,unit-mac-mpacket)
 
 # the scheduler bench draws its gate windows and frames from the seed, so CI runs it at two more
 SCHED_SEEDS := 2 3
@@ -257,7 +264,7 @@ $(addprefix measure-upsets-,$(upset_parts)): measure-upsets-%: $(TOP_BIN)
 # the tests on the formal build start last, so that the last jobs to start are short ones.
 test: top-fault_campaign unit-gate top-groups \
 	$(addprefix unit-,$(filter-out gate,$(UNITS))) $(addprefix unit-mac-seed,$(MAC_SEEDS)) \
-	$(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf
+	unit-mac-mpacket $(addprefix unit-sched-seed,$(SCHED_SEEDS)) topf
 
 # planted faults against the unit tests that pass, run test by test with the longest build and run
 # first

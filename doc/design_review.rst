@@ -322,11 +322,12 @@ closed-gate check with preemption active, the gate lead and the formal build, C-
 from the window rule at each phase of the open, the gate fault bound, the replicated
 uncorrectable frame and the start of the formal build, C-72 from the abandon of a
 preemptable frame before its start, C-73 from the one miss of the fault campaign, C-74 from a
-short preemptable frame taken whole behind another frame before its start, C-75 from the
-egress tags of express frames that pass a preemptable frame after preemption stops, C-76
-and C-77 from the transmit count of a frame abandoned before its start and from an abandon
-that reaches the transmit MAC while a core reset clears its crossings, and C-79 from the
-synthesis of the safety unit's holding queues.
+short preemptable frame taken whole behind another frame or before preemption becomes active,
+C-75 from the egress tags of express frames that pass a preemptable frame after preemption
+stops, C-76 and C-77 from the transmit count of a frame abandoned before its start and from an
+abandon that reaches the transmit MAC while a core reset clears its crossings, C-78 from verify
+and respond mPackets sent ahead of permitted frames, and C-79 from the synthesis of the safety
+unit's holding queues.
 
 .. list-table::
    :header-rows: 1
@@ -1123,9 +1124,13 @@ synthesis of the safety unit's holding queues.
        so the abandon reaches it. Both port kinds share the change. Assertions check that no
        preemptable frame starts while ``pre_open`` is low and that an unstarted frame taken under
        active preemption has no end word in the buffer. A short frame taken whole while
-       preemption is not active and started after preemption became active leaves with SMD-S and
-       cannot be abandoned, so hold can delay it past its close although its permit counted it
-       whole. No test covers that case.
+       preemption was not active was still treated as merged once preemption became active
+       before its start, so hold delayed it past its close. ``tsn_mm_tx`` now treats a frame
+       whose first word was taken while preemption was not active as merged only while its end
+       word is still in the transmit MAC. Such a frame taken whole leaves whole with an SFD and
+       is not held, which its permit, counted whole, allows. A frame taken in part is merged at
+       the activation and abandoned at its close. An assertion checks that no frame starts with
+       SMD-S while its end word is in the buffer.
      - ``unit-mac`` at seeds 1 to 3 (on the 10G and the 1G port, three short frames offered whole
        behind a frame on the line, each abandoned unstarted at the close although hold falls with
        the gate still closed, and short preemptable frames back to back at 99.95% on the 10G port
@@ -1138,7 +1143,27 @@ synthesis of the safety unit's holding queues.
        ``top-preempt_latency`` pass at seed 1, and ``top-preempt_abandon_tag`` fails on its listed
        line alone. ``top-preempt_abandon_eof_gig`` (seed 1), which had 7 closed-gate violations
        before the change, passes after it with 7 frames taken behind the frame ahead, each
-       abandoned at the close and returned.
+       abandoned at the close and returned. For the activation, ``unit-mac`` at seeds 1 to 3 (on
+       each port, a frame of 64 to 96 bytes taken whole while eight responds owed to the partner
+       keep the line busy, preemption made active by ``preempt_enable`` with hold asserted before
+       it and by a received respond with hold asserted after it, the close placed after the frame
+       could have left and hold released after the close, and frames of 110 and of 124 to 600
+       bytes taken in part, each abandoned unstarted at the close). Before the change, at seed 1,
+       the new assertion fired in the first of these cases on the 10G port, and with assertions
+       off (run from the MAC merge cases on, ``+mm_only``) the four cases of a frame taken whole
+       failed on both ports with the frame sent with SMD-S after the close. After it
+       ``unit-mac`` passes at seeds 1 to 3, with short preemptable frames back to back at 99.95%
+       to 99.97% on the 10G port and 99.94% on the 1G port, and
+       ``top-preempt_abandon_eof_gig``, ``top-preempt_abandon_tag``, ``top-preempt_stop_tag``,
+       ``top-release_abandon``, ``top-preempt_gate_close_10g``, ``top-preempt_verify`` and
+       ``top-preempt_latency`` pass at seed 1. Both ``top-preempt_abandon_eof`` tests count the
+       cycles in which the MAC merge holds back the end word of a merged short frame behind the
+       end word of the frame ahead (``eof_held_behind``, with a cover property) and fail without
+       one. The 10G test holds 5 end words at seed 1, each frame abandoned at its close, and had 5
+       closed-gate violations on the design before the change (first line "closed gate: port 1
+       class 0, 64 bytes from 125398.6 to 125455.4 ns PTP"). ``top-preempt_enable_gate_gig``
+       failed on the design before the activation change with 2 closed-gate violations at seed 1
+       and passes after it.
    * - C-75
      - After preemption stopped, a preemptable frame that the MAC merge had taken under active
        preemption still waited, and express frames passed it as the rules of a configuration
@@ -1195,6 +1220,36 @@ synthesis of the safety unit's holding queues.
        remainder, on both ports, a frame of each FIFO sent after every reset). At seeds 1 to 3
        the remainder ends with an error at the reset for delays of 0 to 1 or 0 to 2 core cycles
        and with its errored final fragment for the longer ones, on both ports.
+   * - C-78
+     - ``tsn_mm_tx`` sends an owed respond mPacket ahead of every frame at a frame boundary,
+       also ahead of an express frame whose permit has arrived and of a preemptable frame that
+       it has taken and reported started, and a frame permitted while its own verify mPacket is
+       on the line waits for it. A verify or respond occupies 84 byte times with its gap, and the
+       permit unit does not count it. An express frame, or a preemptable frame while preemption
+       is not active, that is permitted near the end of its window can therefore end after its
+       close by up to 84 byte times less the permit margin (16 bytes after reset) while the
+       partner or the port verifies.
+     - major
+     - No change. Holding a verify or respond back in the MAC merge while a frame of either
+       FIFO holds its permit or waits unstarted in the look-ahead buffer is not enough, because
+       a permit can reach the MAC while an mPacket that left on an idle line is still being
+       sent, and under back-to-back permitted frames such a hold keeps a respond back for as
+       long as the frames flow. The scheduler must therefore learn of an mPacket before it is
+       sent, for example through a request of the MAC merge that stops the permits of the port
+       until the mPacket has started and is counted in the line time, or count one mPacket in
+       the guard band and the window rule while the MAC merge sends at most one between two
+       frames. A permit margin of at least 84 bytes per mPacket keeps the rule at the cost of
+       that much of every window.
+     - ``unit-mac-mpacket`` (the ``unit-mac`` bench with ``+mpacket``; seeds 1 to 3 were run),
+       on both ports: an express frame and a preemptable frame
+       sent whole, each permitted while a 1,522-byte express frame is on the wire and a verify
+       of the partner is owed a respond, and a frame permitted in the core cycle after the port
+       takes its own verify on an idle line, each against the close at the MII that the permit
+       rule allows. All six close checks fail. On the 10G port the frames end 59 to 64 ns after
+       the close behind a respond and 31 to 36 ns behind the own verify, and on the 1G port 526
+       to 546 ns after it. The case is listed in the known issues. The respond to a verify received
+       during back-to-back 1,522-byte express frames leaves within 1 ms. ``unit-mac`` itself runs
+       without these cases and passes.
    * - C-79
      - After the holding queues were added, ``make synth-safety`` missed the core period by 237 ps
        between flip-flops (26 levels). The round robin over the 17 queue heads started at

@@ -60,14 +60,21 @@ Unit testbenches
        short frames offered whole behind a frame on the line that wait behind hold until their
        gate closes and are abandoned unstarted although hold then falls with the gate still
        closed, each copy sent once after the gate opens, short preemptable frames back to back
-       under active preemption at line rate (at least 99.5% on each port), verification that
+       under active preemption at line rate (at least 99.5% on each port), a frame of 64 to 96
+       bytes taken whole while responds owed to the partner keep the line busy and preemption
+       becomes active through ``preempt_enable`` or a received respond, with hold asserted before
+       the close and released after it (the frame must leave whole with an SFD ahead of the
+       close), frames of 110 bytes and of 124 to 600 bytes taken in part at the activation,
+       which must be abandoned unstarted at the close, verification that
        succeeds, that fails
        after three verifies 1 ms apart and that restarts after a link loss in a fragment, the
        express latency against 1,522-byte preemptable frames within a minimum fragment (DR-7), the
        receive timestamps of SMD-S and SFD frames within one core cycle of each other (DR-6),
        every counter event of ``mm_events`` against the decoders, and on each FIFO of both ports a
        permitted frame whose class gate is closed at the MAC, which is withdrawn unstarted. CI
-       runs it at seeds 1, 2 and 3 (``unit-mac``, ``unit-mac-seed2``, ``unit-mac-seed3``)
+       runs it at seeds 1, 2 and 3 (``unit-mac``, ``unit-mac-seed2``, ``unit-mac-seed3``), and
+       with ``+mpacket`` at seed 1 (``unit-mac-mpacket``), which adds verify and respond mPackets
+       next to permitted frames (described below)
    * - ``unit-ingress``
      - arbiter, parser, stream identification
      - cell order and links, descriptor fields and parse results against the frames built by the
@@ -544,23 +551,46 @@ violations, and each violation fails the test with its port, class, PTP times an
        8 us) and three times the durations
    * - ``top-preempt_abandon_eof``
      - 10G port 1 with preemption active and class 0 alone preemptable, classes 0 and 7 open for
-       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 12 class-0 closes two 64-byte
-       class-0 frames from port 0 arrive just before a 600-byte class-7 frame from port 2, so that
-       the MAC merge takes the first one and holds it while the express frame passes. A second
-       600-byte class-7 frame from port 3 reaches the MAC merge while the first class-0 frame is
-       on the line, so the second one, taken behind it, waits over the close. The end of the first
-       express frame is swept from 306 to 521 ns before the close. The start events of the
-       preemptable MAC are paired in order with the SMD-S mPackets on the line. The case is
-       reached when a frame whose start event came before the end of the frame ahead on the line,
-       less the shortest start delay on an idle line, has not started at the close, and the test
-       fails unless that happens at least once. No byte crosses a close, every start event has
-       its SMD-S or an abandon, every frame leaves once with its own bytes, at least one copy
-       returns after an abandon with no errored final fragment, no assertion fires, and the MAC
-       merge counters agree with the line
+       3,000 ns and class 7 alone for 1,000 ns. Ahead of each of 24 class-0 closes a class-0
+       frame of 128 to 135 bytes (one byte longer each round) and a 64-byte class-0 frame from
+       port 0 arrive just before a 600-byte class-7 frame from port 2, so that the MAC merge
+       takes the first one and holds it while the express frame passes. A second 600-byte
+       class-7 frame from port 3 reaches the MAC merge while the first class-0 frame is on the
+       line and preempts it. The end word of the frame ahead is then taken after its resume with
+       the look-ahead buffer full, and the end word of the short frame is offered while it is
+       still there. The end of the first express frame is swept from 4.8 to 5.6 wire times of
+       the frame ahead, past the hold lead, before the close. The case is reached when the MAC
+       merge keeps the end word of a merged short frame in the transmit MAC because the end word
+       of the frame ahead is in its look-ahead buffer (``eof_held_behind`` in ``tsn_mm_tx``,
+       counted once per frame), and the test fails unless that happens at least once. No byte
+       crosses a close, every start event has its SMD-S or an abandon, every frame leaves once
+       with its own bytes, at least one copy returns after an abandon with no errored final
+       fragment, no assertion fires, and the MAC merge counters and the transmit counter agree
+       with the line
    * - ``top-preempt_abandon_eof_gig``
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
-       4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
-       from 1.7 to 3.1 us before the close
+       4,000 ns, 64-byte frames ahead, 300-byte class-7 frames, 8 closes, and the end of the
+       first express frame swept from 1.7 to 3.1 us before the close
+   * - ``top-preempt_enable_gate``
+     - 10G port 1 with class 0 preemptable, ``verify_disable`` set and ``preempt_enable`` clear,
+       classes 0 and 7 open for 3,000 ns and class 7 alone for 1,000 ns. In each of 12 rounds a
+       600-byte class-7 frame from port 2 ends on the line 250 ns before a class-0 close, a class-0
+       frame of 64 to 123 bytes from port 0 reaches the port while it is on the line, so the MAC
+       merge takes it behind it, and a 200-byte class-7 frame from port 3 would start 30 ns before
+       that end on an idle line. The write that sets ``preempt_enable`` is swept from about 400 to
+       220 ns before the close, and the bit is cleared again once the round is over. The case is
+       reached when the start event of the short frame came before the activation and the frame had
+       not started on the line at the close, and the test fails unless that happens at least once.
+       An event counts as before the activation when it comes less than three transmit clock periods
+       after the write handshake, because ``preempt_enable`` passes four synchronizer stages. No
+       byte crosses a close, every frame leaves once with its own bytes, the frames started on the
+       port (table port 3, select 0) equal the frames on the line plus the errored final fragments,
+       no assertion fires, and the MAC merge counters agree with the line
+   * - ``top-preempt_enable_gate_gig``
+     - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
+       4,000 ns, a 300-byte class-7 frame ending 1,800 ns before the close, the second class-7
+       frame due 200 ns before that end, and the write swept from about 1,995 to 1,920 ns before
+       the close
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -710,23 +740,111 @@ Other seeds have not been run. A stop at which the class-0 frame has already sta
 been taken yet, leaves nothing waiting across it, so a seed can reach the case at no stop, and the
 1G test then fails as void.
 
-``top-preempt_abandon_eof_gig`` was run at seed 1 on the design before the mend of the short
-frame taken behind the end word of another frame. In 7 of its 8 rounds the second 64-byte frame
-was taken about 736 ns before the frame ahead of it ended on the line, waited over the close
-behind the second express frame, was not abandoned and started with SMD-S 2.6 to 3.2 us after
-the close, before the reopen. It failed with 7 closed-gate violations, the first line being
-"closed gate: port 8 class 0, 64 bytes from 101574.2 to 102142.2 ns PTP" (136 s of processor
-time). With the mend it passes at seed 1: the same 7 frames are abandoned before their start and
-leave once, about 90 ns after the reopen, with no violation among 77 frames and mPackets (131 s).
+At 10G the look-ahead buffer of the MAC merge drains as fast as the transmit MAC fills it, and
+the end word of a frame on the line is taken only once fewer than 64 bytes of it are left in the
+buffer. The end word of a 64-byte frame behind it is then offered only after that end word has
+left, so a frame ahead that starts on an idle line never holds the short one back. The 10G
+test therefore lets the second express frame preempt the frame ahead. The end word of the frame
+ahead is taken after the resume, while the buffer is full, and stays there for more cycles than
+the short frame needs to offer its own. With 64-, 100-, 120- and 200-byte frames ahead and the
+express frame swept from 2.5 to 6.0 wire times in 12 rounds, no end word was held at seed 1.
 
-``top-preempt_abandon_eof`` does not reach its case. At 10G the start event of the second
-class-0 frame comes about 57 ns before the end of the frame ahead on the line, which is less
-than the 62.7 ns start delay of an idle line, so the short frame is not taken behind the end word
-of the frame ahead. Its 12 short frames wait over the close and are abandoned before their start
-on the design before the mend as well as with it (seed 1, 67 to 95 s), and the test fails with
-"no class-0 frame taken behind the end of the frame ahead waited at a close, the case is void".
-It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
-frames ahead of the short one, and neither reached the case.
+Both tests were run at seed 1 on the design before the mend of the short frame taken behind the
+end word of another frame, with the probe replaced by the same condition on the signals of that
+design (``in_valid[1]``, ``in_eof[1]``, ``eof_count_q``, ``short_frame``, ``active`` and
+``link_up`` of ``tsn_mm_tx``), where it marks an end word that is taken. Every short frame so
+taken waited over the close, was not abandoned and started with SMD-S after the close:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before the mend
+     - With the mend
+   * - ``top-preempt_abandon_eof``
+     - fails with 5 end words taken behind the frame ahead and 5 closed-gate violations, one
+       for each of these frames, the first line being "closed gate: port 1 class 0, 64 bytes
+       from 125398.6 to 125455.4 ns PTP" (107 s of processor time)
+     - passes with 5 end words held, the 5 frames abandoned before their start and returned, and
+       no violation among 165 frames and mPackets (92 s)
+   * - ``top-preempt_abandon_eof_gig``
+     - fails with 7 end words taken and 7 closed-gate violations, the frames starting 1.4
+       to 2.6 us after the close, the first line being "closed gate: port 8 class 0, 64 bytes from
+       101574.2 to 102142.2 ns PTP" (144 s)
+     - passes with 7 end words held, the 7 frames abandoned before their start and leaving once
+       after the reopen, and no violation among 77 frames and mPackets (140 s)
+
+At seed 1 a held end word led to an abandon only where it was offered within about 170 ns of the
+close, so that the short frame still waited there. The sweep of 4.8 to 5.6 wire times places 5 of the 24
+rounds of the 10G test there at seed 1 (136 to 168 ns). The count of held end words does not
+require that any of them waits over a close. With the mend the 10G test also passes at seeds 2
+and 3, with 12 and 11 end words held and 10 and 11 frames abandoned before their start (98 and
+101 s). Other seeds, and the design before the mend at seeds other than 1, have not been run.
+
+``top-preempt_enable_gate_gig`` was run at seed 1 on the design before the mend of the frame taken
+whole before preemption becomes active. Four of its 12 rounds reached the case. In rounds 7 and 8
+(writes 1,946 and 1,939 ns before the close) the short frame was taken 24 and 32 ns before the
+write, the second express frame went ahead of it, and it left with SMD-S about 1,050 ns after the
+close with class 0 still closed. The test failed with two closed-gate violations, the first line
+being "FAIL preempt_enable_gate_gig seed 1: 2 errors, first: closed gate: port 8 class 0, 76 bytes
+from 196030.2 to 196694.2 ns PTP" (166 s of processor time). In rounds 3 and 6 the frame was taken
+in part, merged at the activation, abandoned at the close and sent once after the reopen. With the
+mend the test passes at seed 1 (154 s). The frames of rounds 7 and 8 leave whole with an SFD ahead
+of the second express frame and end before the close, and rounds 3 and 6 reach the case as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Round
+     - Write before the close
+     - Start event of the short frame before the close
+     - Design before the mend
+     - Design with the mend
+   * - 0, 4, 9 to 11
+     - 1,994, 1,967 and 1,934 to 1,919 ns
+     - 1,971 to 1,962 ns
+     - started with SMD-S before the close
+     - the same
+   * - 1, 2, 5
+     - 1,987 to 1,960 ns
+     - 1,931 to 1,898 ns
+     - taken 56 to 62 ns after the write, abandoned at the close
+     - the same
+   * - 3
+     - 1,974 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 6
+     - 1,953 ns
+     - 1,962 ns
+     - taken in part, abandoned at the close
+     - the same
+   * - 7, 8
+     - 1,946 and 1,939 ns
+     - 1,971 ns
+     - taken whole, started with SMD-S after the close
+     - taken whole, started with an SFD before the close
+
+With the mend the case as the test counts it is reached only by frames taken in part, because a
+frame taken whole before the activation leaves before its close. At seeds 2 and 3 no round takes a
+frame in part at the activation, and the test fails as void with "no short class-0 frame taken
+before preemption became active waited over a close in 12 rounds" (204 s at seed 2), while 3 and 1
+short frames taken before the write leave whole with an SFD ahead of the second express frame. A
+run by hand with 24 rounds (the same sweep in steps half as long, about 320 s of processor time)
+reached the case in 2 rounds at seed 2 and in none at seed 3. Only seed 1 runs in ``make test``,
+and the other seeds were not run on the design before the mend.
+
+``top-preempt_enable_gate`` does not reach its case. At 10G the start event of the short frame
+comes about 17 ns before its first byte on the line (269 ns before the close against 252 ns),
+while a write of ``preempt_enable`` takes about 50 ns to change how the MAC merge sends a frame.
+At seed 1 all 12 short frames of the sweep are taken after the write, held behind the second
+express frame and abandoned at the close, before the mend and with it (100 and 91 s), and the
+test fails with "no short class-0 frame taken before preemption became active waited over a
+close". In a run by hand on the design before the mend, with the second express frame due 20 ns
+after the end of the first and the write swept from 299 to 253 ns before the close, every short
+frame left whole with an SFD 252 ns before the close. The test is listed in
+``dv/known_issues.txt``.
 
 Single-bit upset campaign
 -------------------------
@@ -1046,6 +1164,19 @@ bench requires three verifies 0.99 to 1.01 ms apart, the state verifying until 2
 third timer expires and failed within 10 us after it, no further verify in the next 1.2 ms, and
 no SMD-S while verifying or failed, with an express frame queued after each 1,522-byte
 preemptable frame. ``top-preempt_verify`` checks the first verify time of a silent partner.
+
+The mPacket case of ``unit-mac`` places the close of a permitted frame's gate at the MII where
+the permit rule of egress scheduling allows it, with a permit margin of 16 bytes. A frame of *L*
+bytes permitted while a 1,522-byte express frame is on the wire must end within *L* + 36 byte
+times of the end of that frame, which covers the gap, the preamble and the margin. It is an
+express frame, or a preemptable frame while preemption is not active, and a verify of the
+partner has arrived before its permit, so a respond is owed. A frame permitted on an idle line
+must end within the gate lead of the port (44 ns at 10G, 60 ns at 1G) and *L* + 24 byte times
+of its permit. A control frame with no mPacket near it is checked against that bound first, and
+then a frame is permitted in the core cycle after the port takes its own verify. Under express
+frames of 1,522 bytes that are sent back to back for more than 1 ms after a verify arrives, the
+respond must start within 1 ms, the shortest verify time of a partner. Each check runs on both
+ports.
 
 Each receive case of ``top-preempt_rx_errors`` adds the counts below, which follow from the
 receive rules of frame preemption in the interface specification. The good frame in two mPackets

@@ -16,9 +16,10 @@ export SYNTH_SLANG_ARGS = -y $(TSN_ROOT)/rtl/macros
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(TSN_ROOT)/pnr/constraint.sdc
 
-# The 10G receive FIFO holds 16 x 265 bits in flip-flops, because the macros have one clock, so
-# the limit is raised to that array.
-export SYNTH_MEMORY_MAX_BITS = 4240
+# The 10G receive FIFO holds 16 x 265 bits in flip-flops, because the macros have one clock, and
+# the host receive adapter stages 4 frame entries of 1,132 bits in flip-flops, so the limit is
+# raised to the larger of the two arrays.
+export SYNTH_MEMORY_MAX_BITS = 4528
 
 # Adders are left to the Kogge-Stone map of the synthesis step, as in make synth.
 export ADDER_MAP_FILE =
@@ -48,5 +49,12 @@ export PLACE_DENSITY = 0.55
 # The register unit has 5,035 ports, which need a die perimeter of 484 um at the pin pitch of
 # the I/O placer, so its die is sized by the ports and not by the cells.
 ifeq ($(TSN_UNIT),csr)
+export CORE_UTILIZATION = 20
+endif
+
+# The host receive adapter fans its 256-bit stream and 4 x 1,132-bit staging into a die of about
+# 134 um at 30%, where global route overflows on every layer (1,630 edges), so it gets the area
+# of the register unit.
+ifeq ($(TSN_UNIT),host_rx)
 export CORE_UTILIZATION = 20
 endif

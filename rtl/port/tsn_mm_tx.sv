@@ -265,8 +265,10 @@ module tsn_mm_tx #(
   logic merged;
 
   // A frame taken while preemption was active has been reported started under it, so it still
-  // leaves with SMD-S if preemption stops before its first byte.
-  assign merged = (active || head.merge) && link_up;
+  // leaves with SMD-S if preemption stops before its first byte. A frame taken whole while it was
+  // not active leaves whole and is not held when preemption becomes active before its start,
+  // because the abandon cannot reach a frame whose end word has left the MAC.
+  assign merged = (head.merge || (active && eof_count_q == '0)) && link_up;
   // A start in the cycle of an abandon would be emptied from the buffer under its own preamble.
   assign start_ready = head_valid && !drop_q && !errored_q && !remainder_q && !abandon &&
       !abandon_d && (!merged || (!hold && lookahead_ready));
@@ -289,6 +291,7 @@ module tsn_mm_tx #(
   logic short_frame;
   logic in_merge_q;
   logic in_merged;
+  logic eof_held_behind;
   logic eof_ok;
 
   assign in_total = in_pos_q + PosW'(in_last[1]) + 1'b1;
@@ -305,6 +308,10 @@ module tsn_mm_tx #(
       in_merge_q <= active;
     end
   end
+
+  // end word of a merged short frame kept in the MAC behind the end word of the frame ahead
+  assign eof_held_behind = in_valid[1] && in_eof[1] && eof_count_q != '0 && short_frame &&
+      in_merged;
 
   always_comb begin
     if (eof_count_q != '0) begin
@@ -813,6 +820,8 @@ module tsn_mm_tx #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(op_valid && op_ready && op_start && op_preempt && (abandon_d || abandon)));
   assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid && op_ready && op_start && op_preempt |-> eof_count_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
                    op_valid && op_ready && op_start && op_preempt |-> pre_open);
   assert property (@(posedge clk) disable iff (!rst_n)
                    head_valid && head.sof && head.merge && link_up && !drop_q &&
@@ -831,5 +840,7 @@ module tsn_mm_tx #(
                    head_valid && head.sof && !(in_valid[0] && in_ready[0]) :
                    in_valid[0] && in_ready[0] && in_sof[0]));
   assert property (@(posedge clk) disable iff (!rst_n) squash_start |-> starts_q != '0);
+
+  cover property (@(posedge clk) disable iff (!rst_n) eof_held_behind);
 
 endmodule

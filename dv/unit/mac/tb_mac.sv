@@ -2836,6 +2836,24 @@ module tb_mac;
     for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the stops");
     $display("stops of preemption done at %0t", $time);
 
+    // preemption becomes active while a preemptable frame waits to start
+    fork
+      begin
+        tx_enable_whole(PortXg, 0);
+        tx_enable_whole(PortXg, 1);
+        tx_enable_partial(PortXg, 110);
+        tx_enable_partial(PortXg, $urandom_range(600, 124));
+      end
+      begin
+        tx_enable_whole(PortG, 0);
+        tx_enable_whole(PortG, 1);
+        tx_enable_partial(PortG, 110);
+        tx_enable_partial(PortG, $urandom_range(600, 124));
+      end
+    join
+    for (int p = 0; p < NumPorts; p++) check_mm_counts(p, "after the activations");
+    $display("activations of preemption done at %0t", $time);
+
     // gate closed at the MAC between the permit and the start, on both FIFOs
     fork
       for (int fifo = 0; fifo < 2; fifo++) tx_gate_closed(PortXg, fifo);
@@ -2843,6 +2861,21 @@ module tb_mac;
     join
     for (int p = 0; p < NumPorts; p++) check_reports(p);
     $display("closed gates at the start done at %0t", $time);
+
+    // verify and respond mPackets next to frames permitted close to their close
+    // These cases fail on the present design, so they run in a target of their own
+    // (unit-mac-mpacket) and unit-mac keeps its verdict on the other cases.
+    if ($test$plusargs("mpacket")) begin
+      fork
+        tx_mpacket_window(PortXg);
+        tx_mpacket_window(PortG);
+      join
+      for (int p = 0; p < NumPorts; p++) begin
+        check_reports(p);
+        check_mm_counts(p, "after the mPackets next to permitted frames");
+      end
+      $display("mPackets next to permitted frames done at %0t", $time);
+    end
 
     // verification
     fork
@@ -2920,5 +2953,7 @@ module tb_mac;
   `include "tb_mac_abandon.svh"
   `include "tb_mac_stop_tags.svh"
   `include "tb_mac_abandon_eof.svh"
+  `include "tb_mac_enable.svh"
+  `include "tb_mac_mpacket.svh"
 
 endmodule

@@ -113,7 +113,7 @@ measured it.
 | Timestamps against the SFD time at the MII, 300 frames under 6 phase settings of every port clock (seed 1) | within 4 ns over 10,000 frames | egress 10G -1.78 to +0.84 ns (102 records), 1G -1.83 to +0.87 ns (48); ingress 10G -1.78 to +0.85 ns (99 frames), 1G -1.62 to +0.73 ns (51); the full-length run (4 parts of 2,500 frames under 25 phase settings, seeds 1 to 4) did not finish on the shared machine | `make top-timestamp_sweep`, `make measure-timestamps` |
 | XGMII transmit gap, 399 random gaps | 12 bytes average | 12.000 bytes, 9 to 15 | `make unit-mac` |
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
-| Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.95% on the 10G port, 99.94% on the 1G port | `make unit-mac` |
+| Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.97% on the 10G port, 99.94% on the 1G port (99.95% to 99.97% and 99.94% at seeds 1 to 3) | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. From the 265 min of CPU time of this run, a two-core run needs at least 133 min, so the two-core limit is not met; no two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>` |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`) and the whole scheduler -23 ps (a line state register of the permit unit into its run register, `make synth-egress_sched`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps), the 10G port (core +890 ps, transmit +4,451 ps and receive +4,690 ps at 156.25 MHz, `make synth-port_xg0`) and the 1G port (core +914 ps, transmit +6,087 ps and receive +6,184 ps at 125 MHz, `make synth-port_g0`) meet it. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
@@ -133,7 +133,7 @@ and its number of failing lines are those listed; any other failure fails.
 
 | Item | Reason |
 |---|---|
-| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. A frame in assembly when a core reset ends is not counted as an assembly error if a receive reset discards it, and the tallies of open assemblies that count it are cleared by the core reset through a reset synchronizer in the receive domain, unlike the other resets from another domain, which act there as synchronous clears; the MAC merge link is specified and model-checked (`make model`). A short frame taken whole while preemption is not active and started after preemption becomes active leaves with SMD-S and cannot be abandoned at its close, although its permit counted it whole (design review C-74); this was found by reading the design and has neither a change nor a test. `top-preempt_abandon_eof_gig` takes a short frame behind the end word of the frame ahead and sees it abandoned at the close, while the 10G test `top-preempt_abandon_eof` does not reach that case and is listed. |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. A frame in assembly when a core reset ends is not counted as an assembly error if a receive reset discards it, and the tallies of open assemblies that count it are cleared by the core reset through a reset synchronizer in the receive domain, unlike the other resets from another domain, which act there as synchronous clears; the MAC merge link is specified and model-checked (`make model`). A respond owed to the partner goes ahead of frames already permitted or taken, and a verify on the line delays them, while no permit counts either mPacket, so such a frame can end after its close (design review C-78). `unit-mac-mpacket` (the `unit-mac` bench with these cases) shows it on both ports and is listed, and no change has been made. |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
@@ -142,8 +142,8 @@ and its number of failing lines are those listed; any other failure fails.
 | Throughput target | met for unicast traffic within each port speed and for the mixed test at its full length (`make measure-all_ports_mixed`, 99.998% worst, no drop, from a run without active preemption); with preemption active on every line port `top-all_ports_mixed` passes in its 30 us window (100.000% worst), and the full-length run with preemption active has not been made |
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone FRER misses the core period after two attempts. The buffer manager misses it since its changes for fault indexes and for the cut of a frame that finds no free cell, and the whole scheduler misses it in the permit unit, and neither was worked on (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) did not finish in one run on the shared machine, so it was timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration and the paths between its parts were not timed. The whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
-| RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
-| Layout | the host timestamp unit (`make pnr-host_ts`, 17,120 cells and two macros) passes its report check (routed with no DRC violation, setup +29.0 ps at WC, hold +14.3 ps at BC), and no other unit has passed. The register unit (`make pnr-csr`, 26,355 cells) reached global route with no overflow (setup +72.8 ps, hold +22.1 ps) and was stopped before detailed routing to keep memory for the other run. The other units were not run: the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the rest did not fit in the time on the shared machine. The port paths get up to 265 ps of hold buffering (3,749 buffers in the host timestamp unit, 4,834 in the register unit), because the constraints launch inputs from an ideal clock while the unit's own clock tree has up to 277 ps of latency |
+| RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits and the 4,528-bit frame staging of the host receive adapter stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
+| Layout | the host timestamp unit (`make pnr-host_ts`, 17,120 cells and two macros) passes its report check (routed with no DRC violation, setup +29.0 ps at WC, hold +14.3 ps at BC), and so does the register unit (`make pnr-csr`, 26,355 cells after synthesis and 37,530 after placement and repair, no macros, routed with no DRC or antenna violation, setup +59.7 ps, hold +19.1 ps, 145 min of processor time, 12.1 GB at most). No other unit has passed. The other units were not run: the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the rest did not fit in the time on the shared machine. The port paths get up to 265 ps of hold buffering (3,749 buffers in the host timestamp unit, 4,834 in the register unit), because the constraints launch inputs from an ideal clock while the unit's own clock tree has up to 277 ps of latency |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
 | Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open. A copy of the longest length that the rule keeps leaves in the window it waits for at each phase of the open against the core clock (`top-gate_open_start_10g`, `top-gate_open_start_gig`), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`). The closed-gate proof keeps the preemptable remaining time and the line time from falling while hold is asserted for the gate engine or ahead of an express window and for 32 cycles after. It does not cover a hold ahead of the close of the preemptable class in transmission, during which both times fall as the specification has them |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the eight top-level tests of that rule pass. A MAC in recovery after an abandon gets no dequeue from the cycle of its recovery on, also when the abandoned class is eligible again at once (`unit-sched`). No top-level test makes the class eligible in exactly the cycle of the abandon report. A remainder held at a close is abandoned and resent whole on 10G ports 1 and 2 under a set-and-hold entry (`top-release_abandon`), on a 1G port (`top-release_abandon_gig`) and behind a burst of express frames (`top-corner_gate_close_fragment`) |
