@@ -337,8 +337,8 @@ neighbouring unit.
      - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - 10G port, each of 8
      - ``make synth-port_xg0``
-     - 103,169
-     - 15,157
+     - 102,812
+     - 15,131
      - 0
      - +890
      - 16
@@ -387,15 +387,15 @@ and into the tag queue of the transmit MAC (1G).
    * - 10G
      - transmit
      - 6.4
-     - +4,451
-     - 25
-     - ``u_tx_mac.g_fifo[1].u_ends_fifo.u_fifo.rd_bin_q[0]`` to ``u_mm_tx.wr_ptr_q[2]``
+     - +4,420
+     - 28
+     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_bin_q[0]`` to ``u_mm_tx.wr_ptr_q[2]``
    * - 10G
      - receive
      - 6.4
-     - +4,690
-     - 27
-     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[10]``
+     - +4,537
+     - 26
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[11]``
    * - 1G
      - transmit
      - 8
