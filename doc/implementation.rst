@@ -352,8 +352,9 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The safety, scheduler, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor,
-copy list and gate rows were measured on this RTL. The other rows are of units whose own RTL has
+The safety, scheduler, transmit counter, 10G port, ingress arbiter, PSFP, buffer manager,
+editor, copy list and gate rows were measured on this RTL. The 1G port rows were measured before
+the last change to the MAC merge (``tsn_mm_tx``), whose run on this RTL had not finished. The other rows are of units whose own RTL has
 not changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with
 the same logic. The whole gate unit and the top-level glue were not synthesized on this RTL, and
 the whole design was not timed, so the paths between units are not measured on it.
