@@ -329,10 +329,10 @@ neighbouring unit.
      - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
    * - 1G port, each of 4
      - ``make synth-port_g0``
-     - 77,693
-     - 11,515
+     - 77,727
+     - 11,517
      - 0
-     - +914
+     - +890
      - 16
      - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - 10G port, each of 8
@@ -352,9 +352,8 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The safety, scheduler, transmit counter, 10G port, ingress arbiter, PSFP, buffer manager,
-editor, copy list and gate rows were measured on this RTL. The 1G port rows were measured before
-the last change to the MAC merge (``tsn_mm_tx``), whose run on this RTL had not finished. The other rows are of units whose own RTL has
+The safety, scheduler, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor,
+copy list and gate rows were measured on this RTL. The other rows are of units whose own RTL has
 not changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with
 the same logic. The whole gate unit and the top-level glue were not synthesized on this RTL, and
 the whole design was not timed, so the paths between units are not measured on it.
@@ -373,8 +372,7 @@ the cells and encoded again into the array in one cycle. Yosys merged the ``done
 The path was not worked on.
 
 The port rows give the core domain. The line domains of the same runs have the slack below.
-The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge (10G)
-and into the tag queue of the transmit MAC (1G).
+The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge.
 
 .. list-table::
    :header-rows: 1
@@ -400,15 +398,15 @@ and into the tag queue of the transmit MAC (1G).
    * - 1G
      - transmit
      - 8
-     - +6,087
-     - 30
-     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_gray_q[3]`` to ``u_tx_mac.u_tags.g_fifo[1].tag_q[6]``
+     - +5,873
+     - 28
+     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_gray_q[3]`` to ``u_mm_tx.ahead_q[10][20]``
    * - 1G
      - receive
      - 8
-     - +6,184
-     - 27
-     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[11]``
+     - +6,322
+     - 26
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[22]``
 
 The gate unit is timed in parts, because it does not finish in one run on the shared machine.
 ``make synth-gate`` was ended by the out-of-memory killer after 16 minutes in the memory passes

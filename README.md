@@ -116,7 +116,7 @@ measured it.
 | Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.97% on the 10G port, 99.94% on the 1G port (99.95% to 99.97% and 99.94% at seeds 1 to 3) | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
 | CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. From the 265 min of CPU time of this run, a two-core run needs at least 133 min, so the two-core limit is not met; no two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>` |
-| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`) and the whole scheduler -23 ps (a line state register of the permit unit into its run register, `make synth-egress_sched`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps) and the 10G port (core +890 ps, transmit +4,420 ps and receive +4,537 ps at 156.25 MHz, `make synth-port_xg0`) meet it, and so did the 1G port (core +914 ps, transmit +6,087 ps and receive +6,184 ps at 125 MHz, `make synth-port_g0`) before the last change to the MAC merge. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
+| Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`) and the whole scheduler -23 ps (a line state register of the permit unit into its run register, `make synth-egress_sched`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps), the 10G port (core +890 ps, transmit +4,420 ps and receive +4,537 ps at 156.25 MHz, `make synth-port_xg0`) and the 1G port (core +890 ps, transmit +5,873 ps and receive +6,322 ps at 125 MHz, `make synth-port_g0`) meet it. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
 host port, over 300 frames and 6 phase settings. The full-length upset and timestamp runs are
