@@ -325,8 +325,9 @@ preemptable frame before its start, C-73 from the one miss of the fault campaign
 short preemptable frame taken whole behind another frame or before preemption becomes active,
 C-75 from the egress tags of express frames that pass a preemptable frame after preemption
 stops, C-76 and C-77 from the transmit count of a frame abandoned before its start and from an
-abandon that reaches the transmit MAC while a core reset clears its crossings, and C-78 from
-verify and respond mPackets sent ahead of permitted frames.
+abandon that reaches the transmit MAC while a core reset clears its crossings, C-78 from verify
+and respond mPackets sent ahead of permitted frames, and C-79 from the synthesis of the safety
+unit's holding queues.
 
 .. list-table::
    :header-rows: 1
@@ -1249,3 +1250,20 @@ verify and respond mPackets sent ahead of permitted frames.
        to 546 ns after it. The case is listed in the known issues. The respond to a verify received
        during back-to-back 1,522-byte express frames leaves within 1 ms. ``unit-mac`` itself runs
        without these cases and passes.
+   * - C-79
+     - After the holding queues were added, ``make synth-safety`` missed the core period by 237 ps
+       between flip-flops (26 levels). The round robin over the 17 queue heads started at
+       ``last_q``, and its grant selected one of the 104-bit heads, which passed through the
+       SECDED encoder of the record RAM into its flip-flop array in the same cycle.
+     - major
+     - The grant of each cycle is chosen one cycle ahead and held one-hot in ``grant_q``. Every
+       holding queue reports whether it will hold a record in the next cycle (``valid_next``),
+       and the round robin works on those flags, so only a one-hot AND-OR select lies between the
+       queue heads and the record RAM. The writes into the record FIFO fall in the same cycles as
+       before, so the write bounds of the event budgets are unchanged. Assertions check that the
+       grant is one-hot and names a queue that holds a record, and that ``valid_next`` agrees
+       with the queue in the next cycle.
+     - ``make synth-safety`` (+279 ps between flip-flops, now in the residence monitor).
+       ``unit-safety``, whose 266 writes into the record FIFO
+       (cycle, port and record) are the same before and after the change, ``unit-csr``,
+       ``top-fault_lines``, ``top-safety_inject`` and ``top-fault_campaign`` (seed 1).

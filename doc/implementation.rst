@@ -28,8 +28,9 @@ netlist.
 
 Every unit but the glue is then timed alone (``syn/unit_sta.tcl``) against the layout
 constraints (``pnr/constraint.sdc``, see Layout), which give each unit port its own delays, and
-its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. Once every netlist is present,
-``make synth`` links the buffered netlists into the full hierarchy and times it against
+its figures go to ``$(BUILD)/synth/<unit>/unit_timing.txt``. For a port wrapper the file also
+gives the worst path between the flip-flops of each of its three clocks. Once every netlist is
+present, ``make synth`` links the buffered netlists into the full hierarchy and times it against
 ``syn/tsn_switch_top.sdc``, which covers the paths between units.
 
 A unit that is too large for one run on a shared machine can be timed in parts.
@@ -184,20 +185,20 @@ neighbouring unit.
      - ``u_pipe.match_b_q[5]`` to the ``failed`` flag of ``u_pipe.stage_q[5]``
    * - ``u_safety``
      - ``make synth-safety``
-     - 186,711
-     - 26,016
+     - 204,547
+     - 29,848
      - 2
-     - +218
-     - 24
-     - ``last_q[1]`` to ``lost_q[4]``
+     - +279
+     - 16
+     - ``u_residence.check_queue_q[2]`` to ``u_residence.max_q[1488]``
    * - ``u_egress_sched``
      - ``make synth-egress_sched``
-     - 235,236
-     - 33,876
+     - 407,552
+     - 60,394
      - 0
-     - -178
-     - 27
-     - ``u_copies.head_q[6]`` to ``u_copies.back_q[71]``
+     - -23
+     - 30
+     - ``u_permit.line_q[113]`` to ``u_permit.run_q[261]``
    * - ``u_egress_sched.u_copies``, the copy list alone
      - ``make synth-egress_copies``
      - 78,795
@@ -206,6 +207,14 @@ neighbouring unit.
      - +304
      - 22
      - ``entry_q[1]``, the start-written flag of context 0 in slot 0, to ``release_req[11]``
+   * - ``u_egress_sched.u_counters``, the transmit counters alone
+     - ``make synth-egress_counters``
+     - 13,090
+     - 2,004
+     - 0
+     - +1,012
+     - 10
+     - ``u_counters.s2_init_q`` to ``u_counters.s3_sum_q[31]``
    * - ``u_gate.u_core_a.g_list[0].u_list``, port list of copy A
      - ``make synth-gate_port_list``
      - 16,150
@@ -240,20 +249,20 @@ neighbouring unit.
      - ``list_q[0]`` to ``seg_length_q[10]``
    * - ``u_psfp``
      - ``make synth-psfp``
-     - 69,563
-     - 19,606
+     - 69,362
+     - 19,589
      - 34
-     - +177
-     - 25
-     - ``u_meter.hist2_match_q`` to ``u_meter.wb_q[40]``
+     - +196
+     - 28
+     - ``u_meter.wb_match_q`` to ``u_meter.wb_q[48]``
    * - ``u_bufmgr``
      - ``make synth-bufmgr``
-     - 269,604
-     - 700,503
+     - 275,090
+     - 701,299
      - 960
-     - +10
-     - 26
-     - ``u_queue.remaining_q[0]`` to ``u_adm.queue_code_q[2074]``
+     - -43
+     - 22
+     - ``u_queue.done_valid_q`` to ``u_adm.queue_code_q[374]``
    * - ``u_stream_id``
      - ``make synth-stream_id``
      - 143,770
@@ -288,12 +297,12 @@ neighbouring unit.
      - ``u_counter.out_sec_q[1]`` to ``u_counter.ptp_now[77]``
    * - ``u_ingress_arb``
      - ``make synth-ingress_arb``
-     - 94,543
-     - 16,547
+     - 101,373
+     - 17,532
      - 11
-     - +495
-     - 15
-     - ``u_counters.upd_valid_q`` to ``u_counters.count_q[1439]``
+     - +681
+     - 16
+     - ``u_parser.s1_type_offset_q[2]`` to ``u_parser.s2_udp_ptp_q``
    * - ``u_fwd``
      - ``make synth-fwd``
      - 57,217
@@ -320,20 +329,20 @@ neighbouring unit.
      - ``u_regs.code_q[802]`` to ``u_regs.code_q[803]``
    * - 1G port, each of 4
      - ``make synth-port_g0``
-     - 55,770
-     - 8,456
+     - 77,727
+     - 11,517
      - 0
-     - +1,015
-     - 13
-     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
+     - +890
+     - 16
+     - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - 10G port, each of 8
      - ``make synth-port_xg0``
-     - 81,460
-     - 12,131
+     - 102,812
+     - 15,131
      - 0
-     - +1,017
-     - 13
-     - ``u_rx_mac.u_tally_sync.stage_q[17]`` to ``u_rx_mac.reset_frames_q[15]``
+     - +890
+     - 16
+     - ``u_rx_mac.u_tally_sync.stage_q[21]`` to ``u_rx_mac.reset_frames_q[15]``
    * - ``u_host_tx``
      - ``make synth-host_tx``
      - 32,052
@@ -343,12 +352,61 @@ neighbouring unit.
      - 6
      - ``rd_ptr_q[0]`` to ``m_tuser[14]``
 
-The editor, copy list and gate rows were measured on this RTL. The FRER, safety, PSFP, buffer
-manager and stream identification rows were measured before the changes to the gate unit and the
-copy list, which do not touch those units, and the other rows are of units that none of these
-changes touch. The scheduler row is of the copy list before its second change. The whole gate
-unit, the whole scheduler, the counter RAMs and the top-level glue were not synthesized on this
-RTL, and the whole design was not timed, so the paths between units are not measured on it.
+The safety, scheduler, transmit counter, port, ingress arbiter, PSFP, buffer manager, editor,
+copy list and gate rows were measured on this RTL. The other rows are of units whose own RTL has
+not changed since they were measured, apart from a lint rewrite of one prefix OR in FRER with
+the same logic. The whole gate unit and the top-level glue were not synthesized on this RTL, and
+the whole design was not timed, so the paths between units are not measured on it.
+
+The whole scheduler misses the period by 23 ps in the permit unit, from a line state register
+(``line_q``) to a run register (``run_q``). That path was not worked on. Its worst port path,
+from the read response (``rd_rsp``) into the fault register, has -115 ps under the 30% input
+budget.
+
+The buffer manager misses the period on this RTL, where it had +10 ps before the changes for
+fault indexes and for the cut of a frame that finds no free cell. Its worst path returns the
+cells of a finished copy to the count of its queue. The return select picks the queue by
+``done_valid_q``, and the queue's codeword is read from the register array, decoded, reduced by
+the cells and encoded again into the array in one cycle. Yosys merged the ``done_valid_q`` of
+``u_adm`` with the register of the same name in ``u_queue``, so the path starts at the latter.
+The path was not worked on.
+
+The port rows give the core domain. The line domains of the same runs have the slack below.
+The transmit paths run from the preemptable FIFO of the transmit MAC into the MAC merge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Domain
+     - Period (ns)
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - 10G
+     - transmit
+     - 6.4
+     - +4,420
+     - 28
+     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_bin_q[0]`` to ``u_mm_tx.wr_ptr_q[2]``
+   * - 10G
+     - receive
+     - 6.4
+     - +4,537
+     - 26
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[11]``
+   * - 1G
+     - transmit
+     - 8
+     - +5,873
+     - 28
+     - ``u_tx_mac.g_fifo[1].u_beat_fifo.rd_gray_q[3]`` to ``u_mm_tx.ahead_q[10][20]``
+   * - 1G
+     - receive
+     - 8
+     - +6,322
+     - 26
+     - ``u_decoder.word_code[5]`` to ``u_mm_rx.cont_crc_q[22]``
 
 The gate unit is timed in parts, because it does not finish in one run on the shared machine.
 ``make synth-gate`` was ended by the out-of-memory killer after 16 minutes in the memory passes
@@ -359,8 +417,9 @@ the first port list and the cycle unit of copy A, the walk, and the time-left st
 The list RAMs, the table access, the comparator of the two copies, the arbitration of the
 shared cycle unit and the stream lists are in no part and were not timed. The copy list was
 timed alone for the same reason, because the run of ``make synth-egress_sched`` on its second
-change reached 406,371 cells and 4.4 GB and its timing step had not finished. Why that step
-stalls was not looked into.
+change reached 406,371 cells and 4.4 GB and its timing step had not finished. On this RTL the
+whole scheduler finished in 34 minutes with 4.4 GB in Yosys, and its timing step took 10 to
+14 minutes.
 
 Paths through the ports of a part meet the 30% budgets of both sides only in part. In the port
 list, the event compares from ``now`` to the read address (``rd_addr``) have -88 ps, and the
@@ -369,13 +428,17 @@ the read data come from flip-flops and the read address meets the RAM select, so
 are not measured. The next event time of a list leaves the list with 282 ps to spare under
 the output budget and is compared once more in the time-left stage before a register, which
 takes 514 ps to spare under the input budget. The two sides add up to about 1,830 ps of the
-1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of memory, the copy list 6 minutes with 1.6 GB,
-and each gate part 1 to 9 minutes with 1.2 GB, on a machine shared with other simulation and
-synthesis runs. In the earlier runs every unit used less than 3.1 GB
+1,876 ps period, but they were not timed together. The editor took 6 minutes with 1.3 GB of
+memory, the copy list 6 minutes with 1.6 GB, and each gate part 1 to 9 minutes with 1.2 GB, on a
+machine shared with other simulation and synthesis runs. On this RTL the safety unit took
+8 minutes, the 10G port 9 minutes, the 1G port 26 minutes, the ingress arbiter 12 minutes, PSFP
+2 minutes, the buffer manager 16 minutes and the transmit counters 1 minute, each with at most
+1.5 GB in Yosys, on a machine shared with a layout
+run and top-level simulations. In the earlier runs every unit used less than 3.1 GB
 of memory, and the buffer manager took 19 minutes on an idle machine. The stream identification
 and PSFP units took 20 minutes each, the safety unit 18 minutes, the buffer manager 26 minutes
 and the FRER unit 59 minutes on a machine shared with other simulation and synthesis runs. The buffer manager
-also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -841 ps under the
+also has a path from ``requeue_req`` to ``scrub_rsp`` through the unit with -810 ps under the
 input and output budgets of 30% each, which was not worked on.
 
 The following paths were changed for timing. Each slack is between flip-flops, before and after
@@ -468,6 +531,19 @@ the change, from the netlists of the unit:
      - +263, into the register of the picked word's data +298
      - ``tsn_safety_marks`` registers the picked word and writes its correction back a cycle
        later, and leaves the word out of that cycle's pick
+   * - safety unit, round robin of the holding queues through the selected head and the SECDED
+       encoder into the record RAM (``last_q`` to ``u_record`` array)
+     - -237
+     - +279 for the unit, whose worst path is now in the residence monitor
+     - ``tsn_safety`` chooses the grant a cycle ahead from the ``valid_next`` flags of the
+       holding queues and holds it one-hot, so the heads pass only an AND-OR select
+   * - scheduler, in-flight and response checks deciding whether the counter RAM's fault is
+       taken, into the counter RAM write data (``u_contexts.add_ctx_q`` to ``u_counters``)
+     - -250
+     - -23 for the unit, whose worst path is now in the permit unit
+     - ``tsn_egress_sched`` moves the counter fault into a register of its own whenever that
+       register is empty, and the response checks decide only when the held fault leaves. A
+       counter fault leaves the scheduler one cycle later than before
    * - buffer manager, enqueue class register into the write enable of the copy link RAM
      - -97
      - +163, from the one-hot queue register
@@ -481,24 +557,34 @@ pipeline registers are one vector (``u_pipe.stage_q[0]``), and the paths above a
 fields of the RTL. The prefix OR of the issue rank was written with a local variable after the
 FRER run, for lint, with the same logic.
 
-The PSFP, buffer manager and FRER changes keep the cycle timing of every output of their units.
-The FRER counter RAM is written a cycle later, which the longer counter forwarding covers, and the
-copies now compare their vectors of lost numbers, which catches every disagreement that the
-compare of the counts caught. The fail-safe marks correct a single-bit error a cycle later than
-before. The mark output and the read data come from the decoded words, so they do not change,
-and the error is reported once, in the same cycle as before. Each forwarding match register and
-the one-hot enqueue queue has an assertion that compares it with the direct compare.
+The PSFP, buffer manager, FRER and safety round robin changes keep the cycle timing of every
+output of their units. The FRER counter RAM is written a cycle later, which the longer counter
+forwarding covers, and the copies now compare their vectors of lost numbers, which catches
+every disagreement that the compare of the counts caught. The fail-safe marks correct a
+single-bit error a cycle later than before. The mark output and the read data come from the
+decoded words, so they do not change, and the error is reported once, in the same cycle as
+before. Each forwarding match register and the one-hot enqueue queue has an assertion that
+compares it with the direct compare. The safety grant is chosen from the state that the holding
+queues will have in the next cycle, so every record enters the record FIFO in the same cycle as
+before, and an assertion of each queue checks that state against the queue a cycle later.
 
 The unit tests ``make unit-frer``, ``make unit-psfp``, ``make unit-bufmgr`` and ``make unit-csr``
-(which contains the safety unit) pass on this RTL, and ``make lint-full`` is clean. No unit test
-injects an error into the fail-safe marks. The top-level tests of the changed units
-(``make top-frer_hazard``, ``make top-frer_streams`` and ``make top-safety_inject``) were not
-run, because the top-level testbench build had not finished after an hour on the shared machine
-and was stopped.
+(which contains the safety unit) pass on the RTL of those changes, and ``make lint-full`` is
+clean. No unit test injects an error into the fail-safe marks. The top-level tests
+``make top-frer_hazard`` and ``make top-frer_streams`` were not run on those changes, because the
+top-level testbench build had not finished after an hour on the shared machine and was stopped.
+After the change of the safety round robin, ``make unit-safety``, ``make unit-csr``,
+``make top-fault_lines``, ``make top-safety_inject`` and ``make top-fault_campaign`` (seed 1)
+pass. After the change of the scheduler's counter fault, ``make unit-egress``,
+``make unit-sched``, ``make top-fault_campaign`` (seed 1, 1,000 upsets, none missed),
+``make top-fault_lines``, ``make top-safety_inject``, ``make top-smoke_10g``,
+``make top-latency``, ``make top-link_loss_reports``, ``make top-release_abandon``,
+``make top-gate_step_permit`` and ``make top-preempt_abandon_tag`` pass at seed 1, and the other
+top-level tests were not run on it.
 
-The statistics rows above, and the ``u_ingress_arb`` path into ``u_counters.count_q``, were
-measured on the earlier counters in flip-flops. These counters are now counter RAMs (Counter RAMs
-in the safety chapter), which have not been synthesized.
+The statistics rows above were measured on the earlier counters in flip-flops. These counters
+are now counter RAMs (Counter RAMs in the safety chapter), which are timed within ``u_safety``,
+``u_ingress_arb`` and the transmit counter part of the scheduler.
 
 The copy list and statistics changes keep the function of the earlier RTL. A Yosys equivalence
 check (``equiv_simple`` and ``equiv_induct``) at the formal configuration proved every register
