@@ -30,7 +30,7 @@ TOP_TESTS ?= preempt_latency gate_step_permit safety_scrub_pass preempt_reassemb
 	preempt_wire_format xgmii_rx_lane4 xgmii_rx_first_control preempt_gate_close_gig \
 	preempt_gate_close_10g gate_open_start_10g gate_open_start_gig preempt_abandon_tag \
 	preempt_abandon_tag_gig preempt_stop_tag preempt_stop_tag_gig preempt_abandon_eof \
-	preempt_abandon_eof_gig
+	preempt_abandon_eof_gig preempt_respond_gate preempt_respond_gate_gig
 
 # Constructors and initial blocks run once, so they are compiled without optimization. Every
 # generated file is its own compile unit: Verilator otherwise concatenates them into one file per

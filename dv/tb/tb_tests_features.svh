@@ -4,6 +4,7 @@
 `include "tb_tests_abandon_eof.svh"
 `include "tb_tests_preempt_rx.svh"
 `include "tb_tests_regress.svh"
+`include "tb_tests_respond_gate.svh"
 
 task automatic run_feature_test(string name);
   bit handled = 1'b0;
@@ -13,6 +14,7 @@ task automatic run_feature_test(string name);
   if (!handled) run_closed_gate_test(name, handled);
   if (!handled) run_preempt_stop_test(name, handled);
   if (!handled) run_abandon_eof_test(name, handled);
+  if (!handled) run_respond_gate_test(name, handled);
   if (!handled) run_release_test(name, handled);
   if (!handled) run_psfp_test(name, handled);
   if (!handled) run_frer_test(name, handled);
