@@ -566,6 +566,23 @@ violations, and each violation fails the test with its port, class, PTP times an
      - the same on 1G port 8 with classes 0 and 7 open for 12,000 ns and class 7 alone for
        4,000 ns, 300-byte class-7 frames, 8 closes, and the end of the first express frame swept
        from 1.7 to 3.1 us before the close
+   * - ``top-preempt_respond_gate``
+     - 10G port 1 with class 7 open for 1,000 ns of each 4,000 ns cycle (U reads 1,000 ns). For
+       each window a 1,187-byte class-7 frame from port 0, the longest that the window rule keeps,
+       waits at the head of its FIFO and is permitted at the open. A first cycle measures the
+       delay from the open to the frame start, from a verify sent by the partner to its respond,
+       and from the configuration write to the port's own verify. In 18 cycles the partner's
+       verify is then timed so that the respond starts 110 ns before to 26 ns after the frame
+       start would be without it, in steps of 8 ns. In 18 more cycles preemption is set again with
+       ``verify_disable`` clear so that the port's own verify falls in the same range, and the
+       partner answers it. No byte of a class leaves while its gate is closed, each frame leaves
+       once with its own bytes, each verify of the partner gets one respond with no more than one
+       frame started between them and within 1 ms, each own verify leads to the succeeded state,
+       and no assertion fires. The test fails as void unless a respond and an own verify each end
+       no more than 24 byte times plus the gap ahead of one of the frames
+   * - ``top-preempt_respond_gate_gig``
+     - the same on 1G port 8 with class 7 open for 3,000 ns of each 6,000 ns cycle, 346-byte
+       frames and 16 cycles of each kind, swept from 800 ns before to 100 ns after the frame start
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave

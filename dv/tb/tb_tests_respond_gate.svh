@@ -113,7 +113,8 @@ task automatic respond_gate(int egress, int src, longint window, longint closed_
 
       // restart verification from the initial state
       if (half == 1 && r > 0) begin
-        merge_expect_state(egress, VerifySucceeded, $sformatf("after own verify %0d", r));
+        merge_wait_state(egress, VerifySucceeded, real'(closed_part / 2),
+                         $sformatf("after own verify %0d", r));
         regs_merge_configure(egress, 0, 0, 1, 0, PreemptableClasses, ok);
         if (!ok) sb.fail($sformatf("port %0d: MAC merge configuration refused", egress));
       end
