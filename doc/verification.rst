@@ -750,6 +750,38 @@ on the design before the mend as well as with it (seed 1, 67 to 95 s), and the t
 It is listed in ``dv/known_issues.txt``. The 10G traffic has also been run with 123- and 200-byte
 frames ahead of the short one, and neither reached the case.
 
+``top-preempt_respond_gate`` and ``top-preempt_respond_gate_gig`` were run at seed 1 on the design
+that sends an owed respond, or its own verify, ahead of a frame whose permit has arrived. Without
+an mPacket ahead, the class-7 frame starts 17.2 ns (10G) and 18.2 ns (1G) after the open. A
+respond starts 147.6 ns (10G) and 694.2 ns (1G) after the first byte of the partner's verify, and
+the own verify 102.8 ns and 126.2 ns after the configuration write begins. Both tests fail on the
+closed-gate check and are listed in ``dv/known_issues.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles with an mPacket directly ahead (respond, own verify)
+     - Closed-gate violations
+     - Latest frame end after the close
+     - Processor time
+   * - ``top-preempt_respond_gate``
+     - 12 of 18, 12 of 18
+     - 11
+     - 43.6 ns
+     - 125 s
+   * - ``top-preempt_respond_gate_gig``
+     - 15 of 16, 14 of 16
+     - 18
+     - 506.2 ns
+     - 150 s
+
+The first failing line of the 10G test is "closed gate: port 1 class 7, 1187 bytes from 102323.4
+to 103278.6 ns PTP", and that of the 1G test "closed gate: port 8 class 7, 346 bytes from 97070.2
+to 99894.2 ns PTP". Every verify of the partner got one respond, no later than 1,032 ns (10G) and
+2,994 ns (1G) after its end with at most one frame started in between, every own verify reached
+the succeeded state, and no assertion fired.
+
 Single-bit upset campaign
 -------------------------
 
