@@ -75,7 +75,6 @@ task automatic respond_gate(int egress, int src, longint window, longint closed_
   longint cycle = window + closed_part;
   int length = respond_gate_length(egress, window);
   real byte_ps = gate_check.byte_ps(egress);
-  real packet_ns = real'(RespondGatePacketBytes) * byte_ps / 1000.0;
   longint base;
   closed_entry_t e[$];
   int list_ports[$];
@@ -88,8 +87,6 @@ task automatic respond_gate(int egress, int src, longint window, longint closed_
   int reached[2] = '{0, 0};
   real worst_after_close[2] = '{-1.0e9, -1.0e9};
   real worst_respond;
-  int state;
-  bit active;
   bit ok;
 
   list_ports.push_back(egress);
@@ -123,11 +120,10 @@ task automatic respond_gate(int egress, int src, longint window, longint closed_
       if (r == 0) closed_wait_until(open - closed_part / 2);
       else if (half == 0) closed_wait_until(open + longint'(start_delay + offset - respond_delay));
       else closed_wait_until(open + longint'(start_delay + offset - verify_delay));
+      verify_sent.push_back($realtime);
       if (half == 0) begin
-        verify_sent.push_back($realtime);
         send_mpacket(egress, mm_enc[egress].verify_packet(0));
       end else begin
-        verify_sent.push_back($realtime);
         if (r == 0) begin
           partner_answers[egress] = 1;
           fork
