@@ -781,6 +781,8 @@ to 103278.6 ns PTP", and that of the 1G test "closed gate: port 8 class 7, 346 b
 to 99894.2 ns PTP". Every verify of the partner got one respond, no later than 1,032 ns (10G) and
 2,994 ns (1G) after its end with at most one frame started in between, every own verify reached
 the succeeded state, and no assertion fired.
+At seed 2 both fail the same way, with 12 and 18 violations and frame ends up to 40.8 ns and
+493.5 ns after the close.
 
 Single-bit upset campaign
 -------------------------
