@@ -569,9 +569,10 @@ violations, and each violation fails the test with its port, class, PTP times an
    * - ``top-preempt_respond_gate``
      - 10G port 1 with class 7 open for 1,000 ns of each 4,000 ns cycle (U reads 1,000 ns). For
        each window a 1,187-byte class-7 frame from port 0, the longest that the window rule keeps,
-       waits at the head of its FIFO and is permitted at the open. A first cycle measures the
-       delay from the open to the frame start, from a verify sent by the partner to its respond,
-       and from the configuration write to the port's own verify. In 18 cycles the partner's
+       waits at the head of its FIFO and is permitted at the open. A calibration cycle ahead of
+       each sweep, with the mPacket in the middle of the closed part, measures the delay from the
+       open to the frame start, from a verify sent by the partner to its respond, and from the
+       configuration write to the port's own verify. In 18 cycles the partner's
        verify is then timed so that the respond starts 110 ns before to 26 ns after the frame
        start would be without it, in steps of 8 ns. In 18 more cycles preemption is set again with
        ``verify_disable`` clear so that the port's own verify falls in the same range, and the
