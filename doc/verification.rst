@@ -591,6 +591,24 @@ violations, and each violation fails the test with its port, class, PTP times an
        4,000 ns, a 300-byte class-7 frame ending 1,800 ns before the close, the second class-7
        frame due 200 ns before that end, and the write swept from about 1,995 to 1,920 ns before
        the close
+   * - ``top-preempt_respond_gate``
+     - 10G port 1 with class 7 open for 1,000 ns of each 4,000 ns cycle (U reads 1,000 ns). For
+       each window a 1,187-byte class-7 frame from port 0, the longest that the window rule keeps,
+       waits at the head of its FIFO and is permitted at the open. A calibration cycle ahead of
+       each sweep, with the mPacket in the middle of the closed part, measures the delay from the
+       open to the frame start, from a verify sent by the partner to its respond, and from the
+       configuration write to the port's own verify. In 18 cycles the partner's
+       verify is then timed so that the respond starts 110 ns before to 26 ns after the frame
+       start would be without it, in steps of 8 ns. In 18 more cycles preemption is set again with
+       ``verify_disable`` clear so that the port's own verify falls in the same range, and the
+       partner answers it. No byte of a class leaves while its gate is closed, each frame leaves
+       once with its own bytes, each verify of the partner gets one respond with no more than one
+       frame started between them and within 1 ms, each own verify leads to the succeeded state,
+       and no assertion fires. The test fails as void unless a respond and an own verify each end
+       no more than 24 byte times plus the gap ahead of one of the frames
+   * - ``top-preempt_respond_gate_gig``
+     - the same on 1G port 8 with class 7 open for 3,000 ns of each 6,000 ns cycle, 346-byte
+       frames and 16 cycles of each kind, swept from 800 ns before to 100 ns after the frame start
    * - ``top-gate_too_long_edge``
      - a class-7 window of 1,000 ns on 10G port 1: U reads 1,000 ns, the 1,187-byte frame leaves,
        the 1,188-byte frame never does and is counted as one overrun, the frames behind it leave
@@ -845,6 +863,40 @@ close". In a run by hand on the design before the mend, with the second express 
 after the end of the first and the write swept from 299 to 253 ns before the close, every short
 frame left whole with an SFD 252 ns before the close. The test is listed in
 ``dv/known_issues.txt``.
+
+``top-preempt_respond_gate`` and ``top-preempt_respond_gate_gig`` were run at seed 1 on the design
+that sends an owed respond, or its own verify, ahead of a frame whose permit has arrived. Without
+an mPacket ahead, the class-7 frame starts 17.2 ns (10G) and 18.2 ns (1G) after the open. A
+respond starts 147.6 ns (10G) and 694.2 ns (1G) after the first byte of the partner's verify, and
+the own verify 102.8 ns and 126.2 ns after the configuration write begins. Both tests fail on the
+closed-gate check and are listed in ``dv/known_issues.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles with an mPacket directly ahead (respond, own verify)
+     - Closed-gate violations
+     - Latest frame end after the close
+     - Processor time
+   * - ``top-preempt_respond_gate``
+     - 12 of 18, 12 of 18
+     - 11
+     - 43.6 ns
+     - 125 s
+   * - ``top-preempt_respond_gate_gig``
+     - 15 of 16, 14 of 16
+     - 18
+     - 506.2 ns
+     - 150 s
+
+The first failing line of the 10G test is "closed gate: port 1 class 7, 1187 bytes from 102323.4
+to 103278.6 ns PTP", and that of the 1G test "closed gate: port 8 class 7, 346 bytes from 97070.2
+to 99894.2 ns PTP". Every verify of the partner got one respond, no later than 1,032 ns (10G) and
+2,994 ns (1G) after its end with at most one frame started in between, every own verify reached
+the succeeded state, and no assertion fired.
+At seed 2 both fail the same way, with 12 and 18 violations and frame ends up to 40.8 ns and
+493.5 ns after the close.
 
 Single-bit upset campaign
 -------------------------
