@@ -133,7 +133,7 @@ and its number of failing lines are those listed; any other failure fails.
 
 | Item | Reason |
 |---|---|
-| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. A frame in assembly when a core reset ends is not counted as an assembly error if a receive reset discards it, and the tallies of open assemblies that count it are cleared by the core reset through a reset synchronizer in the receive domain, unlike the other resets from another domain, which act there as synchronous clears; the MAC merge link is specified and model-checked (`make model`). A respond owed to the partner goes ahead of frames already permitted or taken, and a verify on the line delays them, while no permit counts either mPacket, so such a frame can end after its close (design review C-78). `unit-mac-mpacket` (the `unit-mac` bench with these cases) shows it on both ports and is listed, and no change has been made. |
+| Preemption | the MAC merge sublayer is built in both directions and sends and takes express frames only until software sets `preempt_enable` on table port 13. A frame in assembly when a core reset ends is not counted as an assembly error if a receive reset discards it, and the tallies of open assemblies that count it are cleared by the core reset through a reset synchronizer in the receive domain, unlike the other resets from another domain, which act there as synchronous clears; the MAC merge link is specified and model-checked (`make model`). A respond owed to the partner goes ahead of frames already permitted or taken, and a verify on the line delays them, while no permit counts either mPacket, so such a frame can end after its close (design review C-78). `unit-mac-mpacket` (the `unit-mac` bench with these cases), `top-preempt_respond_gate` and `top-preempt_respond_gate_gig` show it on both port kinds and are listed, and no change has been made. `top-preempt_enable_gate` does not reach its case on the 10G port (a write of `preempt_enable` takes effect after the short frame taken before it has started) and is listed, while its 1G twin reaches it and passes. |
 | Host port adapters | a host that lets `tvalid` fall inside a frame during a core reset has the rest of that frame taken as a new frame with a good FCS (the interface specification makes keeping `tvalid` a host requirement); a frame partly delivered to the host when a reset hits ends without `tlast`; record times are whole nanoseconds; the `pcp` field of the ingress sideband is not read |
 | FRER at egress | the egress R-TAG rule and sequence generation are checked at the top level by the FRER tests and in `unit-egress` |
 | Per-stream policing | forwarding takes the class from the internal priority value of a stream gate, checked in `unit-fwd`; the per-port cut and red counts and the isolated bits of babbling-port isolation are plain flip-flops; `top-psfp_meters` takes each frame's arrival time from the unit's input handshake inside the design |
