@@ -1135,7 +1135,9 @@ task automatic test_fault_lines();
   fault_ack = '0;
 
   // record FIFO overflow: the island takes nothing while events keep coming
+  // ready changes between clock edges, so the design and the handshake check see the same value
   fault_seen.delete();
+  @(negedge clk_core);
   force dut.fault_rec_ready = 1'b0;
   for (int k = 0; k < n_burst; k++) read_injected(one, status, c0);
   repeat (50) @(posedge clk_core);
@@ -1143,6 +1145,7 @@ task automatic test_fault_lines();
   held = int'(e[38:32]);
   if (held != 64) sb.fail($sformatf("record RAM holds %0d records while the island waits, expected 64", held));
   if (!e[16]) sb.fail("overflow flag not set");
+  @(negedge clk_core);
   release dut.fault_rec_ready;
   repeat (400) @(posedge clk_core);
   taken = fault_seen.size();
