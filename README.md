@@ -115,7 +115,7 @@ measured it.
 | 10G transmit of back-to-back 64-byte frames | line rate | 99.98% | `make unit-mac` |
 | Transmit of back-to-back preemptable frames of 64 to 123 bytes, preemption active | line rate | 99.97% on the 10G port, 99.94% on the 1G port (99.95% to 99.97% and 99.94% at seeds 1 to 3) | `make unit-mac` |
 | Single-bit upsets under line-rate traffic, corrected or reported within 64 core cycles of the next use by a record of the storage's unit and index | at least 99% of 10,000 | 100.00% of the 1,000 upsets drawn by the CI version (966 used, 951 corrected, 15 reported uncorrectable, none missed, 34 overwritten before a read, none never read, none credited by time alone, no read of an unwritten word, 12 draws on unwritten words drawn again), no escaped frame, scrubber interval 1 cycle; the full-length run (2 parts of 5,000 upsets) has not been run on the current tree | `make top-fault_campaign`, `make measure-upsets` |
-| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 76 min 46 s on 8 cores at commit `edf2261` with a cold object cache, while other builds and simulations ran on the machine at lower priority (255 min of user and 10 min of system CPU time, with the two top-level builds, elaboration, 131 unit and top-level runs of which one is listed as known, 33 formal tasks, lint and 39 mutant rows). `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests; the 131 runs took 150 min of CPU time in all, 135 min of it in the top-level tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. Since that run the full top level and `unit-mac` are built without Verilator's scheduling of `#0` delays. Seven top-level tests and one group of six then used 742 s against 904 s of CPU time side by side (18% less) with the same results and logs, and `unit-mac` used 76 s against 106 s. Six unit benches whose runs take a second or two compile at `-O0`, which saves 77 s of CPU time per clean build. With about 29 min of the 265 min saved, a two-core run is expected at about 118 min to 122 min, at the limit and not well inside it. No two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>`, `make top-<name>`, `make topg-13` and `make unit-<name>` before and after the change of build flags |
+| CI run time, `.ci/run` on a clean clone, empty HOME, cold object cache | at most 120 min, also on 2 cores (about 30 min aimed at) | 32 min 49 s on 8 cores at commit `e26e87f` with a cold object cache, while a layout run used up to four threads at lower priority (202 min of user and 9 min of system CPU time, with the two top-level builds, elaboration, 136 unit and top-level runs of which four are listed as known, 36 formal tasks, lint and 39 mutant rows); the runs took 111 min of CPU time, 98 min of it in the top-level tests. `make test` runs the top-level tests in 18 groups, each of which simulates the 31.1 us of reset, table walk and configuration once and forks a copy of the simulator for each of its tests. Twelve tests at seed 1 gave the same logs and results in two groups as alone and used 280 s against 438 s of CPU time. The full top level and `unit-mac` are built without Verilator's scheduling of `#0` delays, where seven top-level tests and one group of six used 742 s against 904 s of CPU time side by side with the same results and logs, and six unit benches whose runs take a second or two compile at `-O0`. The run before these two changes, at commit `edf2261`, took 76 min 46 s on the same machine with more jobs beside it and 265 min of CPU time. From the 211 min of CPU time, a two-core run needs at least 106 min, inside the limit but not by much. No two-core run was made | `bash .ci/run`, `make topg-<n>` against `make top-<name>`, `make top-<name>`, `make topg-13` and `make unit-<name>` before and after the change of build flags |
 | Synthesis of each unit, ASAP7 slow corner, 533 MHz core, unit alone | no negative slack | worst slack between flip-flops: FRER -108 ps (copy B's forwarding select into the comparator) and -13 ps (counter forwarding into the latent-error test), the buffer manager -43 ps (return of a copy's cells into its queue's count codeword, `make synth-bufmgr`) and the whole scheduler -23 ps (a line state register of the permit unit into its run register, `make synth-egress_sched`). On this RTL the safety unit (+279 ps, `make synth-safety`), the scheduler's copy list alone (+304 ps, `make synth-egress_copies`) and its transmit counters alone (+1,012 ps, `make synth-egress_counters`), the editor (+519 ps), the parts of the gate unit (port list +598 ps, walk +352 ps, time-left stage +492 ps, cycle unit +285 ps), PSFP (+196 ps), the ingress arbiter (+681 ps), the 10G port (core +890 ps, transmit +4,420 ps and receive +4,537 ps at 156.25 MHz, `make synth-port_xg0`) and the 1G port (core +890 ps, transmit +5,873 ps and receive +6,322 ps at 125 MHz, `make synth-port_g0`) meet it. Stream identification (+452 ps), the host adapters, time unit, register block and forwarding unit met it on RTL of theirs that has not changed since. The whole gate unit did not finish on the shared machine, the top-level glue was not synthesized on this RTL, and the whole design was not timed | `make synth-<unit>` |
 
 The timestamp figure covers 150 egress records and the ingress times of the frames sent to the
@@ -153,5 +153,5 @@ and its number of failing lines are those listed; any other failure fails.
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is proved at four ports by k-induction (depth 2, bitwuzla), one rule task and nine lemma tasks per line port, with `preempt_active` free in every cycle and the rule written from the specification in a time base of its own, including the hold rule of the permit timing. The rule and its lemmas also run as concurrent assertions at every line port in `unit-sched` and in every top-level test. The 30 tasks took 157 s of processor time in all as SymbiYosys reports it and at most 16 s each (`make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2`). Cell conservation (every cell free or owned, a release count equal to the copies that have released the cell, free plus owned equal to capacity) is checked only to a bound. In `make formal`, `formal-bufmgr-cells_bmc` and `formal-bufmgr-cells_scrub` (with scrub requests) run the cell block for 42 cycles, 10 cycles past the post-reset walk, and `formal-bufmgr-bmc` runs the whole buffer manager for 44 cycles, which ends before the first dequeue response (9 s, 35 s and 70 s of processor time as SymbiYosys reports it). Its checker also runs in `unit-bufmgr`, in the tests of the formal build (`topf-*`) and, on the cell block with random frames, releases and scrubs, in `unit-formal`. An abc pdr attempt at an unbounded proof of the cell block did not close within 18 min and is listed in `dv/known_issues.txt`. The FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
 | Repeated code | the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two reopen cases of `unit-sched` share their report and release steps; `unit-safety` and `unit-csr` tie off the same unused inputs of the safety unit, and the depth table of the holding queues repeats one line shape per source; the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
 | Mutant waivers | six rows are waived as equivalent: four by eqy or a Yosys equivalence proof and two without a full proof, the two allowed. The `tsn_mm_rx` row for the reset value of `pre_valid` is no longer waived, because an assertion of the receive MAC (a word without a start only inside an open frame) fails on the word that the mutant puts on the preemptable stream after a reset in `unit-mac`. The `tsn_mm_rx` row for the reset value of `ts_preempt` is proved by `dv/mutants/equiv_ts_preempt.sh`, a temporal induction in Yosys of the unit against the mutant with `ts_preempt` compared in the cycles with `ts_valid`, the only cycles in which the receive MAC reads it; with `-negative` it compares `ts_preempt` in every cycle and fails on it. An eqy run of the same pair was not used, because it proved the unmasked `ts_preempt` output equal as well. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost eight rows whose lines are gone or which do not build (the last four, two guard-band lines of the permit unit, the comparator line of the gate unit and the loop over the holding registers of the safety unit, to the changes of those units) |
-| CI run time | a two-core run of `.ci/run` is expected at about 118 min to 122 min, at the limit of 120 min (see the measured results), and has not been made. Of the 105 top-level tests, 23 were run on the build without the scheduling of `#0` delays, where a test that waits for a delay of zero stops with `%Error-ZERODLY`. The groups of top-level tests share only the bring-up of one seed, and the tests with arguments of their own run alone. A failure during a group's bring-up is copied into the log of every test of the group |
+| CI run time | a two-core run of `.ci/run` needs at least 106 min of its 120 min limit by the CPU time of the last run (see the measured results), and has not been made. The groups of top-level tests share only the bring-up of one seed, and the tests with arguments of their own run alone. A failure during a group's bring-up is copied into the log of every test of the group. A test that waits for a delay of zero on the full top level or in `unit-mac` stops with `%Error-ZERODLY` |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
