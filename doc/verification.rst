@@ -2594,8 +2594,11 @@ the CPU time below, at the rates measured in "Zero delays" and "Build flags".
      - 265 min
      - about 29 min
 
-A two-core run is therefore expected at about 118 min to 122 min (half of the 236 min left, and a
-few minutes at the end of each make), at the limit of 120 min and not well inside it. The order of
+The next 8-core run of ``.ci/run``, at ``e26e87f`` with these changes and a layout run beside it,
+used 211 min of CPU time (202 min of user and 9 min of system time), 54 min less than at
+``edf2261`` rather than the 29 min expected, and took 32 min 49 s. Its top-level tests took 98 min.
+A two-core run therefore needs at least 106 min (half of 211 min), plus a few minutes at the end of
+each make, inside the limit of 120 min but not well inside it. The order of
 the jobs is unchanged. The longest single jobs (``make elab`` at about 11 min of CPU time and
 ``top-fault_campaign`` at about 9 min) start first, so each make ends on short jobs. The CPU times
 are those of the loaded 8-core machine, where a test took up to 1.6 times the CPU time of a quieter
