@@ -2603,7 +2603,7 @@ the jobs is unchanged. The longest single jobs (``make elab`` at about 11 min of
 ``top-fault_campaign`` at about 9 min) start first, so each make ends on short jobs. The CPU times
 are those of the loaded 8-core machine, where a test took up to 1.6 times the CPU time of a quieter
 run (see "Shortened tests"), so an idle two-core machine should take less, but no two-core run was
-made to show it. The largest parts left are the top-level tests (about 114 min of CPU time), the
+made to show it. The largest parts left are the top-level tests (98 min of CPU time in that run), the
 mutants and the builds of the two top levels and the unit benches. The runtime library compiled at
 ``-O2`` instead of ``-O1`` (``OPT_GLOBAL``) left the CPU time of ``top-smoke_10g``,
 ``top-gate_queued`` and ``top-csr_access`` unchanged (25 s, 42 s to 43 s and 31 s, side by side),
