@@ -151,7 +151,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Random initial state | Verilator 5.052 fills every entry of an array with one repeated random word under `+verilator+rand+reset+2`, so RAMs start less random than the flag suggests; `unit-bufmgr` fills its RAMs word by word through the RAM backdoor before the walk |
 | Deficit idle check | the XGMII monitor of the top-level tests checks that no gap is shorter than the deficit idle count allows; a frame that starts late because it was not ready pays the deficit back, so the monitor cannot tell a late start from a ready one, and the 12-byte average of back-to-back frames is measured by `unit-mac` only |
 | Formal and coverage | `make formal` proves the free cell pool at 4 cells (bounded to 20 cycles at 16 cells) and FRER vector recovery of one instance by induction. The closed-gate rule of the permit unit is proved at four ports by k-induction (depth 2, bitwuzla), one rule task and nine lemma tasks per line port, with `preempt_active` free in every cycle and the rule written from the specification in a time base of its own, including the hold rule of the permit timing. The rule and its lemmas also run as concurrent assertions at every line port in `unit-sched` and in every top-level test. The 30 tasks took 157 s of processor time in all as SymbiYosys reports it and at most 16 s each (`make -j2 formal-gate-port0 formal-gate-port1 formal-gate-port2`). Cell conservation (every cell free or owned, a release count equal to the copies that have released the cell, free plus owned equal to capacity) is checked only to a bound. In `make formal`, `formal-bufmgr-cells_bmc` and `formal-bufmgr-cells_scrub` (with scrub requests) run the cell block for 42 cycles, 10 cycles past the post-reset walk, and `formal-bufmgr-bmc` runs the whole buffer manager for 44 cycles, which ends before the first dequeue response (9 s, 35 s and 70 s of processor time as SymbiYosys reports it). Its checker also runs in `unit-bufmgr`, in the tests of the formal build (`topf-*`) and, on the cell block with random frames, releases and scrubs, in `unit-formal`. An abc pdr attempt at an unbounded proof of the cell block did not close within 18 min and is listed in `dv/known_issues.txt`. The FRER pipeline with its bypass and ordering are not proved. `make coverage` merges the line and branch data of a test run built with `COVERAGE=1`; it is not part of CI, because an instrumented `unit-frer` took 1.6 times the CPU time of the plain one in a trial, and the whole suite has not been measured with it. The cover points of the test plan are not written as covergroups |
-| Repeated code | the formal gate harness repeats the port connections of the scheduler bench; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two reopen cases of `unit-sched` share their report and release steps; `unit-safety` and `unit-csr` tie off the same unused inputs of the safety unit, and the depth table of the holding queues repeats one line shape per source; the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
+| Repeated code | the formal gate harness repeats the port connections of the scheduler bench; the two formal harnesses of the buffer manager repeat the port connections of `unit-bufmgr` and of each other; the two port wrappers share about 100 lines of MAC instances; the two RAM wrappers share their SECDED logic and test backdoors; the eight macro models have one shape each with their own sizes; `unit-bufmgr` and `unit-ingress` each hold the same codeword check functions (`duplicates --change`); the two reopen cases of `unit-sched` share their report and release steps; `unit-safety` and `unit-csr` tie off the same unused inputs of the safety unit, and the depth table of the holding queues repeats one line shape per source; the two model unit tests (`tsn_frer_test.c`, `tsn_model_test.c`) share one check loop shape, and two request builders of `tsn_model.c` have the same shape |
 | Mutant waivers | six rows are waived as equivalent: four by eqy or a Yosys equivalence proof and two without a full proof, the two allowed. The `tsn_mm_rx` row for the reset value of `pre_valid` is no longer waived, because an assertion of the receive MAC (a word without a start only inside an open frame) fails on the word that the mutant puts on the preemptable stream after a reset in `unit-mac`. The `tsn_mm_rx` row for the reset value of `ts_preempt` is proved by `dv/mutants/equiv_ts_preempt.sh`, a temporal induction in Yosys of the unit against the mutant with `ts_preempt` compared in the cycles with `ts_valid`, the only cycles in which the receive MAC reads it; with `-negative` it compares `ts_preempt` in every cycle and fails on it. An eqy run of the same pair was not used, because it proved the unmasked `ts_preempt` output equal as well. The `tsn_egress_edit_crc` row (reset value of `bad`) rests on a written argument, because an eqy run over the editor with its CRC blocks as black boxes gave 7,896 partitions and was stopped. The `tsn_egress_editor` row (`index <= BeatBytes`) rests on a partial SAT check with a written argument. The `tsn_crc32` row (`k <= 31`) left the table because the mutant does not build: slang, which the lint target and the synthesis front end use, stops on its read of `state[32]` with an index error. Row numbers are positions in the table, which lost eight rows whose lines are gone or which do not build (the last four, two guard-band lines of the permit unit, the comparator line of the gate unit and the loop over the holding registers of the safety unit, to the changes of those units) |
 | CI run time | a two-core run of `.ci/run` needs at least 106 min of its 120 min limit by the CPU time of the last run (see the measured results), and has not been made. The groups of top-level tests share only the bring-up of one seed, and the tests with arguments of their own run alone. A failure during a group's bring-up is copied into the log of every test of the group. A test that waits for a delay of zero on the full top level or in `unit-mac` stops with `%Error-ZERODLY` |
 | Murphi models | checked at the smallest colliding size only; the FRER model has one recovery instance and at most three operations in flight (four, checked once by hand, took 19 minutes); `bufmgr_pipe` takes about 170 s |
