@@ -831,5 +831,16 @@ which the run was stopped to free the cores, and the whole run took 145 min of p
 ``pnr/check_reports.py`` passes it with all 37,441 nets routed (the 37,439 of global route and the
 two of the inserted buffers), no DRC or antenna violation and no negative slack.
 
+The host receive adapter (``make pnr-host_rx``) first stopped in synthesis on the memory limit of
+the flow, which its 4 x 1,132-bit frame staging exceeds, and after the limit was raised its global
+route overflowed at 30% utilization (1,630 edges over all layers at 21% average use). At 20% it
+has 47,832 cells and routes with no DRC or antenna violation and hold +37.0 ps, but its setup
+slack is -345.5 ps on the paths from the stream inputs into ``a_data_q`` under the input budget of
+the constraints and -22.2 ps between flip-flops (``rd_ptr_q`` to ``a_user_q``), so it fails the
+report check after two attempts. The check also finds 44,850 nets after detailed route against
+42,648 after global route, more than the repair buffers that it counts, because the timing repair
+of the global route step inserts and removes buffers as well. The run took 99 min and 16.3 GB at
+most.
+
 A run of the safety unit was stopped in global placement, because Yosys in the flow gave it
 175,303 cells, far more than a single run takes in this time.

@@ -143,7 +143,7 @@ and its number of failing lines are those listed; any other failure fails.
 | Timestamp target | met at seed 1 by `top-timestamp_sweep` (300 frames, 6 phase settings); the 10,000-frame run of `make measure-timestamps`, now in four parts, was started once and had not finished when this table was written |
 | Timing | after synthesis of each unit alone FRER misses the core period after two attempts. The buffer manager misses it since its changes for fault indexes and for the cut of a frame that finds no free cell, and the whole scheduler misses it in the permit unit, and neither was worked on (figures in the measured results, `make synth-<unit>`). The gate unit (`make synth-gate`) did not finish in one run on the shared machine, so it was timed in parts (`make synth-gate_port_list`, `make synth-gate_walk`, `make synth-gate_left`, `make synth-gate_cycle`). The gate's list RAMs, table access, copy comparator, stream lists and shared cycle unit arbitration and the paths between its parts were not timed. The whole design (`make synth`) was not timed, so the paths between units are not measured (see the implementation notes) |
 | RAM mapping | arrays over 4,096 bits are placed in tiled fakeram and fakeregfile macros; the clock-crossing FIFOs of 4,240 and 4,160 bits and the 4,528-bit frame staging of the host receive adapter stay in flip-flops, and the layout configuration raises the OpenROAD flow's memory limit for them |
-| Layout | the host timestamp unit (`make pnr-host_ts`, 17,120 cells and two macros) passes its report check (routed with no DRC violation, setup +29.0 ps at WC, hold +14.3 ps at BC), and so does the register unit (`make pnr-csr`, 26,355 cells after synthesis and 37,530 after placement and repair, no macros, routed with no DRC or antenna violation, setup +59.7 ps, hold +19.1 ps, 145 min of processor time, 12.1 GB at most). No other unit has passed. The other units were not run: the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the rest did not fit in the time on the shared machine. The port paths get up to 265 ps of hold buffering (3,749 buffers in the host timestamp unit, 4,834 in the register unit), because the constraints launch inputs from an ideal clock while the unit's own clock tree has up to 277 ps of latency |
+| Layout | the host timestamp unit (`make pnr-host_ts`, 17,120 cells and two macros) passes its report check (routed with no DRC violation, setup +29.0 ps at WC, hold +14.3 ps at BC), and so does the register unit (`make pnr-csr`, 26,355 cells after synthesis and 37,530 after placement and repair, no macros, routed with no DRC or antenna violation, setup +59.7 ps, hold +19.1 ps, 145 min of processor time, 12.1 GB at most). The host receive adapter (`make pnr-host_rx`) does not pass after two attempts: at 30% utilization global route overflowed (1,630 edges), and at 20% it routes with no DRC or antenna violation and hold +37.0 ps, but setup misses by 345.5 ps on paths from the stream inputs (`s_tdata` into `a_data_q`) under the input budget of the constraints and by 22.2 ps between flip-flops (`rd_ptr_q` to `a_user_q`), and the report check also counts more nets after detailed route than global route and the recorded repair buffers account for (47,832 cells, 99 min, 16.3 GB at most). No other unit has passed. The other units were not run: the scheduler (235,236 cells), the safety unit (185,738) and the buffer manager at full size (266,472) are far past the 60,000 cells that take 18 GB in the flow, and the rest did not fit in the time on the shared machine. The port paths get up to 265 ps of hold buffering (3,749 buffers in the host timestamp unit, 4,834 in the register unit), because the constraints launch inputs from an ideal clock while the unit's own clock tree has up to 277 ps of latency |
 | Gate control lists | the transmit MAC withdraws a permitted frame whose class gate it sees closed at the start. List RAM errors leave on two fault sources, and with an error in all 77 lists and a comparator disagreement in one cycle the last report leaves 42 cycles after its read (`unit-gate`). The first source shares the round robin into the record FIFO with the other units, so while another unit reports in every cycle some of its events are lost and counted |
 | Closed-gate rule | the permit unit counts the other MAC's permitted frame whose start is not yet reported, recomputes every permit after a change of `preempt_active`, pushes back the preemptable estimate, which saturates, on every express start, and counts the frames still ahead on the line at each start event and the look-ahead fill of the MAC merge (`top-preempt_gate_close_gig`, `top-preempt_gate_close_10g`); an express frame permitted under the 148-byte fragment limit depends on three rules of the MAC merge sublayer after preemption stops (egress scheduling, "Change of preemption status"), which `unit-mac` checks; they have not been run in the top-level tests. The port lists run 44 ns (10G) and 60 ns (1G) ahead of the PTP time, so a frame that waits at an idle port starts within the terms of the window rule after its open. A copy of the longest length that the rule keeps leaves in the window it waits for at each phase of the open against the core clock (`top-gate_open_start_10g`, `top-gate_open_start_gig`), and the gate state that the transmit MAC checks at a start is the state at the MII when the first byte arrives (`top-gate_step_permit`). With preemption active, hold stays asserted until the express frame waiting at its open has started (`top-preempt_window_open`). The closed-gate proof keeps the preemptable remaining time and the line time from falling while hold is asserted for the gate engine or ahead of an express window and for 32 cycles after. It does not cover a hold ahead of the close of the preemptable class in transmission, during which both times fall as the specification has them |
 | Withdrawal | a copy too long for every usable window of its class, or over the configured maximum SDU, is discarded at its queue head and counted as a transmission overrun; the eight top-level tests of that rule pass. A MAC in recovery after an abandon gets no dequeue from the cycle of its recovery on, also when the abandoned class is eligible again at once (`unit-sched`). No top-level test makes the class eligible in exactly the cycle of the abandon report. A remainder held at a close is abandoned and resent whole on 10G ports 1 and 2 under a set-and-hold entry (`top-release_abandon`), on a 1G port (`top-release_abandon_gig`) and behind a burst of express frames (`top-corner_gate_close_fragment`) |
